@@ -251,7 +251,15 @@ the last segment is carried to the last segment of the output frame. Such a
 frame is otherwise processed and counted as any other, and it uses a PN.
 
 A PN is never used twice. After an SA has used PN 2^32-1 (2^64-1 with XPN) it
-is exhausted and its exhaustion status bit is set. Every allocation of a PN at
+is exhausted and its exhaustion status bit is set.
+
+A ``sop`` on ``s_etx`` while a frame is still open breaks the bus rules. The
+engine then ends the open frame with an extra segment of its own, which
+holds the ``eop``, ``err`` and one byte of undefined value, and takes the new
+frame as usual. The cut frame keeps the outcome of its classification, leaves
+``m_etx`` with ``err`` on its last segment and counts in ``ETX_CUT_FRAMES``,
+so ``m_etx`` always carries every ``sop`` with its own ``eop``. A dropped cut
+frame leaves nothing and is counted there all the same. Every allocation of a PN at
 or above the threshold for the suite (``TX_PN_THR32`` or ``TX_PN_THR64``) sets
 the SA's threshold status bit.
 
@@ -293,7 +301,7 @@ order, and the first that decides the frame gives its outcome.
    with ``InPktsLate``.
 7. With ``validateFrames`` Disabled and C clear the frame is not checked. It
    passes with the SecTAG and ICV removed and counts ``InPktsUnchecked``.
-8. Otherwise the ICV is checked (and the data decrypted when C is 1). A
+8. Otherwise the ICV is checked (and the data decrypted when E is 1). A
    failure discards the frame with ``InPktsNotValid`` under Strict or with C
    set, and otherwise passes it with the SecTAG and ICV removed and
    ``InPktsInvalid``.
@@ -303,6 +311,25 @@ order, and the first that decides the frame gives its outcome.
    ``InOctetsValidated`` on its SecY. Then ``nextPN`` becomes
    ``max(nextPN, PN + 1)`` and ``lowestPN`` becomes
    ``max(lowestPN, nextPN - replayWindow)``.
+
+The E and C bits of a received SecTAG are used separately, as in
+IEEE 802.1AE-2018 clause 10.6. E alone decides whether the secure data is
+decrypted after the confidentiality offset (E = 1) or only integrity
+checked (E = 0), and which octet counter step 9 uses. C alone decides the
+discards that the steps above make with "C set" and whether validateFrames
+Disabled skips the check in step 7. A transmitter of this engine always sends
+E = C, and the other two combinations are processed by the same rules.
+
+======= ======= ====================================================================
+E       C       Received frame
+======= ======= ====================================================================
+0       0       Integrity only. Disabled passes it unchecked, Check passes a failure.
+1       1       Confidentiality. Every failure is discarded, Disabled checks it.
+1       0       Confidentiality. Disabled passes it unchecked with the secure data
+                left as received, and Check passes a failure with
+                ``InPktsInvalid``.
+0       1       Integrity only. Every failure is discarded, Disabled checks it.
+======= ======= ====================================================================
 
 ``nextPN`` and ``lowestPN`` change only in step 9, by a ``lowestPN`` commit
 and by an install. A frame that arrives with ``err`` set on its last segment
@@ -445,6 +472,7 @@ Name                        Offset  Access  Reset       Meaning
 ``TX_PN_THR32``             0x0020  RW      0           Threshold for the 32-bit suites.
 ``TX_PN_THR64_LO``          0x0024  RW      0           Threshold for XPN, bits 31:0.
 ``TX_PN_THR64_HI``          0x0028  RW      0           Threshold for XPN, bits 63:32.
+``ETX_CUT_FRAMES``          0x0030  RO      0           Egress frames cut by a ``sop``, saturates, read clears.
 ``TX_PN_THR_MAP``           0x0100  W1C     0           8 words, threshold bit per transmit SA.
 ``TX_PN_EXH_MAP``           0x0120  W1C     0           8 words, exhaustion bit per transmit SA.
 ``COMMIT``                  0x0200  WO      0           Commit staged values (see `Commits`_).
@@ -476,7 +504,7 @@ Name                        Offset  Access  Reset       Meaning
 Egress install              0x0300  block   see below   Install block for transmit SAs.
 Ingress install             0x0340  block   see below   Install block for receive SAs.
 ``SA_SEL``                  0x0400  RW      0           Bits 8:0 SA, bit 31 direction.
-``SA_STATE``                0x0404  RO      0           Bit 0 in use, takes a snapshot.
+``SA_STATE``                0x0404  RO      0           Bit 0 in use, bit 1 exhausted, takes a snapshot.
 ``SA_NEXTPN_LO``            0x0408  RO      0           Snapshot ``nextPN`` bits 31:0.
 ``SA_NEXTPN_HI``            0x040C  RO      0           Snapshot ``nextPN`` bits 63:32.
 ``SA_LOWPN_LO``             0x0410  RO      0           Snapshot ``lowestPN`` bits 31:0.
@@ -682,14 +710,26 @@ SA state
 
 ``SA_SEL`` selects an SA (bits 8:0) and a direction (bit 31, 0 for transmit,
 1 for receive). A read of ``SA_STATE`` takes a snapshot of the selected SA
-and returns its in-use bit in bit 0. ``SA_NEXTPN_*`` and ``SA_LOWPN_*`` return
-the last snapshot. The transmit snapshot has ``nextPN`` and a ``lowestPN`` of
-0. A selection outside the build gives a snapshot of zeros. Every field of a
+and returns its in-use bit in bit 0 and its exhausted bit in bit 1.
+``SA_NEXTPN_*`` and ``SA_LOWPN_*`` return the last snapshot. The transmit
+snapshot has ``nextPN`` and a ``lowestPN`` of 0. Until a transmit SA has used
+its last PN (2^32-1, or 2^64-1 with XPN), the exhausted bit is 0 and
+``nextPN`` is the PN its next frame will take. From then on until the next
+install of the slot, the exhausted bit is 1 and ``nextPN`` reads that last
+PN, so it never wraps. The exhausted bit of a receive SA reads 0. A selection outside the build gives a snapshot of zeros. Every field of a
 snapshot is taken in one cycle between the acceptance of the read and its
 response, so under traffic the snapshot is consistent but the frames it
 includes are not defined. A commit or install shows in the snapshot at most
 100 cycles after its write response or its ``INSTALL_DONE``, also when no
 traffic flows.
+
+Commit and install tokens travel with the frames of their direction and need
+no traffic to move. On an idle link a commit takes effect, and an install
+completes within the install target, with no frame sent. While ``m_etx_ready``
+or ``m_irx_ready`` is held low, the tokens of that direction wait behind the
+frames ahead of them, so a commit response or an ``INSTALL_DONE`` of that
+direction can be delayed for as long as the output is held. Neither is lost,
+and both complete once the output moves again.
 
 Counters
 ~~~~~~~~

@@ -190,9 +190,13 @@ Direction units
 ``tok_ack_src``, the key store ports above (``sel_*``, ``ret_*``,
 ``key_rd_*``, ``hpw_rd_*``), the record ports, and a state read port
 (``sa_rd_addr`` in, and one cycle later ``sa_rd_in_use``, ``sa_rd_next_pn``,
-and on ingress ``sa_rd_lowest_pn``). Egress adds ``cfg_pn_thr32``,
-``cfg_pn_thr64`` and the event lanes ``pn_evt_thr``, ``pn_evt_exh`` and
-``pn_evt_sa`` (``MAX_SOF`` each).
+and on ingress ``sa_rd_lowest_pn``). Egress adds ``sa_rd_exhausted`` to the
+state read port (same cycle as ``sa_rd_next_pn``), ``cfg_pn_thr32``,
+``cfg_pn_thr64``, the event lanes ``pn_evt_thr``, ``pn_evt_exh`` and
+``pn_evt_sa`` (``MAX_SOF`` each), and ``cut_evt``, a one-cycle pulse for each
+frame that the input stage ends because a ``sop`` arrived inside it (at most
+one a cycle). ``orb_regs`` takes these as ``etx_sa_rd_exhausted`` and
+``etx_cut_evt``.
 
 GCM core
 --------

@@ -92,6 +92,7 @@
 // Frame descriptor, one per frame start
 `define ORB_D_OUTCOME 3:0
 `define ORB_D_GCM_EN 4
+// CONF holds the SecTAG's E bit and CHANGED its C bit
 `define ORB_D_CONF 5
 `define ORB_D_OFFSET 7:6
 `define ORB_D_TAG_LONG 8
@@ -110,7 +111,8 @@
 `define ORB_D_SL 205:200
 `define ORB_D_IN_ERR 206
 `define ORB_D_EAPOL 207
-`define ORB_DESC_W 208
+`define ORB_D_CHANGED 208
+`define ORB_DESC_W 209
 
 // Key memory entry
 `define ORB_K_KEY 255:0
@@ -269,6 +271,7 @@
 `define ORB_REG_TX_PN_THR32 16'h0020
 `define ORB_REG_TX_PN_THR64_LO 16'h0024
 `define ORB_REG_TX_PN_THR64_HI 16'h0028
+`define ORB_REG_ETX_CUT_FRAMES 16'h0030
 `define ORB_REG_TX_PN_THR_MAP 16'h0100
 `define ORB_REG_TX_PN_EXH_MAP 16'h0120
 `define ORB_REG_COMMIT 16'h0200
@@ -360,6 +363,7 @@
 `define ORB_RULE_ETYPE_MASK 31:16
 `define ORB_TXSC_AN_VALUE 1:0
 `define ORB_SA_STATE_IN_USE 0
+`define ORB_SA_STATE_EXHAUSTED 1
 `define ORB_INST_STATUS_BUSY 0
 
 `endif
