@@ -202,12 +202,19 @@ GCM core
 --------
 
 ``orb_gcm_core`` has parameters ``NUM_SEG``, ``MAX_SOF``, ``ENCRYPT`` and
-``USER_W``, and runs under ``adv`` (every stage holds while ``adv`` is low).
+``USER_W``, and runs under one hold enable (every stage holds while it is
+low). The core takes ``adv_next``, the value that the enable has in the next
+cycle, and registers its own copies of it, one for each group of stages, so
+that no enable drives more than a few thousand flops. The unit that owns a
+hold domain (the validator on ingress, the framer and the tail on egress)
+drives ``adv_next`` from registers through a few gates and keeps its own
+``adv`` register, and every other unit of the domain that needs a large
+fanout takes ``adv_next`` in the same way.
 
 ================ ======================== ====================================
 Signal           Width                    Meaning
 ================ ======================== ====================================
-``adv``          1                        Pipeline advance.
+``adv_next``     1                        Hold enable of the next cycle.
 ``in_valid``     1                        Beat present.
 ``in_data``      ``128*NUM_SEG``          Secured layout, bus byte order.
 ``in_sop``       ``NUM_SEG``              Frame start.
