@@ -7,7 +7,12 @@ fixed operator list, and append the rows to dv/mutants/table.tsv. Rows already
 in the table are kept; a later draw only adds rows.
 
 run: apply each mutant of an enabled unit to a copy of the tree and run the
-test named in its row. A waived mutant is reported with its reason and not
+test named in its row. A row's line is found at its number, or else as the
+single line of the file that reads as its old text; a row whose text is gone
+or on several lines is reported GONE.
+
+check: report for every row whether its line is where the table says, has
+moved, or is GONE, without running anything. A waived mutant is reported with its reason and not
 run. A mutant is killed when that test fails on its own
 checks. A build error, a line that is gone or a wall-clock time-out is not a
 kill and fails the run, and so does a survivor unless it is waived in
@@ -133,6 +138,46 @@ def draw():
     print(f"draw: {len(added)} rows added, {len(table) + len(added)} in the table")
 
 
+def locate(lines, number, old):
+    """Find a row's line: at its number, else the single line that reads as its old text."""
+    index = number - 1
+    if 0 <= index < len(lines) and lines[index] == old:
+        return index, ""
+    hits = [position for position, text in enumerate(lines) if text == old]
+    if len(hits) == 1:
+        return hits[0], ""
+    if not hits:
+        return None, "the old text is no longer in the file"
+    return None, f"the old text is on {len(hits)} lines"
+
+
+def where(row):
+    """Report where a row's old text is now: same line, moved, or GONE."""
+    ident, _, _, path, number, old, _, _ = row
+    target = os.path.join(ROOT, path)
+    if not os.path.exists(target):
+        return ident, "GONE", f"{path} is no longer in the tree"
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index, note = locate(lines, int(number), old)
+    if index is None:
+        return ident, "GONE", note
+    if index + 1 == int(number):
+        return ident, "SAME", f"{path}:{number}"
+    return ident, "MOVED", f"{path}:{number} is now line {index + 1}"
+
+
+def check():
+    rows = read_tsv(TABLE)
+    gone = 0
+    for row in rows:
+        ident, result, note = where(row)
+        gone += result == "GONE"
+        print(f"{result} mutant {ident} {note}")
+    print(f"{len(rows) - gone} found, {gone} gone")
+    return 0
+
+
 def run_one(row):
     ident, unit, kind, path, number, old, new, test = row
     copy = os.path.join(WORK, ident)
@@ -141,9 +186,9 @@ def run_one(row):
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or lines[index] != old:
-        return ident, "GONE", "the line no longer reads as in the table"
+    index, note = locate(lines, int(number), old)
+    if index is None:
+        return ident, "GONE", note
     lines[index] = new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
@@ -204,9 +249,11 @@ def run():
 
 
 if __name__ == "__main__":
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        print("usage: mutants.py draw | run [unit ...]")
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check"):
+        print("usage: mutants.py draw | run [unit ...] | check")
         sys.exit(2)
+    if sys.argv[1] == "check":
+        sys.exit(check())
     if sys.argv[1] == "draw":
         draw()
         sys.exit(0)
