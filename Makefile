@@ -11,7 +11,7 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 #                 some units use only a subset of them
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants mutants-draw regs-header synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants mutants-draw regs-header synth pnr clean
 
 all: lint elab test
 
@@ -49,6 +49,9 @@ elab:
 
 model:
 	@scripts/run_model.sh model/orb_replay.m model/orb_interlock.m
+
+formal:
+	@python3 dv/formal/run_formal.py all
 
 mutants:
 	@python3 scripts/mutants.py run
