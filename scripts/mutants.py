@@ -12,7 +12,11 @@ single line of the file that reads as its old text; a row whose text is gone
 or on several lines is reported GONE.
 
 check: report for every row whether its line is where the table says, has
-moved, or is GONE, without running anything. A waived mutant is reported with its reason and not
+moved, or is GONE, without running anything.
+
+equiv: run the equivalence checks of dv/mutants/equiv/equiv.tsv (eqy, or an
+sby miter of the mutant copy against the original unit) and compare each
+result with the one recorded there. A waived mutant is reported with its reason and not
 run. A mutant is killed when that test fails on its own
 checks. A build error, a line that is gone or a wall-clock time-out is not a
 kill and fails the run, and so does a survivor unless it is waived in
@@ -178,6 +182,61 @@ def check():
     return 0
 
 
+EQUIV = os.path.join(ROOT, "dv", "mutants", "equiv")
+
+
+def equiv(idents):
+    """Run the equivalence runs of dv/mutants/equiv/equiv.tsv for the given mutants."""
+    table = {row[0]: row for row in read_tsv(TABLE)}
+    runs = [row for row in read_tsv(os.path.join(EQUIV, "equiv.tsv")) if not idents or row[0] in idents]
+    good = bad = 0
+    for ident, tool, run_file, task, expected, meaning in runs:
+        row = table[ident]
+        path, number, old, new = row[3], row[4], row[5], row[6]
+        work = os.path.join(WORK, f"equiv_{ident}_{task.strip('-') or tool}")
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gold"))
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gate"))
+        for name in os.listdir(EQUIV):
+            if not name.endswith(".tsv"):
+                shutil.copy(os.path.join(EQUIV, name), work)
+        target = os.path.join(work, "gate", os.path.basename(path))
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        index, note = locate(lines, int(number), old)
+        if index is None:
+            bad += 1
+            print(f"FAIL equiv {ident} {task}: {note}")
+            continue
+        lines[index] = new
+        text = "\n".join(lines)
+        with open(target, "w") as handle:
+            handle.write(text)
+        # A renamed copy lets a miter hold the original and the mutant side by side
+        stem = os.path.splitext(os.path.basename(path))[0]
+        renamed = re.sub(rf"\bmodule {stem}\b", f"module {stem}_{ident.lower()}", text)
+        with open(os.path.join(work, "gate", f"{stem}_{ident.lower()}.v"), "w") as handle:
+            handle.write(renamed)
+        if tool == "eqy":
+            command = ["eqy", "-j", "2", "-f", run_file]
+        else:
+            command = ["sby", "-f", run_file, task]
+        print(f"equiv: {ident} {tool} {run_file} {task} started", flush=True)
+        proc = subprocess.run(command, cwd=work, capture_output=True, text=True)
+        with open(os.path.join(work, "run.log"), "w") as handle:
+            handle.write(proc.stdout + proc.stderr)
+        done = re.search(r"DONE \((\w+), rc=\d+\)", proc.stdout + proc.stderr)
+        status = done.group(1) if done else "ERROR"
+        if status == expected:
+            good += 1
+            print(f"PASS equiv {ident} {task} ended {status} as expected: {meaning}")
+        else:
+            bad += 1
+            print(f"FAIL equiv {ident} {task} ended {status}, expected {expected}")
+    print(f"{good} passed, {bad} failed")
+    return 0 if bad == 0 else 1
+
+
 def run_one(row):
     ident, unit, kind, path, number, old, new, test = row
     copy = os.path.join(WORK, ident)
@@ -249,9 +308,11 @@ def run():
 
 
 if __name__ == "__main__":
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check"):
-        print("usage: mutants.py draw | run [unit ...] | check")
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check", "equiv"):
+        print("usage: mutants.py draw | run [unit ...] | check | equiv [id ...]")
         sys.exit(2)
+    if sys.argv[1] == "equiv":
+        sys.exit(equiv(set(sys.argv[2:])))
     if sys.argv[1] == "check":
         sys.exit(check())
     if sys.argv[1] == "draw":

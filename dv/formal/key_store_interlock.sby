@@ -1,20 +1,26 @@
 [tasks]
-write
-response
+write write_model
+response response_model
+write_bmc write_model
+response_bmc response_model
 
 [options]
 write: mode prove
 write: depth 8
-response: depth 14
 response: mode prove
+response: depth 14
+write_bmc: mode bmc
+write_bmc: depth 14
+response_bmc: mode bmc
+response_bmc: depth 180
 
 [engines]
-write: smtbmc bitwuzla
-response: smtbmc bitwuzla
+~response_bmc: smtbmc bitwuzla
+response_bmc: smtbmc yices
 
 [script]
-write: read_slang -I . orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
-response: read_slang -I . -G CHECK_RESPONSE=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+write_model: read_slang -I . orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+response_model: read_slang -I . -G CHECK_RESPONSE=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
 prep -top orb_key_store_interlock_formal
 
 [files]

@@ -224,7 +224,7 @@ module orb_tx_sa_pn_formal #(
   end
 
   always @(posedge clk) begin
-    if (!rst && !READ) begin
+    if (!rst) begin
       assert (al_pn_ok);
       assert (!chain_have || state_pn > {1'b0, chain_pn});
       assert (!chain_have || installed_reg);

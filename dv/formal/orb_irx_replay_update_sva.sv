@@ -1,0 +1,105 @@
+// Replay state update assertions
+
+`include "orb_macsec_defs.vh"
+
+module orb_irx_replay_update_sva #(
+    parameter int NUM_RXSA = 512,
+    parameter int MAX_SOF  = 2
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         adv,
+    input logic                         tok_valid,
+    input logic [        `ORB_SA_W-1:0] tok_sa,
+    input logic [          MAX_SOF-1:0] lane_valid,
+    input logic [          MAX_SOF-1:0] lane_open,
+    input logic [          MAX_SOF-1:0] lane_replay,
+    input logic [          MAX_SOF-1:0] lane_late,
+    input logic [          MAX_SOF-1:0] lane_check,
+    input logic [          MAX_SOF-1:0] lane_icv_ok,
+    input logic [          MAX_SOF-1:0] lane_in_err,
+    input logic [MAX_SOF*`ORB_SA_W-1:0] lane_sa,
+    input logic                         park_valid,
+    input logic [        `ORB_SA_W-1:0] park_sa,
+    input logic [                 63:0] low_mem    [NUM_RXSA],
+    input logic [                 63:0] next_mem   [NUM_RXSA]
+);
+
+  // Events of this cycle per SA: a good frame, or a commit applied now or
+  // released from the park
+  logic [NUM_RXSA-1:0] good_frame;
+  logic [NUM_RXSA-1:0] commit;
+  always_comb begin
+    good_frame = '0;
+    commit = '0;
+    if (adv) begin
+      for (int lane = 0; lane < MAX_SOF; lane++) begin
+        if (lane_valid[lane] && lane_replay[lane] && lane_check[lane] && lane_icv_ok[lane] &&
+            !lane_in_err[lane] && !lane_late[lane] &&
+            lane_sa[lane*`ORB_SA_W+:`ORB_SA_W] < NUM_RXSA)
+          good_frame[lane_sa[lane*`ORB_SA_W+:`ORB_SA_W]] = 1'b1;
+      end
+      if (tok_valid && tok_sa < NUM_RXSA) commit[tok_sa] = 1'b1;
+      if (lane_valid[0] && lane_open[0] && park_valid && park_sa < NUM_RXSA) commit[park_sa] = 1'b1;
+    end
+  end
+
+  // Compare every SA with its value a cycle ago
+  logic [63:0] low_prev[NUM_RXSA];
+  logic [63:0] next_prev[NUM_RXSA];
+  logic [NUM_RXSA-1:0] good_prev;
+  logic [NUM_RXSA-1:0] commit_prev;
+  logic primed;
+  logic [NUM_RXSA-1:0] moved;
+  logic [NUM_RXSA-1:0] fell;
+
+  always_ff @(posedge clk) begin
+    primed <= !rst;
+    good_prev <= good_frame;
+    commit_prev <= commit;
+    for (int s = 0; s < NUM_RXSA; s++) begin
+      low_prev[s]  <= low_mem[s];
+      next_prev[s] <= next_mem[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_RXSA; s++) begin
+      moved[s] = low_mem[s] != low_prev[s] || next_mem[s] != next_prev[s];
+      fell[s]  = low_mem[s] < low_prev[s] || next_mem[s] < next_prev[s];
+    end
+  end
+
+  a_move_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      primed |-> (moved & ~good_prev & ~commit_prev) == '0)
+  else $error("%m: replay state moved without a good frame or a commit");
+
+  a_no_fall :
+  assert property (@(posedge clk) disable iff (rst) primed |-> (fell & ~commit_prev) == '0)
+  else $error("%m: replay state fell without a commit");
+
+endmodule
+
+bind orb_irx_replay orb_irx_replay_update_sva #(
+    .NUM_RXSA(NUM_RXSA),
+    .MAX_SOF (MAX_SOF)
+) u_replay_update_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .adv        (adv),
+    .tok_valid  (tok_valid),
+    .tok_sa     (tok_sa),
+    .lane_valid (lane_valid),
+    .lane_open  (lane_open),
+    .lane_replay(lane_replay),
+    .lane_late  (lane_late),
+    .lane_check (lane_check),
+    .lane_icv_ok(lane_icv_ok),
+    .lane_in_err(lane_in_err),
+    .lane_sa    (lane_sa),
+    .park_valid (park_valid_reg),
+    .park_sa    (park_sa_reg),
+    .low_mem    (low_mem),
+    .next_mem   (next_mem)
+);

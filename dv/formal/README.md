@@ -1,0 +1,107 @@
+# Formal proofs
+
+The proofs check three rules of the specification on the RTL units
+themselves, at reduced sizes, with SymbiYosys. Each harness drives the unit's
+ports freely, restricts them only by the interface rules of
+`doc/internals.rst`, and states the rule as immediate assertions on helper
+state kept beside the unit. You run them all with
+
+    make formal
+
+which runs every proof of `proofs.tsv` and every planted fault of
+`faults.tsv` (two runs at a time, `FORMAL_JOBS` to change it) on copies of
+`rtl/` under `build/formal/`, and ends with `N passed, N failed`. A proof
+passes only when sby ends with PASS. A time-out (`FORMAL_TIMEOUT`, 300 s a
+run), an error or an undecided proof is a failure.
+`dv/formal/run_formal.py proofs` or `faults` runs one half, and proof names
+after it select rows.
+
+## Proofs
+
+| Proof | Unit and size | Method | Rule |
+|---|---|---|---|
+| `tx_sa_issue_pn32` | `orb_tx_sa`, `NUM_SEG` 1, `MAX_SOF` 2, `NUM_SECY` 1 | k-induction, depth 6 | Every PN issued to an SA rises strictly, also between the two starts of one beat, and stays at or below 2^32-1 for a 32-bit suite |
+| `tx_sa_issue_pn64` | as above, XPN SecY | k-induction, depth 6 | As above for XPN, so the PN never wraps past 2^64-1 |
+| `tx_sa_read_pn32` | as above | k-induction, depth 10 | `nextPN` as read never falls and never passes 2^32-1 |
+| `tx_sa_read_pn64` | as above, XPN SecY | k-induction, depth 10 | `nextPN` as read never falls, so it never wraps |
+| `key_store_write` | `orb_key_store` with its install engines, `MAX_SOF` 2, 4 transmit and 8 receive slots, `INFLIGHT_W` 3 | k-induction, depth 8 | No key, salt, SSCI or H power of a slot is written while a frame counted on that slot is in flight, both directions |
+| `key_store_response` | as above | k-induction, depth 14 | A held install offers its `SA_VALID` token at most 12 cycles after its slot has drained and its H powers are ready, and completes in the cycle the token is taken |
+| `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a cycle with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
+| `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
+
+The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
+for it. Each proof watches one SA or slot chosen freely by the solver and
+held constant, so it covers every SA of the reduced table.
+
+The SA state is read through the unit's own state read port
+(`sa_rd_addr` held on the watched SA), so the `tx_sa_read` and `irx_replay`
+proofs see what a register read would return, one cycle after the state.
+
+### Environment
+
+The harnesses assume only the rules that the units rely on.
+
+| Proof | Assumptions |
+|---|---|
+| `tx_sa_*` | One install (`SA_VALID` token) of the watched SA per run, with an initial PN of 1 or more and, for a 32-bit suite, `PN_HI` zero. `SECY` tokens of the watched SA's SecY keep one PN width. |
+| `key_store_*` | Slot indices within the build. A frame retires only from a slot with a frame in flight, and no count passes `2^INFLIGHT_W-1`. The selection stage acknowledges an install's `SA_INVAL` token once, in a later cycle than the token was taken, and selects that slot no more after the acknowledgement until the `SA_VALID` token is taken. |
+| `irx_replay_*` | SA indices within the table. Only the first lane closes the frame open at the stage, with that frame's SA and replay flag, and the open frame stays the same from beat to beat until it is closed. |
+
+The response proof measures from the cycle in which the slot has no frame in
+flight, the acknowledgement has come, and the engine's H powers are ready
+(`calc_done_reg`). Key expansion and the H powers take a fixed time from the
+command (the installs of `install_large` complete 151 to 162 cycles after
+the command). That time is not part of the proof, because a proof from the
+command needs more than 150 steps, which no engine reached in the time
+allowed.
+
+### Induction invariants
+
+k-induction needs a few invariants that tie the harness to the unit's state.
+They are asserted like the rules, so a wrong one fails the proof.
+
+| Proof | Internal signals used |
+|---|---|
+| `tx_sa_*` | `next_pn_reg`, `in_use_reg`, `al_pn_reg`, `al_in_use_reg`, `al_valid_reg`, `al_sa`, `pol_tok_reg`, `rd_tok_reg` |
+| `key_store_*` | `gen_dir[*].count_reg`, `sel_valid_reg`, `sel_sa_reg`, `ret_valid_reg`, `ret_sa_reg`, `wr_en_dir`, `wr_addr_dir`, and the engine's `state_reg`, `slot_reg`, `op_reg`, `calc_done_reg` |
+| `irx_replay_*` | none |
+
+When a unit is rewritten, these names are the part of a harness that you
+update. The rules themselves use only ports.
+
+## Planted faults
+
+Every row of `faults.tsv` is a deliberate test bug. It is planted in a copy
+of the unit under `build/formal/`, never in `rtl/`, to show that its proof
+can fail. The copy runs the bounded (`_bmc`) task of the proof, which has to
+end with a counterexample from reset. The response fault only shows once key
+expansion has ended, more than 150 cycles after reset, so that row runs the
+induction task and counts a failed induction step on the fault's assertion.
+
+| Proof | Planted fault (deliberate test bug) | File |
+|---|---|---|
+| `tx_sa_issue_pn32` | Two starts of one SA in a beat take the same PN | `rtl/orb_tx_sa.v` |
+| `tx_sa_issue_pn64` | An XPN SA goes on past PN 2^64-1 | `rtl/orb_tx_sa.v` |
+| `tx_sa_read_pn32` | `nextPN` steps back after an allocation | `rtl/orb_tx_sa.v` |
+| `tx_sa_read_pn64` | `nextPN` steps back after an allocation | `rtl/orb_tx_sa.v` |
+| `key_store_write` | The engine writes once the settle time ends, without waiting for the drain | `rtl/orb_install_engine.v` |
+| `key_store_response` | A 256-bit install never leaves the write state | `rtl/orb_install_engine.v` |
+| `irx_replay_lanes2` | A frame with an input error still updates the replay state | `rtl/orb_irx_replay.v` |
+| `irx_replay_lanes1` | `lowestPN` follows `nextPN` minus the window even when that is lower | `rtl/orb_irx_replay.v` |
+
+A fault row names its line by its full text. If the line is gone or appears
+more than once after a redesign, the row fails and has to be redrawn.
+
+## Concurrent assertions
+
+Each rule is also written as concurrent SVA in a checker bound to its unit,
+for simulation:
+
+| Checker | Unit | Test it runs in |
+|---|---|---|
+| `orb_tx_sa_pn_sva.sv` | `orb_tx_sa` | `etx_tx_sa_l` |
+| `orb_key_store_interlock_sva.sv` | `orb_key_store` | `install_large` |
+| `orb_irx_replay_update_sva.sv` | `orb_irx_replay` | `irx_validator_mixed_l` |
+
+`run_sva.sh` builds those three tests with the checker added to their
+sources, in their own directories under `build/formal/sva/`, and runs them.
