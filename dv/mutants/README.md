@@ -13,3 +13,18 @@ build or its line is gone, and a later draw only adds rows.
 named in its row. A unit is listed there once its own tests pass. A mutant
 that the test does not catch fails the run unless `waivers.tsv` gives a
 reason (two at the most). A waived mutant is not run. A survivor that is not yet answered by a test or a proof is listed in `known.tsv` and reported as skipped.
+
+When the RTL is rewritten, `run` finds a row's line at its number or, if that
+line has changed, as the single line of the file that reads as the row's old
+text. A row whose text is gone or appears on several lines is reported GONE.
+`scripts/mutants.py check` lists every row as SAME, MOVED or GONE without
+running anything.
+
+`scripts/mutants.py equiv` runs the equivalence checks of `equiv/equiv.tsv`.
+Each one copies `rtl/` twice under `build/mutants/`, plants the mutant in the
+second copy (and in a copy of the file whose module is renamed with the
+mutant's id, for a miter), and runs `eqy` or an sby miter from `equiv/`. It
+passes when the tool ends as recorded in the table. A survivor shown
+equivalent this way stays in `known.tsv` with its check named there, because
+`waivers.tsv` already holds two waivers.
+
