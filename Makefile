@@ -11,7 +11,7 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 #                 some units use only a subset of them
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants mutants-draw regs-header synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants mutants-draw regs-header synth pnr coverage clean
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ mutants-draw:
 
 regs-header:
 	@python3 scripts/gen_regs_header.py rtl/orb_macsec_defs.vh sw/orb_macsec_regs.h
+
+# Line and branch coverage of every test list, outside CI
+coverage:
+	@scripts/run_coverage.sh
 
 synth:
 	@scripts/run_synth.sh
