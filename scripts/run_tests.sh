@@ -2,8 +2,8 @@
 # Run the test lists and print a pass/fail summary
 #
 # Each list file runs in order, and the list files of a folder run in
-# parallel, because tests of one list share build folders and tests of
-# different lists never do.
+# parallel, up to one list per core, because tests of one list share build
+# folders and tests of different lists never do.
 set -u
 target=${1:-dv/lists}
 filter=${2:-}
@@ -25,15 +25,24 @@ run_list() {
   done <"$list"
 }
 
+# Start the top-level lists first, because they hold the longest runs
 if [ -d "$target" ]; then
-  lists=$(ls "$target"/*.list | grep -v "/long.list$")
+  lists=$( (ls "$target"/tb_*.list 2>/dev/null; ls "$target"/*.list) | grep -v "/long.list$" | awk '!seen[$0]++')
 else
   lists=$target
 fi
 
+# Run as many lists at once as the machine has cores
+jobs=$(nproc 2>/dev/null || echo 2)
 results=$(mktemp)
+running=0
 for list in $lists; do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
   run_list "$list" | tee -a "$results" &
+  running=$((running + 1))
 done
 wait
 
