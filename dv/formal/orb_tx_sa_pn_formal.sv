@@ -3,11 +3,12 @@
 `include "orb_macsec_defs.vh"
 
 module orb_tx_sa_pn_formal #(
-    parameter integer NUM_SEG  = 1,
-    parameter integer MAX_SOF  = 2,
-    parameter integer NUM_SECY = 1,
-    parameter integer XPN      = 0,
-    parameter integer READ     = 0
+    parameter integer NUM_SEG    = 1,
+    parameter integer MAX_SOF    = 2,
+    parameter integer NUM_SECY   = 1,
+    parameter integer XPN        = 0,
+    parameter integer READ       = 0,
+    parameter integer INVARIANTS = 1
 ) (
     input wire                            clk,
     input wire                            adv,
@@ -224,7 +225,7 @@ module orb_tx_sa_pn_formal #(
   end
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && INVARIANTS) begin
       assert (al_pn_ok);
       assert (!chain_have || state_pn > {1'b0, chain_pn});
       assert (!chain_have || installed_reg);

@@ -1,12 +1,12 @@
 [tasks]
-issue32 short issue32_model
-issue64 short issue64_model
-read32 long read32_model
-read64 long read64_model
-issue32_bmc bmc issue32_model
-issue64_bmc bmc issue64_model
-read32_bmc bmc read32_model
-read64_bmc bmc read64_model
+issue32 short
+issue64 short
+read32 long
+read64 long
+issue32_bmc bmc
+issue64_bmc bmc
+read32_bmc bmc
+read64_bmc bmc
 
 [options]
 ~bmc: mode prove
@@ -19,10 +19,14 @@ bmc: depth 12
 smtbmc bitwuzla
 
 [script]
-issue32_model: read_slang -I . -G XPN=0 -G READ=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
-issue64_model: read_slang -I . -G XPN=1 -G READ=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
-read32_model: read_slang -I . -G XPN=0 -G READ=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
-read64_model: read_slang -I . -G XPN=1 -G READ=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+issue32: read_slang -I . -G XPN=0 -G READ=0 -G INVARIANTS=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+issue32_bmc: read_slang -I . -G XPN=0 -G READ=0 -G INVARIANTS=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+issue64: read_slang -I . -G XPN=1 -G READ=0 -G INVARIANTS=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+issue64_bmc: read_slang -I . -G XPN=1 -G READ=0 -G INVARIANTS=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+read32: read_slang -I . -G XPN=0 -G READ=1 -G INVARIANTS=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+read32_bmc: read_slang -I . -G XPN=0 -G READ=1 -G INVARIANTS=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+read64: read_slang -I . -G XPN=1 -G READ=1 -G INVARIANTS=1 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
+read64_bmc: read_slang -I . -G XPN=1 -G READ=1 -G INVARIANTS=0 orb_tx_sa.v orb_tx_sa_pn_formal.sv --top orb_tx_sa_pn_formal
 prep -top orb_tx_sa_pn_formal
 
 [files]
