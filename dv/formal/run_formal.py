@@ -113,17 +113,21 @@ def main():
     faults = read_tsv(os.path.join(HERE, "faults.tsv"))
     os.makedirs(WORK, exist_ok=True)
     start = time.time()
-    jobs = []
+    results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
         if what in ("proofs", "all"):
-            jobs += [pool.submit(run_proof, row) for name, row in proofs.items() if not only or name in only]
+            jobs = [pool.submit(run_proof, row) for name, row in proofs.items() if not only or name in only]
+            results += [job.result() for job in jobs]
+            print(f"formal: proofs took {time.time() - start:.0f} s wall clock", flush=True)
         if what in ("faults", "all"):
-            jobs += [
+            middle = time.time()
+            jobs = [
                 pool.submit(run_fault, index, row, proofs)
                 for index, row in enumerate(faults)
                 if not only or row[0] in only
             ]
-        results = [job.result() for job in jobs]
+            results += [job.result() for job in jobs]
+            print(f"formal: planted faults took {time.time() - middle:.0f} s wall clock", flush=True)
     passed = sum(1 for ok, _ in results if ok)
     failed = len(results) - passed
     for _, line in results:

@@ -29,6 +29,27 @@ after it select rows.
 | `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a cycle with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
 | `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
 
+### Results
+
+`make formal` on the merged design, two runs at a time, took 315 s of wall
+clock (about 190 s for the eight proofs alone) and ended `14 passed, 2
+failed`.
+
+| Proof | Result | Time |
+|---|---|---|
+| `tx_sa_issue_pn32` | PASS | 33 s |
+| `tx_sa_issue_pn64` | PASS | 31 s |
+| `tx_sa_read_pn32` | FAIL, `nextPN` reads 2^32 after PN 2^32-1 is used | 62 s |
+| `tx_sa_read_pn64` | FAIL, `nextPN` reads 0 after PN 2^64-1 is used | 104 s |
+| `key_store_write` | PASS | 40 s |
+| `key_store_response` | PASS | 72 s |
+| `irx_replay_lanes2` | PASS | 23 s |
+| `irx_replay_lanes1` | PASS | 6 s |
+
+The two read failures are the behaviour listed under known issues in
+`README.md`, which the SA state rules of `doc/interface.rst` no longer allow.
+Every planted fault below was caught.
+
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
 for it. Each proof watches one SA or slot chosen freely by the solver and
 held constant, so it covers every SA of the reduced table.
