@@ -1,7 +1,9 @@
-# AES lane against FIPS 197 vectors and OpenSSL
+# AES lane against FIPS 197 vectors and OpenSSL, and the S-box on every input
 
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/aes/lane
+SBOX_BUILD := $(ROOT)/build/aes/sbox
+TEST ?= lane
 SEED ?= lane_random
 BLOCKS ?= 4000
 STALL ?= 30
@@ -21,13 +23,30 @@ SOURCES := $(ROOT)/dv/unit/aes_common/orb_aes_tb_pkg.sv \
 	$(ROOT)/dv/unit/aes_lane/tb_aes_lane.sv \
 	$(ROOT)/dv/common/orb_openssl_dpi.c
 
-.PHONY: run build clean
+.PHONY: run run-lane run-sbox build clean
 
-run: build
+run: run-$(TEST)
+
+run-lane: build
 	@echo "running tb_aes_lane with SEED=$(SEED)"
 	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_lane +seed=$(SEED) +blocks=$(BLOCKS) \
 		+stall=$(STALL) +kat=dv/tests/cases/aes_fips197_kat.txt | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q -e '^FAIL' -e '^%Error' $(BUILD)/run_$(SEED).log
+
+# The table reference is generated from the S-box definition
+run-sbox: $(SBOX_BUILD)/tb_aes_sbox
+	@echo "running tb_aes_sbox"
+	timeout 60 $(SBOX_BUILD)/tb_aes_sbox | tee $(SBOX_BUILD)/run.log
+	@grep -qx PASS $(SBOX_BUILD)/run.log && ! grep -q -e '^FAIL' -e '^%Error' $(SBOX_BUILD)/run.log
+
+$(SBOX_BUILD)/orb_aes_sbox_table.v: $(ROOT)/scripts/gen_aes_sbox.py
+	@mkdir -p $(SBOX_BUILD)
+	python3 $< $@
+
+$(SBOX_BUILD)/tb_aes_sbox: $(ROOT)/rtl/orb_aes_sbox.v $(SBOX_BUILD)/orb_aes_sbox_table.v \
+		$(ROOT)/dv/unit/aes_lane/tb_aes_sbox.sv
+	$(VERILATOR) --binary --timing -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
+		-o tb_aes_sbox -CFLAGS -O2 $^
 
 build: $(BUILD)/tb_aes_lane
 
@@ -37,4 +56,4 @@ $(BUILD)/tb_aes_lane: $(SOURCES)
 	$(VERILATOR) $(VFLAGS) $(SOURCES)
 
 clean:
-	rm -rf $(BUILD)
+	rm -rf $(BUILD) $(SBOX_BUILD)
