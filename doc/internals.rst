@@ -211,6 +211,20 @@ drives ``adv_next`` from registers through a few gates and keeps its own
 ``adv`` register, and every other unit of the domain that needs a large
 fanout takes ``adv_next`` in the same way.
 
+The copies have no reset and load ``adv_next`` in every cycle, reset
+included, so the enable of a cycle is always the ``adv_next`` of the cycle
+before. An owner that resets its own ``adv`` register must hold ``adv_next``
+at that register's reset value while ``rst`` is high. Inside the core, the
+keystream farm, GHASH, the multipliers, every delay stage and every AES round
+register their own copies in the same way.
+
+Reset clears every control bit in flight in the core: the valid bits, the
+``sop``, ``dlast`` and tag marks, the descriptor fields and ``in_user``. No
+beat, tag or user bit that entered before a reset leaves after it, and a beat
+can enter in the first cycle after reset ends. Data, keys, H powers, tags as
+computed and the AES lanes are not reset, because the reset control bits mask
+them.
+
 ================ ======================== ====================================
 Signal           Width                    Meaning
 ================ ======================== ====================================

@@ -5,7 +5,7 @@ module orb_aes_data_pipe #(
     parameter SELECT_W = 1
 ) (
     input  wire                    clk,
-    input  wire                    adv,
+    input  wire                    adv_next,
     input  wire [           127:0] in_block,
     input  wire [           127:0] in_first_key,
     input  wire [    SELECT_W-1:0] in_select,
@@ -14,21 +14,29 @@ module orb_aes_data_pipe #(
     output wire [           127:0] out_block
 );
 
-  wire [       127:0] state      [0:14];
-  wire [SELECT_W-1:0] select     [0:14];
-  wire                k256       [0:14];
+  wire [       127:0] state         [0:14];
+  wire [SELECT_W-1:0] select        [0:14];
+  wire                k256          [0:14];
 
-  wire [       127:0] sub_state  [1:14];
-  wire [SELECT_W-1:0] sub_select [1:14];
-  wire                sub_k256   [1:14];
+  wire [       127:0] sub_state     [1:14];
+  wire [SELECT_W-1:0] sub_select    [1:14];
+  wire                sub_k256      [1:14];
 
   reg  [       127:0] state_reg;
   reg  [SELECT_W-1:0] select_reg;
   reg                 k256_reg;
+  reg                 first_adv_reg;
+
+  // Copy the hold enable for the first stage and for each round. The keep
+  // attribute stops synthesis from merging the copies back into one.
+  (* keep *)
+  always @(posedge clk) begin
+    first_adv_reg <= adv_next;
+  end
 
   // Add the first round key
   always @(posedge clk) begin
-    if (adv) begin
+    if (first_adv_reg) begin
       state_reg  <= in_block ^ in_first_key;
       select_reg <= in_select;
       k256_reg   <= in_k256;
@@ -44,6 +52,12 @@ module orb_aes_data_pipe #(
   generate
     for (round = 1; round <= 14; round = round + 1) begin : gen_round
       wire [NUM_KEY*128-1:0] keys_of_round;
+      reg                    adv_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        adv_reg <= adv_next;
+      end
 
       for (key = 0; key < NUM_KEY; key = key + 1) begin : gen_key
         assign keys_of_round[key*128+:128] = round_keys[key*1792+128*(round-1)+:128];
@@ -54,7 +68,7 @@ module orb_aes_data_pipe #(
           .SELECT_W(SELECT_W)
       ) sub_stage (
           .clk       (clk),
-          .adv       (adv),
+          .adv       (adv_reg),
           .in_state  (state[round-1]),
           .in_select (select[round-1]),
           .in_k256   (k256[round-1]),
@@ -69,7 +83,7 @@ module orb_aes_data_pipe #(
           .SELECT_W(SELECT_W)
       ) mix_stage (
           .clk       (clk),
-          .adv       (adv),
+          .adv       (adv_reg),
           .in_state  (sub_state[round]),
           .in_select (sub_select[round]),
           .in_k256   (sub_k256[round]),

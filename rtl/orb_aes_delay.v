@@ -2,27 +2,55 @@
 
 module orb_aes_delay #(
     parameter WIDTH = 1,
-    parameter DEPTH = 1
+    parameter DEPTH = 1,
+    parameter RESET = 0
 ) (
     input  wire             clk,
-    input  wire             adv,
+    // Reset is only used with RESET set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire             rst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire             adv_next,
     input  wire [WIDTH-1:0] in_data,
     output wire [WIDTH-1:0] out_data
 );
 
-  reg [WIDTH-1:0] stage_reg[0:DEPTH-1];
+  wire [WIDTH*(DEPTH+1)-1:0] chain;
 
-  integer i;
+  assign chain[WIDTH-1:0] = in_data;
 
-  always @(posedge clk) begin
-    if (adv) begin
-      stage_reg[0] <= in_data;
-      for (i = 1; i < DEPTH; i = i + 1) begin
-        stage_reg[i] <= stage_reg[i-1];
+  // Give every stage its own copy of the hold enable
+  genvar stage;
+  generate
+    for (stage = 0; stage < DEPTH; stage = stage + 1) begin : gen_stage
+      reg             adv_reg;
+      reg [WIDTH-1:0] stage_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        adv_reg <= adv_next;
       end
-    end
-  end
 
-  assign out_data = stage_reg[DEPTH-1];
+      if (RESET != 0) begin : gen_reset
+        always @(posedge clk) begin
+          if (rst) begin
+            stage_reg <= {WIDTH{1'b0}};
+          end else if (adv_reg) begin
+            stage_reg <= chain[stage*WIDTH+:WIDTH];
+          end
+        end
+      end else begin : gen_plain
+        always @(posedge clk) begin
+          if (adv_reg) begin
+            stage_reg <= chain[stage*WIDTH+:WIDTH];
+          end
+        end
+      end
+
+      assign chain[(stage+1)*WIDTH+:WIDTH] = stage_reg;
+    end
+  endgenerate
+
+  assign out_data = chain[DEPTH*WIDTH+:WIDTH];
 
 endmodule

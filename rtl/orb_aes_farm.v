@@ -9,7 +9,7 @@ module orb_aes_farm #(
 ) (
     input  wire                           clk,
     input  wire                           rst,
-    input  wire                           adv,
+    input  wire                           adv_next,
     input  wire                           in_valid,
     input  wire [            NUM_SEG-1:0] in_sop,
     input  wire [            NUM_SEG-1:0] in_dlast,
@@ -32,7 +32,7 @@ module orb_aes_farm #(
   localparam BLOCK_W = 12;
   localparam ENTRY_W = 384;
   localparam LANE_LATENCY = `ORB_AES_LANE_LATENCY;
-  localparam SIDE_W = NUM_SEG * 20 + MAX_SOF * (SEG_W + 1);
+  localparam SIDE_W = NUM_SEG * 20 + MAX_SOF * (SEG_W + 1) + 1;
 
   // Descriptor fields the farm uses
   localparam F_GCM_EN = 0;
@@ -54,6 +54,10 @@ module orb_aes_farm #(
   reg  [  MAX_SOF*FIELD_W-1:0] s0_field_reg;
   reg  [MAX_SOF*`ORB_SA_W-1:0] s0_sa_reg;
   reg                          open_live_reg;
+  reg                          s0_adv_reg;
+  reg                          s1_adv_reg;
+  reg                          s2_adv_reg;
+  reg                          out_adv_reg;
 
   wire [  MAX_SOF*FIELD_W-1:0] in_field;
   wire [MAX_SOF*`ORB_SA_W-1:0] in_sa;
@@ -80,16 +84,38 @@ module orb_aes_farm #(
     end
   endgenerate
 
+  // Copy the hold enable for each stage. The keep attribute stops synthesis
+  // from merging the copies back into one.
+  (* keep *)
   always @(posedge clk) begin
-    if (rst) begin
-      s0_valid_reg <= 1'b0;
-    end else if (adv) begin
-      s0_valid_reg <= in_valid;
-    end
+    s0_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    s1_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    s2_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    out_adv_reg <= adv_next;
   end
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (rst) begin
+      s0_valid_reg     <= 1'b0;
+      s0_sop_reg       <= {NUM_SEG{1'b0}};
+      s0_dlast_reg     <= {NUM_SEG{1'b0}};
+      s0_dlast_pos_reg <= {(4 * NUM_SEG) {1'b0}};
+      s0_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
+      s0_sa_reg        <= {(MAX_SOF * `ORB_SA_W) {1'b0}};
+    end else if (s0_adv_reg) begin
+      s0_valid_reg     <= in_valid;
       s0_sop_reg       <= in_sop;
       s0_dlast_reg     <= in_dlast;
       s0_dlast_pos_reg <= in_dlast_pos;
@@ -166,13 +192,13 @@ module orb_aes_farm #(
   always @(posedge clk) begin
     if (rst) begin
       open_live_reg <= 1'b0;
-    end else if (adv && s0_valid_reg) begin
+    end else if (s0_adv_reg && s0_valid_reg) begin
       open_live_reg <= s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1];
     end
   end
 
   // Read the key of every GCM start. Frames without GCM_EN carry no valid SA, so they skip the read.
-  assign key_rd_en   = s0_start_gcm & {MAX_SOF{adv}};
+  assign key_rd_en   = s0_start_gcm & {MAX_SOF{s1_adv_reg}};
   assign key_rd_addr = s0_sa_reg;
 
   // Counter and mask stage
@@ -193,14 +219,17 @@ module orb_aes_farm #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s1_valid_reg <= 1'b0;
-    end else if (adv) begin
-      s1_valid_reg <= s0_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv) begin
+      s1_valid_reg     <= 1'b0;
+      s1_sop_reg       <= {NUM_SEG{1'b0}};
+      s1_dlast_reg     <= {NUM_SEG{1'b0}};
+      s1_dlast_pos_reg <= {(4 * NUM_SEG) {1'b0}};
+      s1_live_reg      <= {NUM_SEG{1'b0}};
+      s1_frame_reg     <= {(NUM_SEG * FRAME_W) {1'b0}};
+      s1_start_seg_reg <= {(MAX_SOF * SEG_W) {1'b0}};
+      s1_start_gcm_reg <= {MAX_SOF{1'b0}};
+      s1_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
+    end else if (s1_adv_reg) begin
+      s1_valid_reg     <= s0_valid_reg;
       s1_sop_reg       <= s0_sop;
       s1_dlast_reg     <= s0_dlast;
       s1_dlast_pos_reg <= s0_dlast_pos_reg;
@@ -286,7 +315,11 @@ module orb_aes_farm #(
   wire s1_open_end = s1_live_reg[NUM_SEG-1] && !s1_dlast_reg[NUM_SEG-1];
 
   always @(posedge clk) begin
-    if (adv && s1_valid_reg && s1_open_end) begin
+    if (rst) begin
+      open_block_reg <= {BLOCK_W{1'b0}};
+      open_conf_reg  <= 1'b0;
+      open_shift_reg <= 4'd0;
+    end else if (s1_adv_reg && s1_valid_reg && s1_open_end) begin
       open_block_reg <= s1_last_block + 1'b1;
       open_conf_reg  <= frame_conf[s1_last_frame];
       open_shift_reg <= frame_shift[s1_last_frame*4+:4];
@@ -352,39 +385,60 @@ module orb_aes_farm #(
   reg [               95:0] open_iv_reg;
   reg                       open_k256_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      s2_valid_reg <= 1'b0;
-    end else if (adv) begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
   always @(posedge clk) begin : feed_lanes
     integer s;
-    if (adv) begin
+    if (rst) begin
+      s2_valid_reg      <= 1'b0;
+      s2_frame_reg      <= {(NUM_SEG * FRAME_W) {1'b0}};
+      s2_counter_reg    <= {(NUM_SEG * BLOCK_W) {1'b0}};
+      s2_open_end_reg   <= 1'b0;
+      s2_last_frame_reg <= {FRAME_W{1'b0}};
+      s2_side_reg       <= {SIDE_W{1'b0}};
+      s2_k256_reg       <= {MAX_SOF{1'b0}};
+    end else if (s2_adv_reg) begin
+      s2_valid_reg      <= s1_valid_reg;
       s2_frame_reg      <= s1_frame_reg;
       s2_counter_reg    <= s1_counter;
-      s2_iv_reg         <= s1_iv;
       s2_open_end_reg   <= s1_open_end;
       s2_last_frame_reg <= s1_last_frame;
-      s2_side_reg       <= {s1_start_gcm_reg, s1_start_seg_reg, s1_shift, s1_mask};
+      s2_side_reg       <= {s1_valid_reg, s1_start_gcm_reg, s1_start_seg_reg, s1_shift, s1_mask};
       for (s = 0; s < MAX_SOF; s = s + 1) begin
-        s2_key_reg[s*256+:256] <= key_now[s*ENTRY_W+:256];
         s2_k256_reg[s] <= s1_field_reg[s*FIELD_W+F_K256];
       end
     end
   end
 
+  always @(posedge clk) begin : feed_keys
+    integer s;
+    if (s2_adv_reg) begin
+      s2_iv_reg <= s1_iv;
+      for (s = 0; s < MAX_SOF; s = s + 1) begin
+        s2_key_reg[s*256+:256] <= key_now[s*ENTRY_W+:256];
+      end
+    end
+  end
+
   // Keep the key and IV of the frame left open
+  wire open_take = s2_valid_reg && s2_open_end_reg && s2_last_frame_reg != 0;
+
+  always @(posedge clk) begin : keep_open_flag
+    integer s;
+    if (rst) begin
+      open_k256_reg <= 1'b0;
+    end else if (s2_adv_reg && open_take) begin
+      for (s = 0; s < MAX_SOF; s = s + 1) begin
+        if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) open_k256_reg <= s2_k256_reg[s];
+      end
+    end
+  end
+
   always @(posedge clk) begin : keep_open_key
     integer s;
-    if (adv && s2_valid_reg && s2_open_end_reg && s2_last_frame_reg != 0) begin
+    if (s2_adv_reg && open_take) begin
       for (s = 0; s < MAX_SOF; s = s + 1) begin
         if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) begin
-          open_key_reg  <= s2_key_reg[s*256+:256];
-          open_iv_reg   <= s2_iv_reg[s*96+:96];
-          open_k256_reg <= s2_k256_reg[s];
+          open_key_reg <= s2_key_reg[s*256+:256];
+          open_iv_reg  <= s2_iv_reg[s*96+:96];
         end
       end
     end
@@ -404,7 +458,7 @@ module orb_aes_farm #(
     for (g = 0; g <= MAX_SOF; g = g + 1) begin : gen_key
       orb_aes_key_pipe key_pipe (
           .clk       (clk),
-          .adv       (adv),
+          .adv_next  (adv_next),
           .in_key    (frame_key[g*256+:256]),
           .in_k256   (frame_k256[g]),
           .round_keys(round_keys[g*1792+:1792])
@@ -439,7 +493,7 @@ module orb_aes_farm #(
           .SELECT_W(FRAME_W)
       ) data_pipe (
           .clk         (clk),
-          .adv         (adv),
+          .adv_next    (adv_next),
           .in_block    ({lane_iv, {(32 - BLOCK_W) {1'b0}}, s2_counter_reg[g*BLOCK_W+:BLOCK_W]}),
           .in_first_key(lane_first_key),
           .in_select   (lane_frame),
@@ -452,27 +506,20 @@ module orb_aes_farm #(
 
   // Delay the sideband to the lane outputs
   wire [SIDE_W-1:0] side;
-  reg [LANE_LATENCY-1:0] valid_pipe_reg;
 
   orb_aes_delay #(
       .WIDTH(SIDE_W),
-      .DEPTH(LANE_LATENCY)
+      .DEPTH(LANE_LATENCY),
+      .RESET(1)
   ) side_delay (
       .clk     (clk),
-      .adv     (adv),
+      .rst     (rst),
+      .adv_next(adv_next),
       .in_data (s2_side_reg),
       .out_data(side)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_pipe_reg <= {LANE_LATENCY{1'b0}};
-    end else if (adv) begin
-      valid_pipe_reg <= {valid_pipe_reg[LANE_LATENCY-2:0], s2_valid_reg};
-    end
-  end
-
-  wire                     side_valid = valid_pipe_reg[LANE_LATENCY-1];
+  wire                     side_valid = side[SIDE_W-1];
   wire [   NUM_SEG*16-1:0] side_mask = side[NUM_SEG*16-1:0];
   wire [    NUM_SEG*4-1:0] side_shift = side[NUM_SEG*20-1:NUM_SEG*16];
   wire [MAX_SOF*SEG_W-1:0] side_start_seg = side[NUM_SEG*20+:MAX_SOF*SEG_W];
@@ -518,13 +565,13 @@ module orb_aes_farm #(
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-    end else if (adv) begin
+    end else if (out_adv_reg) begin
       out_valid_reg <= side_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (out_adv_reg) begin
       out_ks_reg  <= ks_next;
       out_ej0_reg <= ej0_next;
       // Carry only real beats so that bubbles inside a frame keep block j-1

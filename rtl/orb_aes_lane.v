@@ -2,7 +2,7 @@
 
 module orb_aes_lane (
     input  wire         clk,
-    input  wire         adv,
+    input  wire         adv_next,
     input  wire [127:0] in_block,
     input  wire [255:0] in_key,
     input  wire         in_k256,
@@ -13,7 +13,7 @@ module orb_aes_lane (
 
   orb_aes_key_pipe key_pipe (
       .clk       (clk),
-      .adv       (adv),
+      .adv_next  (adv_next),
       .in_key    (in_key),
       .in_k256   (in_k256),
       .round_keys(round_keys)
@@ -24,7 +24,7 @@ module orb_aes_lane (
       .SELECT_W(1)
   ) data_pipe (
       .clk         (clk),
-      .adv         (adv),
+      .adv_next    (adv_next),
       .in_block    (in_block),
       .in_first_key(in_key[255:128]),
       .in_select   (1'b0),

@@ -11,7 +11,7 @@ module orb_gcm_core #(
 ) (
     input clk,
     input rst,
-    input adv,
+    input adv_next,
 
     input                           in_valid,
     input [        128*NUM_SEG-1:0] in_data,
@@ -89,7 +89,7 @@ module orb_gcm_core #(
   ) u_farm (
       .clk         (clk),
       .rst         (rst),
-      .adv         (adv),
+      .adv_next    (adv_next),
       .in_valid    (in_valid),
       .in_sop      (in_sop),
       .in_dlast    (in_dlast),
@@ -111,15 +111,28 @@ module orb_gcm_core #(
   wire [     USER_W-1:0] ks_user;
 
   orb_ghash_delay #(
-      .WIDTH(128 * NUM_SEG + 6 * NUM_SEG + USER_W + MAX_SOF * FIELD_W),
+      .WIDTH(128 * NUM_SEG),
       .DEPTH(FARM_LATENCY),
       .RESET(0)
   ) u_ks_data_delay (
-      .clk(clk),
-      .rst(rst),
-      .adv(adv),
-      .in ({in_data, in_sop, in_dlast, in_dlast_pos, in_user, in_field}),
-      .out({ks_data, ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (in_data),
+      .out     (ks_data)
+  );
+
+  // Reset the sideband, which carries the user's control bits
+  orb_ghash_delay #(
+      .WIDTH(6 * NUM_SEG + USER_W + MAX_SOF * FIELD_W),
+      .DEPTH(FARM_LATENCY),
+      .RESET(1)
+  ) u_ks_side_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      ({in_sop, in_dlast, in_dlast_pos, in_user, in_field}),
+      .out     ({ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
   );
 
   // Apply keystream
@@ -133,7 +146,7 @@ module orb_gcm_core #(
   ) u_ghash (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next     (adv_next),
       .in_valid     (farm_valid),
       .in_data      (cipher_data),
       .in_sop       (ks_sop),
@@ -151,15 +164,27 @@ module orb_gcm_core #(
 
   // Hold data until its tags are ready
   orb_ghash_delay #(
-      .WIDTH(128 * NUM_SEG + USER_W),
+      .WIDTH(128 * NUM_SEG),
       .DEPTH(GHASH_LATENCY),
       .RESET(0)
   ) u_out_delay (
-      .clk(clk),
-      .rst(rst),
-      .adv(adv),
-      .in ({xor_data, ks_user}),
-      .out({out_data, out_user})
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (xor_data),
+      .out     (out_data)
+  );
+
+  orb_ghash_delay #(
+      .WIDTH(USER_W),
+      .DEPTH(GHASH_LATENCY),
+      .RESET(1)
+  ) u_user_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (ks_user),
+      .out     (out_user)
   );
 
 endmodule

@@ -4,7 +4,7 @@ module orb_gf128_mul_pipe #(
     parameter REDUCE = 0
 ) (
     input          clk,
-    input          adv,
+    input          adv_next,
     input  [127:0] a,
     input  [127:0] b,
     output [254:0] p
@@ -14,6 +14,7 @@ module orb_gf128_mul_pipe #(
   reg  [126:0] mid_reg;
   reg  [126:0] high_reg;
   reg  [254:0] product_reg;
+  reg          adv_reg;
 
   wire [126:0] low;
   wire [126:0] mid;
@@ -40,8 +41,15 @@ module orb_gf128_mul_pipe #(
       .p(high)
   );
 
+  // Copy the hold enable. The keep attribute stops synthesis from merging
+  // the copies of all multipliers into one.
+  (* keep *)
   always @(posedge clk) begin
-    if (adv) begin
+    adv_reg <= adv_next;
+  end
+
+  always @(posedge clk) begin
+    if (adv_reg) begin
       low_reg  <= low;
       mid_reg  <= mid;
       high_reg <= high;
@@ -58,7 +66,7 @@ module orb_gf128_mul_pipe #(
   );
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (adv_reg) begin
       product_reg <= (REDUCE != 0) ? {127'd0, reduced} : product;
     end
   end

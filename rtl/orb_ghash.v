@@ -8,7 +8,7 @@ module orb_ghash #(
 ) (
     input clk,
     input rst,
-    input adv,
+    input adv_next,
 
     input                           in_valid,
     input [        128*NUM_SEG-1:0] in_data,
@@ -63,7 +63,7 @@ module orb_ghash #(
   ) u_align (
       .clk           (clk),
       .rst           (rst),
-      .adv           (adv),
+      .adv_next      (adv_next),
       .in_valid      (in_valid),
       .in_data       (in_data),
       .in_sop        (in_sop),
@@ -100,10 +100,10 @@ module orb_ghash #(
           .REDUCE(0)
       ) u_mul (
           .clk(clk),
-          .adv(adv),
-          .a  (blk_lane_x[128*lane+:128]),
-          .b  (blk_lane_h[128*lane+:128]),
-          .p  (lane_product[255*lane+:255])
+          .adv_next(adv_next),
+          .a(blk_lane_x[128*lane+:128]),
+          .b(blk_lane_h[128*lane+:128]),
+          .p(lane_product[255*lane+:255])
       );
     end
   endgenerate
@@ -115,12 +115,12 @@ module orb_ghash #(
   orb_ghash_delay #(
       .WIDTH(NUM_SEG * (1 + FRAME_W)),
       .DEPTH(2),
-      .RESET(0)
+      .RESET(1)
   ) u_lane_delay (
       .clk(clk),
       .rst(rst),
-      .adv(adv),
-      .in ({blk_lane_valid, blk_lane_frame}),
+      .adv_next(adv_next),
+      .in({blk_lane_valid, blk_lane_frame}),
       .out({m_lane_valid, m_lane_frame})
   );
 
@@ -152,9 +152,23 @@ module orb_ghash #(
   endgenerate
 
   reg [128*NUM_FRAME-1:0] f_sum_reg;
+  reg                     sum_adv_reg;
+  reg                     acc_adv_reg;
+
+  // Copy the hold enable for the sums and for the accumulator. The keep
+  // attribute stops synthesis from merging the copies back into one.
+  (* keep *)
+  always @(posedge clk) begin
+    sum_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    acc_adv_reg <= adv_next;
+  end
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (sum_adv_reg) begin
       f_sum_reg <= frame_sum;
     end
   end
@@ -171,21 +185,33 @@ module orb_ghash #(
   ) u_valid_delay (
       .clk(clk),
       .rst(rst),
-      .adv(adv),
-      .in (blk_valid),
+      .adv_next(adv_next),
+      .in(blk_valid),
       .out(f_valid)
   );
 
   orb_ghash_delay #(
-      .WIDTH(FRAME_W + 128),
+      .WIDTH(FRAME_W),
+      .DEPTH(3),
+      .RESET(1)
+  ) u_open_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (blk_open_frame),
+      .out     (f_open_frame)
+  );
+
+  orb_ghash_delay #(
+      .WIDTH(128),
       .DEPTH(3),
       .RESET(0)
   ) u_acc_delay (
-      .clk(clk),
-      .rst(rst),
-      .adv(adv),
-      .in ({blk_open_frame, blk_acc_h}),
-      .out({f_open_frame, f_acc_h})
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (blk_acc_h),
+      .out     (f_acc_h)
   );
 
   // Fold the frame carried across beats. The product, XOR and select form
@@ -204,7 +230,7 @@ module orb_ghash #(
   assign carried_sum = acc_product ^ f_sum_reg[127:0];
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (acc_adv_reg) begin
       y_reg <= {f_sum_reg[128*NUM_FRAME-1:128], carried_sum};
       if (f_valid) begin
         if (f_open_frame == {FRAME_W{1'b0}}) begin
@@ -229,15 +255,27 @@ module orb_ghash #(
   wire [        MAX_SOF-1:0] s_end_valid;
 
   orb_ghash_delay #(
-      .WIDTH(MAX_SOF * (FRAME_W + 384)),
+      .WIDTH(MAX_SOF * FRAME_W),
+      .DEPTH(4),
+      .RESET(1)
+  ) u_owner_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      (blk_end_frame),
+      .out     (y_end_frame)
+  );
+
+  orb_ghash_delay #(
+      .WIDTH(MAX_SOF * 384),
       .DEPTH(4),
       .RESET(0)
   ) u_end_delay (
-      .clk(clk),
-      .rst(rst),
-      .adv(adv),
-      .in ({blk_end_frame, blk_end_x, blk_end_h, blk_end_len}),
-      .out({y_end_frame, y_end_x, y_end_h, y_end_len})
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in      ({blk_end_x, blk_end_h, blk_end_len}),
+      .out     ({y_end_x, y_end_h, y_end_len})
   );
 
   orb_ghash_delay #(
@@ -247,8 +285,8 @@ module orb_ghash #(
   ) u_second_delay (
       .clk(clk),
       .rst(rst),
-      .adv(adv),
-      .in ({y_end_h, y_end_len}),
+      .adv_next(adv_next),
+      .in({y_end_h, y_end_len}),
       .out({u_end_h, u_end_len})
   );
 
@@ -259,8 +297,8 @@ module orb_ghash #(
   ) u_ej0_delay (
       .clk(clk),
       .rst(rst),
-      .adv(adv),
-      .in (blk_end_ej0),
+      .adv_next(adv_next),
+      .in(blk_end_ej0),
       .out(s_end_ej0)
   );
 
@@ -271,8 +309,8 @@ module orb_ghash #(
   ) u_tag_delay (
       .clk(clk),
       .rst(rst),
-      .adv(adv),
-      .in ({blk_valid, blk_tag_valid, blk_end_valid}),
+      .adv_next(adv_next),
+      .in({blk_valid, blk_tag_valid, blk_end_valid}),
       .out({s_valid, s_tag_valid, s_end_valid})
   );
 
@@ -292,20 +330,20 @@ module orb_ghash #(
           .REDUCE(1)
       ) u_first (
           .clk(clk),
-          .adv(adv),
-          .a  (first_in),
-          .b  (y_end_h[128*slot+:128]),
-          .p  (first_product)
+          .adv_next(adv_next),
+          .a(first_in),
+          .b(y_end_h[128*slot+:128]),
+          .p(first_product)
       );
 
       orb_gf128_mul_pipe #(
           .REDUCE(1)
       ) u_second (
           .clk(clk),
-          .adv(adv),
-          .a  (first_product[127:0] ^ u_end_len[128*slot+:128]),
-          .b  (u_end_h[128*slot+:128]),
-          .p  (second_product)
+          .adv_next(adv_next),
+          .a(first_product[127:0] ^ u_end_len[128*slot+:128]),
+          .b(u_end_h[128*slot+:128]),
+          .p(second_product)
       );
 
       assign out_tag[128*slot+:128] = {128{s_end_valid[slot]}} & (block_of_poly(

@@ -8,7 +8,7 @@ module orb_ghash_align #(
 ) (
     input clk,
     input rst,
-    input adv,
+    input adv_next,
 
     input                           in_valid,
     input [        128*NUM_SEG-1:0] in_data,
@@ -80,6 +80,39 @@ module orb_ghash_align #(
       end
     end
   endfunction
+
+  // Copy the hold enable for each group of registers. The keep attribute
+  // stops synthesis from merging the copies back into one.
+  reg in_adv_reg;
+  reg a_adv_reg;
+  reg power_adv_reg;
+  reg b_lane_adv_reg;
+  reg b_end_adv_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    in_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    a_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    power_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    b_lane_adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    b_end_adv_reg <= adv_next;
+  end
 
   // Open frame at the input
   reg                             open_data_reg;
@@ -163,7 +196,7 @@ module orb_ghash_align #(
       if (in_sop[k]) begin
         if (start_count < MAX_SOF) begin
           desc = in_desc[start_count*`ORB_DESC_W+:`ORB_DESC_W];
-          read_en[start_count] = in_valid & adv & desc[`ORB_D_GCM_EN];
+          read_en[start_count] = in_valid & in_adv_reg & desc[`ORB_D_GCM_EN];
           read_addr[start_count*`ORB_SA_W+:`ORB_SA_W] = desc[`ORB_D_SA];
         end
         start_count = start_count + 1;
@@ -242,7 +275,7 @@ module orb_ghash_align #(
       open_c_byte_reg <= 4'd0;
       open_a_len_reg  <= 7'd0;
       open_index_reg  <= {INDEX_W{1'b0}};
-    end else if (adv && in_valid) begin
+    end else if (in_adv_reg && in_valid) begin
       open_data_reg   <= next_data;
       open_conf_reg   <= next_conf;
       open_a_seg_reg  <= next_a_seg;
@@ -253,7 +286,7 @@ module orb_ghash_align #(
   end
 
   always @(posedge clk) begin
-    if (adv && in_valid) begin
+    if (in_adv_reg && in_valid) begin
       last_seg_reg <= in_data[128*(NUM_SEG-1)+:128];
       if (start_count != 0) begin
         open_ej0_reg <= in_ej0[128*(start_count-1)+:128];
@@ -285,29 +318,26 @@ module orb_ghash_align #(
 
   always @(posedge clk) begin
     if (rst) begin
-      a_valid_reg     <= 1'b0;
-      a_tag_valid_reg <= {NUM_SEG{1'b0}};
-      a_end_valid_reg <= {MAX_SOF{1'b0}};
-    end else if (adv) begin
-      a_valid_reg     <= in_valid;
-      a_tag_valid_reg <= in_valid ? seg_tag_valid : {NUM_SEG{1'b0}};
-      a_end_valid_reg <= in_valid ? end_valid : {MAX_SOF{1'b0}};
-    end
-  end
-
-  // The H-power read returns one cycle after the request whatever adv does
-  always @(posedge clk) begin
-    if (rst) begin
-      a_read_reg <= {MAX_SOF{1'b0}};
-    end else begin
-      a_read_reg <= read_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv) begin
-      a_data_reg         <= in_data;
-      a_carry_reg        <= last_seg_reg;
+      a_valid_reg        <= 1'b0;
+      a_tag_valid_reg    <= {NUM_SEG{1'b0}};
+      a_end_valid_reg    <= {MAX_SOF{1'b0}};
+      a_sop_reg          <= {NUM_SEG{1'b0}};
+      a_lane_kind_reg    <= {2 * NUM_SEG{1'b0}};
+      a_c_byte_reg       <= {4 * NUM_SEG{1'b0}};
+      a_frame_reg        <= {NUM_SEG * FRAME_W{1'b0}};
+      a_starts_reg       <= {FRAME_W{1'b0}};
+      a_end_seg_reg      <= {MAX_SOF * SEG_W{1'b0}};
+      a_end_kind_reg     <= {2 * MAX_SOF{1'b0}};
+      a_end_c_byte_reg   <= {4 * MAX_SOF{1'b0}};
+      a_end_position_reg <= {4 * MAX_SOF{1'b0}};
+      a_end_frame_reg    <= {MAX_SOF * FRAME_W{1'b0}};
+      a_end_bytes_reg    <= {14 * MAX_SOF{1'b0}};
+      a_end_a_len_reg    <= {7 * MAX_SOF{1'b0}};
+      a_end_has_c_reg    <= {MAX_SOF{1'b0}};
+    end else if (a_adv_reg) begin
+      a_valid_reg        <= in_valid;
+      a_tag_valid_reg    <= in_valid ? seg_tag_valid : {NUM_SEG{1'b0}};
+      a_end_valid_reg    <= in_valid ? end_valid : {MAX_SOF{1'b0}};
       a_sop_reg          <= in_sop;
       a_lane_kind_reg    <= in_valid ? seg_lane_kind : {2 * NUM_SEG{1'b0}};
       a_c_byte_reg       <= seg_c_byte;
@@ -321,7 +351,23 @@ module orb_ghash_align #(
       a_end_bytes_reg    <= end_bytes;
       a_end_a_len_reg    <= end_a_len;
       a_end_has_c_reg    <= end_has_c;
-      a_end_ej0_reg      <= end_ej0;
+    end
+  end
+
+  // The H-power read returns one cycle after the request whatever adv does
+  always @(posedge clk) begin
+    if (rst) begin
+      a_read_reg <= {MAX_SOF{1'b0}};
+    end else begin
+      a_read_reg <= read_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_adv_reg) begin
+      a_data_reg    <= in_data;
+      a_carry_reg   <= last_seg_reg;
+      a_end_ej0_reg <= end_ej0;
     end
   end
 
@@ -375,7 +421,7 @@ module orb_ghash_align #(
 
   // Keep the powers of a frame that stays open
   always @(posedge clk) begin
-    if (adv && a_valid_reg && a_starts_reg != {FRAME_W{1'b0}}) begin
+    if (power_adv_reg && a_valid_reg && a_starts_reg != {FRAME_W{1'b0}}) begin
       hpw_open_reg <= hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
     end
   end
@@ -524,29 +570,38 @@ module orb_ghash_align #(
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid_reg     <= 1'b0;
-      b_tag_valid_reg <= {NUM_SEG{1'b0}};
-      b_end_valid_reg <= {MAX_SOF{1'b0}};
-    end else if (adv) begin
-      b_valid_reg     <= a_valid_reg;
-      b_tag_valid_reg <= a_tag_valid_reg;
-      b_end_valid_reg <= a_end_valid_reg;
+      b_valid_reg      <= 1'b0;
+      b_tag_valid_reg  <= {NUM_SEG{1'b0}};
+      b_end_valid_reg  <= {MAX_SOF{1'b0}};
+      b_lane_valid_reg <= {NUM_SEG{1'b0}};
+      b_lane_frame_reg <= {NUM_SEG * FRAME_W{1'b0}};
+      b_open_frame_reg <= {FRAME_W{1'b0}};
+      b_end_frame_reg  <= {MAX_SOF * FRAME_W{1'b0}};
+    end else if (b_end_adv_reg) begin
+      b_valid_reg      <= a_valid_reg;
+      b_tag_valid_reg  <= a_tag_valid_reg;
+      b_end_valid_reg  <= a_end_valid_reg;
+      b_lane_valid_reg <= lane_valid;
+      b_lane_frame_reg <= a_frame_reg;
+      b_open_frame_reg <= a_starts_reg;
+      b_end_frame_reg  <= a_end_frame_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (adv) begin
-      b_lane_valid_reg <= lane_valid;
-      b_lane_x_reg     <= lane_x;
-      b_lane_h_reg     <= lane_h;
-      b_lane_frame_reg <= a_frame_reg;
-      b_open_frame_reg <= a_starts_reg;
-      b_acc_h_reg      <= acc_h;
-      b_end_frame_reg  <= a_end_frame_reg;
-      b_end_x_reg      <= end_x;
-      b_end_len_reg    <= end_len;
-      b_end_h_reg      <= end_h;
-      b_end_ej0_reg    <= a_end_ej0_reg;
+    if (b_lane_adv_reg) begin
+      b_lane_x_reg <= lane_x;
+      b_lane_h_reg <= lane_h;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_end_adv_reg) begin
+      b_acc_h_reg   <= acc_h;
+      b_end_x_reg   <= end_x;
+      b_end_len_reg <= end_len;
+      b_end_h_reg   <= end_h;
+      b_end_ej0_reg <= a_end_ej0_reg;
     end
   end
 

@@ -10,7 +10,7 @@ module orb_ghash_delay #(
     /* verilator lint_off UNUSEDSIGNAL */
     input              rst,
     /* verilator lint_on UNUSEDSIGNAL */
-    input              adv,
+    input              adv_next,
     input  [WIDTH-1:0] in,
     output [WIDTH-1:0] out
 );
@@ -19,22 +19,29 @@ module orb_ghash_delay #(
 
   assign chain[WIDTH-1:0] = in;
 
+  // Give every stage its own copy of the hold enable
   genvar stage;
   generate
     for (stage = 0; stage < DEPTH; stage = stage + 1) begin : g_stage
+      reg             adv_reg;
       reg [WIDTH-1:0] pipe_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        adv_reg <= adv_next;
+      end
 
       if (RESET != 0) begin : g_reset
         always @(posedge clk) begin
           if (rst) begin
             pipe_reg <= {WIDTH{1'b0}};
-          end else if (adv) begin
+          end else if (adv_reg) begin
             pipe_reg <= chain[stage*WIDTH+:WIDTH];
           end
         end
       end else begin : g_plain
         always @(posedge clk) begin
-          if (adv) begin
+          if (adv_reg) begin
             pipe_reg <= chain[stage*WIDTH+:WIDTH];
           end
         end

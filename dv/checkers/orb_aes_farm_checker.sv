@@ -9,7 +9,7 @@ module orb_aes_farm_checker #(
 ) (
     input logic                    clk,
     input logic                    rst,
-    input logic                    adv,
+    input logic                    adv_next,
     input logic [     MAX_SOF-1:0] key_rd_en,
     input logic [MAX_SOF*SA_W-1:0] key_rd_addr,
     input logic                    out_valid,
@@ -20,6 +20,11 @@ module orb_aes_farm_checker #(
     input logic                    open_live,
     input logic [     MAX_SOF-1:0] key_fresh
 );
+
+  // Rebuild the farm's enable from its next-cycle value
+  logic adv;
+
+  always_ff @(posedge clk) adv <= adv_next;
 
   // Read the key memory only on an advancing cycle
   assert property (@(posedge clk) disable iff (rst) key_rd_en != 0 |-> adv)
@@ -75,7 +80,7 @@ bind orb_aes_farm orb_aes_farm_checker #(
 ) farm_checker (
     .clk        (clk),
     .rst        (rst),
-    .adv        (adv),
+    .adv_next   (adv_next),
     .key_rd_en  (key_rd_en),
     .key_rd_addr(key_rd_addr),
     .out_valid  (out_valid),

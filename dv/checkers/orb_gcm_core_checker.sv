@@ -9,7 +9,7 @@ module orb_gcm_core_checker #(
 ) (
     input                           clk,
     input                           rst,
-    input                           adv,
+    input                           adv_next,
     input                           in_valid,
     input [            NUM_SEG-1:0] in_sop,
     input [            NUM_SEG-1:0] in_dlast,
@@ -20,6 +20,11 @@ module orb_gcm_core_checker #(
 );
 
   localparam LATENCY = `ORB_GCM_CORE_LATENCY;
+
+  // Rebuild the core's enable from its next-cycle value
+  logic adv;
+
+  always_ff @(posedge clk) adv <= adv_next;
 
   // Mark the dlast segments of GCM frames at the input
   logic gcm_open;
@@ -41,7 +46,7 @@ module orb_gcm_core_checker #(
       if (in_dlast[k]) begin
         ends++;
         gcm_end[k] = gcm_next;
-        gcm_next = 1'b0;
+        gcm_next   = 1'b0;
       end
     end
   end
@@ -104,7 +109,7 @@ bind orb_gcm_core orb_gcm_core_checker #(
 ) u_gcm_core_checker (
     .clk          (clk),
     .rst          (rst),
-    .adv          (adv),
+    .adv_next     (adv_next),
     .in_valid     (in_valid),
     .in_sop       (in_sop),
     .in_dlast     (in_dlast),

@@ -14,6 +14,7 @@ BUBBLE ?= 10
 GAP ?= 15
 DIRECTED ?= 0
 SWEEP ?= 0
+MIDRESET ?= 0
 KAT ?= $(ROOT)/dv/tests/cases/gcm_kat.txt
 BUILD := $(ROOT)/build/gcm/core_$(NUM_SEG)x$(MAX_SOF)_e$(ENCRYPT)
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f))
@@ -24,7 +25,7 @@ SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_gcm_core_checker.sv $(ROOT)/dv/gcm/orb
 run: build
 # A run passes only when the testbench ends on its PASS line
 	set -o pipefail; $(BUILD)/Vtb_gcm_core +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
-	  +STALL=$(STALL) +BUBBLE=$(BUBBLE) +GAP=$(GAP) +DIRECTED=$(DIRECTED) +SWEEP=$(SWEEP) \
+	  +STALL=$(STALL) +BUBBLE=$(BUBBLE) +GAP=$(GAP) +DIRECTED=$(DIRECTED) +SWEEP=$(SWEEP) +MIDRESET=$(MIDRESET) \
 	  +KAT=$(KAT) | tee $(BUILD)/run_$(SEED).log
 	! grep -qx FAIL $(BUILD)/run_$(SEED).log && grep -qx PASS $(BUILD)/run_$(SEED).log
 

@@ -16,6 +16,7 @@ module automatic tb_gcm_core;
 
   bit clk;
   bit rst = 1'b1;
+  bit adv_next;
   bit adv;
 
   bit                              in_valid;
@@ -45,7 +46,7 @@ module automatic tb_gcm_core;
   ) dut (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next     (adv_next),
       .in_valid     (in_valid),
       .in_data      (in_data),
       .in_sop       (in_sop),
@@ -67,6 +68,9 @@ module automatic tb_gcm_core;
   );
 
   always #5 clk = ~clk;
+
+  // Follow the core's hold enable, one cycle behind adv_next
+  always @(posedge clk) adv <= adv_next;
 
   // Secure association contexts
   class orb_gcm_sa;
@@ -116,6 +120,13 @@ module automatic tb_gcm_core;
   int integrity_count;
   int past_offset_count;
   int three_frame_beats;
+  int mid_reset;
+  int user_base;
+  int model_checks;
+
+  // Occupancy model of the core, cleared by reset
+  bit model_valid[`ORB_GCM_CORE_LATENCY];
+  bit [USER_W-1:0] model_user[`ORB_GCM_CORE_LATENCY];
 
   function void fail(string text);
     errors++;
@@ -327,6 +338,35 @@ module automatic tb_gcm_core;
     end
   end
 
+  // Check the control outputs on every cycle against the occupancy model, so
+  // that nothing from before a reset can come out after it
+  always @(posedge clk) begin
+    if (!rst) begin
+      bit tail_valid = model_valid[`ORB_GCM_CORE_LATENCY-1];
+      bit [USER_W-1:0] tail_user = model_user[`ORB_GCM_CORE_LATENCY-1];
+      if (out_valid !== tail_valid)
+        fail($sformatf("cycle %0d: out_valid %b, model %b", cycle, out_valid, tail_valid));
+      if (out_user !== tail_user)
+        fail($sformatf("cycle %0d: out_user %h, model %h", cycle, out_user, tail_user));
+      if (!tail_valid && out_tag_valid !== '0)
+        fail($sformatf("cycle %0d: tag marks %b on an empty slot", cycle, out_tag_valid));
+      model_checks++;
+    end
+    if (rst) begin
+      foreach (model_valid[i]) begin
+        model_valid[i] <= 1'b0;
+        model_user[i]  <= '0;
+      end
+    end else if (adv) begin
+      model_valid[0] <= in_valid;
+      model_user[0]  <= in_user;
+      for (int i = 1; i < `ORB_GCM_CORE_LATENCY; i++) begin
+        model_valid[i] <= model_valid[i-1];
+        model_user[i]  <= model_user[i-1];
+      end
+    end
+  end
+
   // Compare every output beat and tag
   always @(posedge clk) begin
     cycle++;
@@ -360,19 +400,21 @@ module automatic tb_gcm_core;
           slot++;
         end
       end
-      if (out_user != USER_W'(out_beat))
+      if (out_user != USER_W'(out_beat + user_base))
         fail($sformatf("beat %0d: user %h", out_beat, out_user));
       if (slot > MAX_SOF) fail($sformatf("beat %0d has %0d tags", out_beat, slot));
       out_beat++;
     end
   end
 
-  task automatic drive();
-    int index = 0;
-    @(negedge clk);
-    while (index < packer.beats.size()) begin
-      adv = !rng.chance(stall_percent);
-      if (rng.chance(bubble_percent)) begin
+  // Drive beats first to last, the first lead ones without a stall or bubble.
+  // The enable is chosen a cycle ahead, and adv tells whether this cycle moves.
+  task automatic drive(int first, int last, int lead);
+    int index = first;
+    while (index < last) begin
+      bit moves = adv;
+      adv_next = !rng.chance(stall_percent) || index < lead;
+      if (rng.chance(bubble_percent) && index >= lead) begin
         in_valid = 1'b0;
         in_data = {NUM_SEG{rng.block()}};
         in_sop = NUM_SEG'(rng.next());
@@ -388,21 +430,37 @@ module automatic tb_gcm_core;
           in_dlast_pos[4*k+:4] = beat.pos[k];
         end
         foreach (beat.start[s]) in_desc[s*`ORB_DESC_W+:`ORB_DESC_W] = beat.start[s].desc();
-        in_user = USER_W'(index);
+        in_user = USER_W'(index + user_base);
         index++;
       end
 
       // Hold the beat until a cycle with advance
       @(negedge clk);
-      while (!adv) begin
-        adv = !rng.chance(stall_percent);
+      while (!moves) begin
+        moves = adv;
+        adv_next = !rng.chance(stall_percent);
         @(negedge clk);
       end
       if (index % 1000 == 0 && in_valid)
         $display("beat %0d of %0d in, %0d tags checked", index, packer.beats.size(), tags_seen);
     end
     in_valid = 1'b0;
-    adv = 1'b1;
+    adv_next = 1'b1;
+  endtask
+
+  // Reset in the middle of traffic, with the enable and the inputs random
+  task automatic pulse_reset(int cycles);
+    $display("reset for %0d cycles with %0d beats out", cycles, out_beat);
+    rst = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      adv_next = rng.chance(50) || i == cycles - 1;
+      in_valid = rng.chance(50);
+      in_sop = NUM_SEG'(rng.next());
+      in_dlast = NUM_SEG'(rng.next());
+      in_user = USER_W'(rng.next());
+      @(negedge clk);
+    end
+    rst = 1'b0;
   endtask
 
   initial begin
@@ -417,6 +475,7 @@ module automatic tb_gcm_core;
     if (!$value$plusargs("DIRECTED=%d", directed)) directed = 0;
     if (!$value$plusargs("KAT=%s", kat_path)) kat_path = "";
     if (!$value$plusargs("SWEEP=%d", sweep)) sweep = 0;
+    if (!$value$plusargs("MIDRESET=%d", mid_reset)) mid_reset = 0;
     rng = new(seed_name);
     $display("orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d latency %0d seed %s", NUM_SEG,
              MAX_SOF, ENCRYPT, `ORB_GCM_CORE_LATENCY, seed_name);
@@ -462,13 +521,42 @@ module automatic tb_gcm_core;
 
     repeat (3) @(negedge clk);
     rst = 1'b0;
-    drive();
+    @(negedge clk);
+    if (mid_reset != 0) begin
+      orb_gcm_frame late[$];
+      orb_gcm_frame late_expected[$];
+      orb_gcm_packer late_packer = new(NUM_SEG, MAX_SOF, rng, gap_percent);
+      int cut = packer.beats.size() / 2;
+
+      // Frames for after the reset, back to back from its first cycle
+      for (int i = 0; i < frame_count; i++) begin
+        orb_gcm_frame frame = random_frame(5000 + i, pick_length());
+        late_packer.add(frame);
+        late.push_back(frame);
+      end
+      foreach (late[i]) if (late[i].gcm_en) late_expected.push_back(late[i]);
+      cycle_limit += 64'(late_packer.beats.size()) * 20;
+
+      // Drive half, then reset with the rest of the first frames in flight
+      drive(0, cut, 0);
+      pulse_reset(rng.range(1, 4));
+      packer = late_packer;
+      expected = late_expected;
+      out_beat = 0;
+      user_base = 128;
+      $display("%0d frames after the reset, %0d with a tag, %0d beats", late.size(),
+               late_expected.size(), late_packer.beats.size());
+      drive(0, late_packer.beats.size(), 4);
+    end else begin
+      drive(0, packer.beats.size(), 0);
+    end
     repeat (`ORB_GCM_CORE_LATENCY + 5) @(negedge clk);
 
     if (expected.size() != 0) fail($sformatf("%0d tags missing", expected.size()));
     if (out_beat != packer.beats.size())
       fail($sformatf("%0d beats out of %0d", out_beat, packer.beats.size()));
-    $display("%0d beats and %0d tags checked, %0d errors", out_beat, tags_seen, errors);
+    $display("%0d beats and %0d tags checked, %0d cycles of control outputs checked, %0d errors",
+             out_beat, tags_seen, model_checks, errors);
     if (errors == 0 && tags_seen > 0) $display("PASS");
     else $display("FAIL");
     $finish;

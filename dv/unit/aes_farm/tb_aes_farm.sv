@@ -17,7 +17,8 @@ module tb_aes_farm #(
 
   bit clk;
   logic rst;
-  logic adv;
+  logic adv_next;
+  logic adv = 1'b0;
   logic in_valid;
   logic [NUM_SEG-1:0] in_sop;
   logic [NUM_SEG-1:0] in_dlast;
@@ -36,7 +37,7 @@ module tb_aes_farm #(
   ) dut (
       .clk         (clk),
       .rst         (rst),
-      .adv         (adv),
+      .adv_next    (adv_next),
       .in_valid    (in_valid),
       .in_sop      (in_sop),
       .in_dlast    (in_dlast),
@@ -51,6 +52,9 @@ module tb_aes_farm #(
   );
 
   always #5 clk = ~clk;
+
+  // Follow the farm's hold enable, one cycle behind adv_next
+  always @(posedge clk) adv <= adv_next;
 
   aes_rng rng;
   farm_key_mem mem;
@@ -192,7 +196,7 @@ module tb_aes_farm #(
 
     // Reset
     rst = 1;
-    adv = 0;
+    adv_next = 0;
     in_valid = 0;
     in_sop = '0;
     in_dlast = '0;
@@ -220,8 +224,8 @@ module tb_aes_farm #(
         if (read_pending[s]) key_rd_data[s*`ORB_KEY_W+:`ORB_KEY_W] = mem.entry[read_addr[s*`ORB_SA_W+:`ORB_SA_W]];
       end
 
-      // Offer a beat, a bubble or noise
-      adv = !rng.chance(stall_percent);
+      // Offer a beat, a bubble or noise, choosing the enable a cycle ahead
+      adv_next = !rng.chance(stall_percent);
       if (adv && next_beat < total_beats && !rng.chance(bubble_percent)) begin
         beat = packer.beats[next_beat++];
       end else begin

@@ -10,7 +10,8 @@ module tb_aes_lane;
   localparam int MAX_CYCLES = 200000;
 
   bit clk;
-  logic adv;
+  logic adv_next;
+  logic adv = 1'b0;
   logic [127:0] in_block;
   logic [255:0] in_key;
   logic in_k256;
@@ -18,7 +19,7 @@ module tb_aes_lane;
 
   orb_aes_lane dut (
       .clk      (clk),
-      .adv      (adv),
+      .adv_next (adv_next),
       .in_block (in_block),
       .in_key   (in_key),
       .in_k256  (in_k256),
@@ -26,6 +27,9 @@ module tb_aes_lane;
   );
 
   always #5 clk = ~clk;
+
+  // Follow the lane's own enable, one cycle behind adv_next
+  always @(posedge clk) adv <= adv_next;
 
   class lane_item;
     bit k256;
@@ -120,7 +124,7 @@ module tb_aes_lane;
       stimulus.push_back(item);
     end
 
-    adv = 0;
+    adv_next = 0;
     in_block = '0;
     in_key = '0;
     in_k256 = 0;
@@ -146,8 +150,8 @@ module tb_aes_lane;
         end
       end
 
-      // Drive the next block on an advancing cycle
-      adv = !rng.chance(stall_percent);
+      // Drive the next block on an advancing cycle, choosing the enable a cycle ahead
+      adv_next = !rng.chance(stall_percent);
       if (adv) begin
         lane_item item;
         if (edges >= LATENCY) begin

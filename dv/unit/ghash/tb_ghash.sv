@@ -12,6 +12,7 @@ module automatic tb_ghash;
 
   bit clk;
   bit rst = 1'b1;
+  bit adv_next;
   bit adv;
 
   bit                              in_valid;
@@ -34,7 +35,7 @@ module automatic tb_ghash;
   ) dut (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next     (adv_next),
       .in_valid     (in_valid),
       .in_data      (in_data),
       .in_sop       (in_sop),
@@ -217,12 +218,16 @@ module automatic tb_ghash;
     end
   end
 
-  // Drive beats with random stalls and bubbles
+  // Follow the unit's hold enable, one cycle behind adv_next
+  always @(posedge clk) adv <= adv_next;
+
+  // Drive beats with random stalls and bubbles, choosing the enable a cycle ahead
   task automatic drive();
     int index = 0;
     @(negedge clk);
     while (index < packer.beats.size()) begin
-      adv = !rng.chance(stall_percent);
+      bit moves = adv;
+      adv_next = !rng.chance(stall_percent);
       if (rng.chance(bubble_percent)) begin
         in_valid = 1'b0;
       end else begin
@@ -245,15 +250,16 @@ module automatic tb_ghash;
 
       // Hold the beat until a cycle with advance
       @(negedge clk);
-      while (!adv) begin
-        adv = !rng.chance(stall_percent);
+      while (!moves) begin
+        moves = adv;
+        adv_next = !rng.chance(stall_percent);
         @(negedge clk);
       end
       if (index % 500 == 0 && in_valid) $display("beat %0d of %0d, %0d tags checked", index,
                                                    packer.beats.size(), tags_seen);
     end
     in_valid = 1'b0;
-    adv = 1'b1;
+    adv_next = 1'b1;
   endtask
 
   initial begin
