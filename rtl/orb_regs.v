@@ -7,7 +7,8 @@ module orb_regs #(
     parameter integer MAX_SOF  = 2,
     parameter integer NUM_SECY = 64,
     parameter integer NUM_RXSC = 128,
-    parameter integer NUM_RULE = 64
+    parameter integer NUM_RULE = 64,
+    parameter integer CUT_W    = 32
 ) (
     input  wire                         clk,
     input  wire                         rst,
@@ -95,10 +96,13 @@ module orb_regs #(
     output wire [        `ORB_SA_W-1:0] etx_sa_rd_addr,
     input  wire                         etx_sa_rd_in_use,
     input  wire [                 63:0] etx_sa_rd_next_pn,
+    input  wire                         etx_sa_rd_exhausted,
     output wire [        `ORB_SA_W-1:0] irx_sa_rd_addr,
     input  wire                         irx_sa_rd_in_use,
     input  wire [                 63:0] irx_sa_rd_next_pn,
     input  wire [                 63:0] irx_sa_rd_lowest_pn,
+    // Egress frames cut by a sop
+    input  wire                         etx_cut_evt,
     // Counter reads
     output wire                         st_rd_valid,
     input  wire                         st_rd_ready,
@@ -146,6 +150,7 @@ module orb_regs #(
   localparam [15:0] A_THR32 = `ORB_REG_TX_PN_THR32;
   localparam [15:0] A_THR64_LO = `ORB_REG_TX_PN_THR64_LO;
   localparam [15:0] A_THR64_HI = `ORB_REG_TX_PN_THR64_HI;
+  localparam [15:0] A_CUT_FRAMES = `ORB_REG_ETX_CUT_FRAMES;
   localparam [15:0] A_THR_MAP = `ORB_REG_TX_PN_THR_MAP;
   localparam [15:0] A_EXH_MAP = `ORB_REG_TX_PN_EXH_MAP;
   localparam [15:0] A_COMMIT = `ORB_REG_COMMIT;
@@ -239,6 +244,7 @@ module orb_regs #(
   reg  [               63:0] snap_lowest_pn_reg;
   reg  [               31:0] stat_sel_reg;
   reg  [               31:0] stat_hi_reg;
+  reg  [          CUT_W-1:0] cut_count_reg;
 
   wire [               31:0] stage_rd_data;
   wire                       stage_wr_hit;
@@ -285,6 +291,7 @@ module orb_regs #(
   reg                        rd_mapped;
   reg                        rd_is_sa_state;
   reg                        rd_is_stat_lo;
+  reg                        rd_is_cut;
   reg                        stat_sel_ok;
   reg                        sa_sel_ok;
   reg  [               31:0] map_clear;
@@ -309,7 +316,7 @@ module orb_regs #(
     wr_is_irx_cmd = 1'b0;
     case (wr_addr)
       A_ID, A_BUILD, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_CAUSE: ;
-      A_THR32, A_THR64_LO, A_THR64_HI: ;
+      A_THR32, A_THR64_LO, A_THR64_HI, A_CUT_FRAMES: ;
       A_SA_SEL, A_SA_STATE, A_SA_NEXTPN_LO, A_SA_NEXTPN_HI, A_SA_LOWPN_LO, A_SA_LOWPN_HI: ;
       A_STAT_SEL, A_STAT_LO, A_STAT_HI: ;
       A_COMMIT: wr_is_commit = 1'b1;
@@ -615,6 +622,19 @@ module orb_regs #(
   assign cfg_pn_thr32 = thr32_reg;
   assign cfg_pn_thr64 = {thr64_hi_reg, thr64_lo_reg};
 
+  // Count cut egress frames, saturating
+  // A read restarts the count from the event of its own cycle, so no cut is
+  // lost or reported twice.
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_count_reg <= {CUT_W{1'b0}};
+    end else if (rd_fire && rd_is_cut) begin
+      cut_count_reg <= {{(CUT_W - 1) {1'b0}}, etx_cut_evt};
+    end else if (etx_cut_evt && !(&cut_count_reg)) begin
+      cut_count_reg <= cut_count_reg + 1'b1;
+    end
+  end
+
   // Interrupt
   assign irq_status = {|exh_map_reg, |thr_map_reg, irq_done_reg};
   assign irq = |(irq_status & irq_enable_reg[3:0]);
@@ -665,6 +685,7 @@ module orb_regs #(
     rd_mapped = 1'b1;
     rd_is_sa_state = 1'b0;
     rd_is_stat_lo = 1'b0;
+    rd_is_cut = 1'b0;
     case (rd_addr)
       A_ID: rd_value = `ORB_ID_VALUE;
       A_BUILD: rd_value = BUILD_VALUE;
@@ -675,6 +696,10 @@ module orb_regs #(
       A_THR32: rd_value = thr32_reg;
       A_THR64_LO: rd_value = thr64_lo_reg;
       A_THR64_HI: rd_value = thr64_hi_reg;
+      A_CUT_FRAMES: begin
+        rd_value  = {{(32 - CUT_W) {1'b0}}, cut_count_reg};
+        rd_is_cut = 1'b1;
+      end
       A_COMMIT: rd_value = 32'd0;
       A_ETX_INST + I_STATUS: rd_value = {31'd0, etx_inst_valid || etx_inst_busy};
       A_IRX_INST + I_STATUS: rd_value = {31'd0, irx_inst_valid || irx_inst_busy};
@@ -776,7 +801,9 @@ module orb_regs #(
             snap_lowest_pn_reg <= 64'd0;
           end
           rdata_reg <= {
-            31'd0, rd_sa_ok_reg && (rd_sa_dir_reg ? irx_sa_rd_in_use : etx_sa_rd_in_use)
+            30'd0,
+            rd_sa_ok_reg && !rd_sa_dir_reg && etx_sa_rd_exhausted,
+            rd_sa_ok_reg && (rd_sa_dir_reg ? irx_sa_rd_in_use : etx_sa_rd_in_use)
           };
           rstate_reg <= R_RESP;
         end

@@ -10,6 +10,10 @@ PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32 -GNUM_RULE=16
 else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128 -GNUM_RULE=64
 endif
+ifneq ($(CUT_W),)
+PARAMS += -GCUT_W=$(CUT_W)
+BUILD := $(BUILD)_cut$(CUT_W)
+endif
 
 # Waivers, each with its reason:
 #   WIDTH          the testbench model mixes int addresses with 16-bit register offsets

@@ -10,6 +10,7 @@ module tb_regs;
   parameter int NUM_SECY = 64;
   parameter int NUM_RXSC = 128;
   parameter int NUM_RULE = 64;
+  parameter int CUT_W = 32;
 
   localparam int NUM_TXSA = 4 * NUM_SECY;
   localparam int NUM_RXSA = 4 * NUM_RXSC;
@@ -96,6 +97,8 @@ module tb_regs;
   logic [`ORB_SA_W-1:0] etx_sa_rd_addr, irx_sa_rd_addr;
   logic etx_sa_rd_in_use = 1'b0;
   logic [63:0] etx_sa_rd_next_pn = '0;
+  logic etx_sa_rd_exhausted = 1'b0;
+  logic etx_cut_evt = 1'b0;
   logic irx_sa_rd_in_use = 1'b0;
   logic [63:0] irx_sa_rd_next_pn = '0;
   logic [63:0] irx_sa_rd_lowest_pn = '0;
@@ -114,7 +117,8 @@ module tb_regs;
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
       .NUM_RXSC(NUM_RXSC),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .CUT_W   (CUT_W)
   ) dut (
       .clk                (clk),
       .rst                (rst),
@@ -185,10 +189,12 @@ module tb_regs;
       .etx_sa_rd_addr     (etx_sa_rd_addr),
       .etx_sa_rd_in_use   (etx_sa_rd_in_use),
       .etx_sa_rd_next_pn  (etx_sa_rd_next_pn),
+      .etx_sa_rd_exhausted(etx_sa_rd_exhausted),
       .irx_sa_rd_addr     (irx_sa_rd_addr),
       .irx_sa_rd_in_use   (irx_sa_rd_in_use),
       .irx_sa_rd_next_pn  (irx_sa_rd_next_pn),
       .irx_sa_rd_lowest_pn(irx_sa_rd_lowest_pn),
+      .etx_cut_evt        (etx_cut_evt),
       .st_rd_valid        (st_rd_valid),
       .st_rd_ready        (st_rd_ready),
       .st_rd_dir          (st_rd_dir),
@@ -225,6 +231,9 @@ module tb_regs;
   logic [63:0] snap_low_m;
   logic [31:0] stat_hi_m;
   logic [1:0] inst_pending_m;
+  logic [31:0] cut_m;
+  int cut_events = 0;
+  int cut_saturated_reads = 0;
 
   function automatic void map_reg(int address, kind_e kind, logic [31:0] mask);
     kind_of[address]  = kind;
@@ -243,6 +252,7 @@ module tb_regs;
     map_reg(`ORB_REG_TX_PN_THR32, K_RW, '1);
     map_reg(`ORB_REG_TX_PN_THR64_LO, K_RW, '1);
     map_reg(`ORB_REG_TX_PN_THR64_HI, K_RW, '1);
+    map_reg(`ORB_REG_ETX_CUT_FRAMES, K_RO, '0);
     for (int w = 0; w < 8; w++) begin
       map_reg(`ORB_REG_TX_PN_THR_MAP + 4 * w, K_W1C, '1);
       map_reg(`ORB_REG_TX_PN_EXH_MAP + 4 * w, K_W1C, '1);
@@ -299,6 +309,7 @@ module tb_regs;
     snap_low_m = '0;
     stat_hi_m = '0;
     inst_pending_m = '0;
+    cut_m = '0;
   endfunction
 
   function automatic logic [31:0] reg_value(int address);
@@ -358,6 +369,7 @@ module tb_regs;
       `ORB_REG_SA_LOWPN_LO: data = snap_low_m[31:0];
       `ORB_REG_SA_LOWPN_HI: data = snap_low_m[63:32];
       `ORB_REG_STAT_HI: data = stat_hi_m;
+      `ORB_REG_ETX_CUT_FRAMES: data = cut_m;
       `ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS:
       data = {31'd0, inst_pending_m[0] || ks_state[0] != KS_IDLE};
       `ORB_REG_IRX_INSTALL_BASE + `ORB_INST_STATUS:
@@ -456,6 +468,7 @@ module tb_regs;
   int ack_delay_max = 4;
   int drain_max = 0;
   int stat_ready_pct = 100;
+  int cut_pct = 0;
   longint ack_due = -1;
   longint drain_until = 0;
   logic [63:0] counter_m[longint];
@@ -531,6 +544,7 @@ module tb_regs;
     etx_tok_ready <= $urandom_range(99, 0) < etx_ready_pct;
     irx_tok_ready <= $urandom_range(99, 0) < irx_ready_pct;
     st_rd_ready <= $urandom_range(99, 0) < stat_ready_pct;
+    etx_cut_evt <= !rst && $urandom_range(99, 0) < cut_pct;
     irx_tok_ack_valid <= ack_due == cycle;
     irx_tok_ack_src <= `ORB_TOK_SRC_REGS;
     st_rsp_valid <= stat_due == cycle;
@@ -539,11 +553,13 @@ module tb_regs;
 
   // Answer SA state reads one cycle after the address
   logic sa_in_use_m[2][512];
+  logic sa_exh_m[512];
   logic [63:0] sa_next_m[2][512];
   logic [63:0] sa_low_m[2][512];
   always @(posedge clk) begin
     etx_sa_rd_in_use <= sa_in_use_m[0][etx_sa_rd_addr];
     etx_sa_rd_next_pn <= sa_next_m[0][etx_sa_rd_addr];
+    etx_sa_rd_exhausted <= sa_exh_m[etx_sa_rd_addr];
     irx_sa_rd_in_use <= sa_in_use_m[1][irx_sa_rd_addr];
     irx_sa_rd_next_pn <= sa_next_m[1][irx_sa_rd_addr];
     irx_sa_rd_lowest_pn <= sa_low_m[1][irx_sa_rd_addr];
@@ -641,9 +657,13 @@ module tb_regs;
           int dir = sel[31];
           int index = sel[8:0];
           bit ok = index < (dir ? NUM_RXSA : NUM_TXSA);
-          rd_expect   = {31'd0, ok && sa_in_use_m[dir][index]};
+          rd_expect   = {30'd0, ok && dir == 0 && sa_exh_m[index], ok && sa_in_use_m[dir][index]};
           snap_next_m = ok ? sa_next_m[dir][index] : 64'd0;
           snap_low_m  = ok && dir ? sa_low_m[dir][index] : 64'd0;
+        end
+        if (rd_address == `ORB_REG_ETX_CUT_FRAMES) begin
+          if (cut_m == 32'((64'd1 << CUT_W) - 1)) cut_saturated_reads++;
+          cut_m = '0;
         end
         if (rd_address == `ORB_REG_STAT_LO) begin
           if (stat_sel_valid(value_of[`ORB_REG_STAT_SEL])) begin
@@ -877,6 +897,12 @@ module tb_regs;
       thr_map_m = (thr_map_m & ~thr_clear) | thr_set;
       exh_map_m = (exh_map_m & ~exh_clear) | exh_set;
       done_m = (done_m & ~done_clear) | {irx_inst_done, etx_inst_done};
+
+      // Cut frames count after a read in the same cycle has cleared
+      if (etx_cut_evt) begin
+        cut_events++;
+        if (cut_m != 32'((64'd1 << CUT_W) - 1)) cut_m = cut_m + 1;
+      end
     end
   endtask
 
@@ -989,6 +1015,7 @@ module tb_regs;
     for (int d = 0; d < 2; d++)
     for (int i = 0; i < 512; i++) begin
       sa_in_use_m[d][i] = 1'b0;
+      sa_exh_m[i] = 1'b0;
       sa_next_m[d][i] = '0;
       sa_low_m[d][i] = '0;
     end
@@ -1046,6 +1073,9 @@ module tb_regs;
 
     $display("phase: SA state snapshots");
     test_sa_state();
+
+    $display("phase: cut frame counter");
+    test_cut();
 
     $display("phase: random traffic");
     test_random(3000);
@@ -1335,6 +1365,7 @@ module tb_regs;
     for (int d = 0; d < 2; d++)
       for (int i = 0; i < 512; i++) begin
         sa_in_use_m[d][i] = $urandom_range(1, 0);
+        sa_exh_m[i] = $urandom_range(1, 0);
         sa_next_m[d][i] = {$urandom(), $urandom()};
         sa_low_m[d][i] = {$urandom(), $urandom()};
       end
@@ -1349,6 +1380,39 @@ module tb_regs;
     end
   endtask
 
+  // Cut frame counter under events, reads in event cycles and saturation
+  task automatic test_cut();
+    int rates[4] = '{5, 30, 70, 100};
+    int total = cut_events;
+    foreach (rates[r]) begin
+      cut_pct = rates[r];
+      rready_pct = $urandom_range(100, 20);
+      repeat (25) begin
+        repeat ($urandom_range(12, 0)) @(negedge clk);
+        read_check(`ORB_REG_ETX_CUT_FRAMES);
+      end
+    end
+    rready_pct = 100;
+
+    // Fill the counter past its top when it is narrow enough to simulate
+    if (CUT_W <= 16) begin
+      cut_pct = 100;
+      repeat ((1 << CUT_W) + 20) @(negedge clk);
+      read_check(`ORB_REG_ETX_CUT_FRAMES);
+      if (last_rdata !== 32'((64'd1 << CUT_W) - 1)) fail("cut frame count did not saturate");
+    end
+    cut_pct = 0;
+    repeat (2) @(negedge clk);
+    read_check(`ORB_REG_ETX_CUT_FRAMES);
+    read_check(`ORB_REG_ETX_CUT_FRAMES);
+    if (last_rdata !== 32'd0) fail("cut frame count not cleared by a read");
+    axi_write(`ORB_REG_ETX_CUT_FRAMES, $urandom());
+    if (last_bresp !== OKAY) fail("write to the read-only cut frame count refused");
+    read_check(`ORB_REG_ETX_CUT_FRAMES);
+    $display("tb_regs: %0d cut frame events, %0d reads at saturation", cut_events - total,
+             cut_saturated_reads);
+  endtask
+
   // Reads and writes on both channels at once with events and backpressure
   task automatic test_random(int count);
     bit writes_done = 0;
@@ -1361,6 +1425,7 @@ module tb_regs;
           etx_ready_pct = $urandom_range(100, 10);
           irx_ready_pct = $urandom_range(100, 10);
           drain_max = $urandom_range(30, 0);
+          cut_pct = $urandom_range(20, 0);
           if (choice < 40) begin
             int a = addresses[$urandom_range(addresses.size()-1, 0)];
             if (!kind_of.exists(a) || kind_of[a] != K_CMD) axi_write(a, $urandom(), 4'($urandom()));
@@ -1403,6 +1468,7 @@ module tb_regs;
         pn_evt_exh <= '0;
       end
     join
+    cut_pct = 0;
     bready_pct = 100;
     rready_pct = 100;
     etx_ready_pct = 100;
