@@ -152,6 +152,10 @@ module tb_install;
   int frame_rate = 40;
   int tok_ready_rate = 70;
   int focus_slot[2] = '{-1, -1};
+  int watch_slot[2] = '{-1, -1};
+  int watch_reads[2] = '{0, 0};
+  bit restage[2] = '{0, 0};
+  longint restage_cycles[2] = '{0, 0};
   int errors = 0;
   longint cycle = 0;
 
@@ -167,6 +171,7 @@ module tb_install;
   // Command in progress per direction
   logic [`ORB_KEY_W-1:0] cmd_key[2];
   logic [`ORB_HPW_W-1:0] cmd_hpw[2];
+  logic [63:0] cmd_pn[2];
   int cmd_slot[2];
   bit cmd_disable[2];
   longint cmd_start[2];
@@ -297,6 +302,7 @@ module tb_install;
             cmd_accept[d] = cycle;
             cmd_slot[d] = slot;
             cmd_disable[d] = (inst_op[d] == `ORB_INST_DISABLE);
+            cmd_pn[d] = inst_pn[d];
             if (slot != int'(inst_slot[d])) fail("SA_INVAL names the wrong slot");
             if (tok[d][`ORB_T_ACK] != !cmd_disable[d]) fail("SA_INVAL ACK bit wrong");
             if (!cmd_disable[d]) begin
@@ -312,6 +318,8 @@ module tb_install;
             if (!cmd_acked[d]) fail("SA_VALID before the acknowledgement");
             if (slot != cmd_slot[d]) fail("SA_VALID names the wrong slot");
             if (inflight[d][slot] != 0) fail("SA_VALID with frames in flight");
+            if (tok[d][`ORB_T_DATA] !== {{(`ORB_TOK_DATA_W - 64) {1'b0}}, cmd_pn[d]})
+              fail("SA_VALID does not carry the PN of the command");
             if (!inst_done[d]) fail("inst_done not given with SA_VALID");
             valid_at[d]   = cycle + 2 + longint'(rnd(4));
             valid_slot[d] = slot;
@@ -439,6 +447,7 @@ module tb_install;
             key_issue[d][key_lane] = 1'b1;
             key_issue_data[d][key_lane] = frames[d][i].key;
             frames[d][i].key_done = 1'b1;
+            if (frames[d][i].slot == watch_slot[d]) watch_reads[d]++;
             key_lane++;
           end
           if (!frames[d][i].hpw_done && frames[d][i].hpw_at <= cycle && hpw_lane < MAX_SOF) begin
@@ -567,6 +576,19 @@ module tb_install;
     return idle_slot(dir);
   endfunction
 
+  // Change every command input, as software restaging the block for its
+  // next install would
+  task automatic scramble_inputs(int d);
+    inst_op[d]   <= 1'(rnd(2));
+    inst_slot[d] <= `ORB_SA_W'(rnd(num_slots[d]));
+    inst_k256[d] <= 1'(rnd(2));
+    inst_key[d]  <= {rnd64(), rnd64(), rnd64(), rnd64()};
+    inst_salt[d] <= 96'({rnd64(), rnd64()});
+    inst_ssci[d] <= 32'(rnd64());
+    inst_pn[d]   <= rnd64();
+    restage_cycles[d]++;
+  endtask
+
   // Scenarios
   task automatic fill_slots(int dir, int count);
     for (int i = 0; i < count; i++) begin
@@ -630,6 +652,57 @@ module tb_install;
     $display("  held frames, dir %0d: ack at +%0d with %0d frames in flight, done at +%0d cycles",
              dir, cmd_ack[dir] - cmd_accept[dir], inflight_at_ack[dir],
              cmd_done[dir] - cmd_accept[dir]);
+  endtask
+
+  // Restage the command inputs while an install waits for its drain. The
+  // slot must still get the key, H powers and PN of the accepted command.
+  task automatic restage_during_drain(int dir);
+    int slot = live_slot(dir);
+    int saved_hold = frame_hold;
+    int saved_rate = frame_rate;
+    longint restage_start;
+    frame_hold = 400;
+    frame_rate = 90;
+    focus_slot[dir] = slot;
+    repeat (50) @(posedge clk);
+    ack_delay = 20 + rnd(100);
+    issue(dir, 1'b0, slot, rnd(2) == 1);
+    restage_start = restage_cycles[dir];
+    restage[dir]  = 1'b1;
+    fork
+      begin
+        while (!cmd_acked[dir]) @(posedge clk);
+        focus_slot[dir] = -1;
+        frame_hold = saved_hold;
+        finish(dir);
+        restage[dir] = 1'b0;
+      end
+      begin
+        while (restage[dir]) begin
+          scramble_inputs(dir);
+          @(posedge clk);
+        end
+      end
+    join
+    if (restage_cycles[dir] - restage_start < 100)
+      fail($sformatf(
+           "restage: only %0d cycles of restaging before done", restage_cycles[dir] - restage_start
+           ));
+    if (inflight_at_ack[dir] == 0) fail("restage: no frame of the slot in flight at the ack");
+
+    // Read the slot again under the new key
+    while (cycle <= valid_at[dir]) @(posedge clk);
+    watch_reads[dir] = 0;
+    watch_slot[dir]  = slot;
+    focus_slot[dir]  = slot;
+    repeat (200) @(posedge clk);
+    focus_slot[dir] = -1;
+    frame_rate = saved_rate;
+    repeat (60) @(posedge clk);
+    watch_slot[dir] = -1;
+    if (watch_reads[dir] == 0) fail("restage: the installed slot was never read");
+    $display("  restage, dir %0d: %0d cycles restaged, %0d frames in flight at the ack, %0d reads",
+             dir, restage_cycles[dir] - restage_start, inflight_at_ack[dir], watch_reads[dir]);
   endtask
 
   // A second command waits while the first one runs
@@ -792,11 +865,17 @@ module tb_install;
     command_while_busy(0);
     command_while_busy(1);
 
-    $display("step 6: DISABLE");
+    $display("step 6: restage the command while an install drains");
+    fork
+      restage_during_drain(0);
+      restage_during_drain(1);
+    join
+
+    $display("step 7: DISABLE");
     disable_slot(0);
     disable_slot(1);
 
-    $display("step 7: drain");
+    $display("step 8: drain");
     frame_rate = 0;
     while (frames[0].size() != 0 || frames[1].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
@@ -810,7 +889,7 @@ module tb_install;
         fail("in-flight counts not zero after drain");
     end
 
-    $display("step 8: reset during an install, then install again");
+    $display("step 9: reset during an install, then install again");
     reset_mid_install();
 
     $display("commands: egress %0d, ingress %0d; worst install latency %0d and %0d cycles",
