@@ -135,7 +135,14 @@ cells=$(awk '/ cells$/ {print $1; exit}' "$STAT")
 area=$(awk '/Chip area/ {print $NF; exit}' "$STAT")
 [ -n "$cells" ] || fail "no cell count in $STAT"
 [ -n "$area" ] || fail "no chip area in $STAT"
-echo "run_synth: $cells cells, area $area um^2"
+flops=$(awk '$NF ~ /^DFF/ {sum += $1} END {print sum + 0}' "$STAT")
+echo "run_synth: $cells cells, $flops flip-flops, area $area um^2"
+
+# List the RAM macros that the wrappers mapped to
+for ram in ${ORB_RAMS:-}; do
+  used=$(awk -v ram="$ram" '$NF == ram {print $1; exit}' "$STAT")
+  echo "run_synth: macro $ram, ${used:-0} instances"
+done
 
 # Time at the slow corner
 echo "run_synth: timing at the slow corner"
@@ -163,7 +170,7 @@ worst=$(awk '/^worst slack max/ {print $NF; exit}' "$TIMING")
 
 sed -n '/^section: worst setup path/,/^section: setup endpoints/p' "$TIMING" | sed '$d'
 sed -n '/^section: logic levels/,/^section: summary/p' "$TIMING" | sed '$d'
-echo "run_synth: $BLOCK ($BUILD) $cells cells, worst setup slack $worst ps, wns $wns ps"
+echo "run_synth: $BLOCK ($BUILD) $cells cells, $flops flip-flops, worst setup slack $worst ps, wns $wns ps"
 echo "run_synth: report in $TIMING"
 
 # Fail on a setup violation

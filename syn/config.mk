@@ -23,7 +23,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros
+# RAM macros. Listing any macro also switches the RAM wrappers from their
+# array models to macro tiles.
+export VERILOG_DEFINES = $(if $(strip $(ORB_RAMS)),-D ORB_FAKERAM,)
 export ADDITIONAL_LEFS = $(foreach ram,$(ORB_RAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(ORB_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 export MACRO_PLACE_HALO = 2 2
