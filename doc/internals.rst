@@ -159,7 +159,12 @@ The install engine sends ``SA_INVAL`` with ``ACK`` set, waits for the
 acknowledgement, then for an in-flight count of zero, writes every memory
 copy and sends ``SA_VALID`` with ``inst_pn`` as data. ``inst_ready`` is given
 in the cycle the ``SA_INVAL`` token is accepted, so that the install
-command's write response follows the commit rule.
+command's write response follows the commit rule. The engine copies
+``inst_slot``, ``inst_k256``, ``inst_key``, ``inst_salt``, ``inst_ssci`` and
+``inst_pn`` when it takes the command, so the staging registers can change
+while the install waits for its drain. The key store itself never waits for
+a frame. The acknowledgement arrives when the selection stage applies the
+token, and the in-flight counts fall as frames retire.
 
 Statistics records
 ------------------
