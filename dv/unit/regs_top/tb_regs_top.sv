@@ -169,6 +169,99 @@ module tb_regs_top;
     end
   end
 
+  localparam int SNAPSHOT_LIMIT = 100;
+  localparam int SNAPSHOT_MARGIN = 10;
+
+  // Wait until a snapshot read is due, a given time after an event
+  task automatic wait_snapshot(longint event_cycle, int delay);
+    while (cycle < event_cycle + delay) @(posedge clk);
+  endtask
+
+  task automatic check_snapshot(int dir, int slot, longint event_cycle, int delay,
+                                logic [31:0] next_pn, logic [31:0] lowest_pn, string name);
+    logic [1:0] resp;
+    logic [31:0] data;
+    longint accepted;
+    axi_write(`ORB_REG_SA_SEL, (dir << 31) | slot, resp, accepted);
+    wait_snapshot(event_cycle, delay);
+    axi_read(`ORB_REG_SA_STATE, data, resp);
+    $display("tb_regs_top: %s snapshot answered %0d cycles after the event", name,
+             cycle - event_cycle);
+    if (cycle > event_cycle + SNAPSHOT_LIMIT) fail($sformatf("%s: snapshot read too late", name));
+    if (data !== 32'd1) fail($sformatf("%s: SA_STATE %08x, expected in use", name, data));
+    axi_read(`ORB_REG_SA_NEXTPN_LO, data, resp);
+    if (data !== next_pn)
+      fail($sformatf("%s: SA_NEXTPN_LO %08x, expected %08x", name, data, next_pn));
+    axi_read(`ORB_REG_SA_LOWPN_LO, data, resp);
+    if (data !== lowest_pn)
+      fail($sformatf("%s: SA_LOWPN_LO %08x, expected %08x", name, data, lowest_pn));
+    $display("tb_regs_top: %s snapshot checked", name);
+  endtask
+
+  // Both install engines and a commit on idle links
+  task automatic idle_link_installs();
+    logic [1:0] resp;
+    logic [31:0] data;
+    longint accepted;
+    longint cmd_cycle[2];
+    longint done_cycle[2];
+    int slot[2] = '{9, 10};
+    logic [31:0] pn[2] = '{32'h100, 32'h200};
+    for (int dir = 0; dir < 2; dir++) begin
+      int base = dir ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
+      for (int k = 0; k < 8; k++) axi_write(base + 4 * k, $urandom(), resp, accepted);
+      axi_write(base + `ORB_INST_PN_LO, pn[dir], resp, accepted);
+      axi_write(base + `ORB_INST_PN_HI, 32'd0, resp, accepted);
+    end
+    axi_write(`ORB_REG_IRQ_STATUS, 32'h3, resp, accepted);
+    axi_write(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_CMD, (1 << 16) | slot[0], resp, accepted);
+    cmd_cycle[0] = accepted;
+    axi_write(`ORB_REG_IRX_INSTALL_BASE + `ORB_INST_CMD, (1 << 16) | slot[1], resp, accepted);
+    cmd_cycle[1] = accepted;
+    done_cycle   = '{-1, -1};
+    while ((done_cycle[0] < 0 || done_cycle[1] < 0) && cycle - cmd_cycle[0] < 4 * INSTALL_LIMIT)
+    begin
+      axi_read(`ORB_REG_IRQ_STATUS, data, resp);
+      for (int dir = 0; dir < 2; dir++)
+      if (data[dir] && done_cycle[dir] < 0) done_cycle[dir] = cycle;
+    end
+    for (int dir = 0; dir < 2; dir++) begin
+      string name = dir ? "ingress" : "egress";
+      if (done_cycle[dir] < 0) begin
+        fail($sformatf("idle link: %s install never done", name));
+      end else begin
+        $display("tb_regs_top: idle link, %s install done within %0d cycles", name,
+                 done_cycle[dir] - cmd_cycle[dir]);
+        if (done_cycle[dir] - cmd_cycle[dir] > INSTALL_LIMIT)
+          fail($sformatf("idle link: %s install not done within 600 cycles", name));
+      end
+    end
+    if (done_cycle[0] >= 0 && done_cycle[1] >= 0) begin
+      int first = done_cycle[1] < done_cycle[0];
+      check_snapshot(first, slot[first], done_cycle[first], SNAPSHOT_LIMIT / 2, pn[first],
+                     first ? pn[first] : 32'd0,
+                     first ? "idle link ingress install" : "idle link egress install");
+      check_snapshot(!first, slot[!first], done_cycle[!first], SNAPSHOT_LIMIT - SNAPSHOT_MARGIN,
+                     pn[!first], !first ? pn[!first] : 32'd0,
+                     !first ? "idle link ingress install" : "idle link egress install");
+    end
+    axi_write(`ORB_REG_IRQ_STATUS, 32'h3, resp, accepted);
+
+    // Commits answered with no frame sent, and a lowestPN commit in the snapshot
+    axi_write(`ORB_REG_COMMIT, (4 << 16) | `ORB_TOK_SECY, resp, accepted);
+    $display("tb_regs_top: idle link, SECY commit answered after %0d cycles", cycle - accepted);
+    axi_write(`ORB_REG_TXSC_AN, 32'd1, resp, accepted);
+    axi_write(`ORB_REG_COMMIT, (2 << 16) | `ORB_TOK_TXSC_AN, resp, accepted);
+    $display("tb_regs_top: idle link, TXSC_AN commit answered after %0d cycles", cycle - accepted);
+    axi_write(`ORB_REG_RXSA_LOWPN_LO, 32'h180, resp, accepted);
+    axi_write(`ORB_REG_RXSA_LOWPN_HI, 32'd0, resp, accepted);
+    axi_write(`ORB_REG_COMMIT, (slot[1] << 16) | `ORB_TOK_LOWPN, resp, accepted);
+    if (resp !== 2'b00) fail("idle link: LOWPN commit refused");
+    $display("tb_regs_top: idle link, LOWPN commit answered after %0d cycles", cycle - accepted);
+    check_snapshot(1, slot[1], cycle, SNAPSHOT_LIMIT - SNAPSHOT_MARGIN, pn[1], 32'h180,
+                   "idle link lowestPN commit");
+  endtask
+
   longint rst_fall;
   initial begin
     logic [1:0] resp;
@@ -220,6 +313,9 @@ module tb_regs_top;
       expect_read(`ORB_REG_SA_NEXTPN_LO, 32'd1, "SA_NEXTPN_LO");
       axi_write(`ORB_REG_IRQ_STATUS, 32'h3, resp, accepted);
     end
+
+    // Installs in both directions at once and a commit, with both links idle
+    idle_link_installs();
 
     // Counters read as zero with no traffic
     axi_write(`ORB_REG_STAT_SEL, (1 << 31) | (2 << 28) | (6 << 16), resp, accepted);
