@@ -453,8 +453,8 @@ module orb_irx_validator #(
       r_desc = b_lane_desc[r_lane*DW+:DW];
       r_xpn[r_lane] = r_desc[`ORB_D_SUITE] >= `ORB_SUITE_XPN128;
       r_protect[r_lane] = r_desc[`ORB_D_REPLAY];
-      r_check[r_lane] = r_desc[`ORB_D_GCM_EN];
-      r_strict[r_lane] = (r_desc[`ORB_D_VALIDATE] == `ORB_VAL_STRICT) || r_desc[`ORB_D_CONF];
+      r_check[r_lane] = (r_desc[`ORB_D_VALIDATE] != `ORB_VAL_DISABLED) || r_desc[`ORB_D_CHANGED];
+      r_strict[r_lane] = (r_desc[`ORB_D_VALIDATE] == `ORB_VAL_STRICT) || r_desc[`ORB_D_CHANGED];
       r_late[r_lane] = r_desc[`ORB_D_OUTCOME] == `ORB_IRX_LATE;
       r_sa[r_lane*`ORB_SA_W+:`ORB_SA_W] = r_desc[`ORB_D_SA];
       r_pn[r_lane*64+:64] = r_desc[`ORB_D_PN];

@@ -93,7 +93,7 @@ module tb_irx_validator;
   wire [128*NS-1:0] m_data;
   wire [NS-1:0] m_sop, m_eop, m_err;
   wire [4*NS-1:0] m_empty;
-  wire [MS-1:0] rec_valid, ret_valid;
+  wire [MS-1:0] rec_valid, ret_valid, rec_conf;
   wire [MS*`ORB_REC_W-1:0] rec;
   wire [MS*`ORB_SA_W-1:0] ret_sa;
   logic [`ORB_SA_W-1:0] sa_rd_addr;
@@ -141,6 +141,7 @@ module tb_irx_validator;
       .m_irx_err      (m_err),
       .rec_valid      (rec_valid),
       .rec            (rec),
+      .rec_conf       (rec_conf),
       .ret_valid      (ret_valid),
       .ret_sa         (ret_sa),
       .sa_rd_addr     (sa_rd_addr),
@@ -449,6 +450,7 @@ module tb_irx_validator;
     int len;
     logic [1:0] validate;
     bit conf;
+    bit changed;
     bit protect;
     int window;
     longint unsigned pn;
@@ -459,6 +461,7 @@ module tb_irx_validator;
     validate = 2'(urange(0, 2));
     if ($urandom % 100 < 60) validate = `ORB_VAL_STRICT;
     conf = ($urandom % 100) < 50;
+    changed = ($urandom % 100) < 50;
     protect = ($urandom % 100) < 80;
     window = urange(0, window_max);
     f.tag_long = $urandom % 2;
@@ -490,6 +493,7 @@ module tb_irx_validator;
     f.desc[`ORB_D_SUITE] = sa_suite[sa_index];
     f.desc[`ORB_D_TAG_LONG] = f.tag_long;
     f.desc[`ORB_D_CONF] = conf;
+    f.desc[`ORB_D_CHANGED] = changed;
     f.desc[`ORB_D_VALIDATE] = validate;
     f.desc[`ORB_D_REPLAY] = protect;
     f.desc[`ORB_D_WINDOW] = 32'(window);
@@ -507,7 +511,7 @@ module tb_irx_validator;
     endcase
     f.replay = (kind == 0);
     f.strip = (kind == 0) || (kind == 8);
-    f.gcm_en = (kind == 0) && (validate != `ORB_VAL_DISABLED || conf);
+    f.gcm_en = (kind == 0) && (validate != `ORB_VAL_DISABLED || changed);
     f.desc[`ORB_D_GCM_EN] = f.gcm_en;
 
     // Bytes on the wire: addresses, SecTAG, secure data, ICV, padding
@@ -551,8 +555,8 @@ module tb_irx_validator;
       below = pn_r < low;
       late = f.desc[`ORB_D_REPLAY] && below;
       validate = f.desc[`ORB_D_VALIDATE];
-      check = (validate != `ORB_VAL_DISABLED) || f.desc[`ORB_D_CONF];
-      strict = (validate == `ORB_VAL_STRICT) || f.desc[`ORB_D_CONF];
+      check = (validate != `ORB_VAL_DISABLED) || f.desc[`ORB_D_CHANGED];
+      strict = (validate == `ORB_VAL_STRICT) || f.desc[`ORB_D_CHANGED];
       good = f.genuine && (pn_r == f.true_pn);
       if (late) outcome = `ORB_IRX_LATE;
       else if (!check) outcome = `ORB_IRX_UNCHECKED;
@@ -624,9 +628,10 @@ module tb_irx_validator;
           Frame f;
           f = frames[events[i].frame];
           $display(
-              "frame %0d sa %0d pn %0h suite %0d win %0d protect %0d val %0d conf %0d genuine %0d in_err %0d len %0d long %0d out %0d -> low %0h next %0h",
+              "frame %0d sa %0d pn %0h suite %0d win %0d protect %0d val %0d e %0d c %0d genuine %0d in_err %0d len %0d long %0d out %0d -> low %0h next %0h",
               f.id, f.desc[`ORB_D_SA], f.true_pn, f.desc[`ORB_D_SUITE], f.desc[`ORB_D_WINDOW],
-              f.desc[`ORB_D_REPLAY], f.desc[`ORB_D_VALIDATE], f.desc[`ORB_D_CONF], f.genuine,
+              f.desc[`ORB_D_REPLAY], f.desc[`ORB_D_VALIDATE], f.desc[`ORB_D_CONF],
+              f.desc[`ORB_D_CHANGED], f.genuine,
               f.in_err, f.secure_len, f.tag_long, f.outcome, model_low[f.desc[`ORB_D_SA]],
               model_next[f.desc[`ORB_D_SA]]);
         end
@@ -747,6 +752,7 @@ module tb_irx_validator;
   end
 
   // Record and retirement monitors
+  int cov_policy[12];
   int rec_count = 0;
   int ret_count = 0;
   int ret_expect[$];
@@ -775,6 +781,12 @@ module tb_irx_validator;
             if (r[`ORB_REC_SA] != f.desc[`ORB_D_SA] || r[`ORB_REC_SC] != f.desc[`ORB_D_SC] ||
                 r[`ORB_REC_SECY] != f.desc[`ORB_D_SECY])
               fail($sformatf("frame %0d record indices differ", f.id));
+            if (f.replay)
+              cov_policy[int'(f.desc[`ORB_D_VALIDATE])*4+int'(f.desc[`ORB_D_CONF])*2+
+                         int'(f.desc[`ORB_D_CHANGED])]++;
+            if (rec_conf[lane] != f.desc[`ORB_D_CONF])
+              fail($sformatf("frame %0d octet counter bit %0b, expected E = %0b", f.id,
+                             rec_conf[lane], f.desc[`ORB_D_CONF]));
             if (int'(r[`ORB_REC_OCTETS]) != f.octets)
               fail($sformatf(
                    "frame %0d octets %0d, expected %0d", f.id, r[`ORB_REC_OCTETS], f.octets));
@@ -918,6 +930,11 @@ module tb_irx_validator;
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
       fail("late frames not seen at both stages");
     if (scen == "xpn_wrap" && cov_wrap == 0) fail("no frame crossed the lower-half wrap");
+    if (scen == "policies" || scen == "mixed")
+      for (int v = 0; v < 3; v++)
+      for (int ec = 0; ec < 4; ec++)
+      if (cov_policy[v*4+ec] == 0)
+        fail($sformatf("no checked record for validateFrames %0d E %0d C %0d", v, ec / 2, ec % 2));
     if (failures == 0) $display("PASS irx_validator %s %s", scen, seed_name);
     else $display("FAIL irx_validator %s %s: %0d errors", scen, seed_name, failures);
     $finish;
