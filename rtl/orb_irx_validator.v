@@ -158,37 +158,28 @@ module orb_irx_validator #(
 
   // Register the GCM output
   reg                   a_valid;
+  reg                   a_tok;
   reg [128*NUM_SEG-1:0] a_data;
-  reg [     USER_W-1:0] a_user;
+  reg [      U_TOK-1:0] a_user;
   reg [    NUM_SEG-1:0] a_tag_valid;
   reg [MAX_SOF*128-1:0] a_tag;
 
   always @(posedge clk) begin
     if (rst) begin
       a_valid <= 1'b0;
+      a_tok   <= 1'b0;
     end else if (adv) begin
       a_valid <= g_out_valid;
+      a_tok   <= g_out_user[U_TOK];
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
       a_data      <= g_out_data;
-      a_user      <= g_out_user;
+      a_user      <= g_out_user[U_TOK-1:0];
       a_tag_valid <= g_out_valid ? g_out_tag_valid : {NUM_SEG{1'b0}};
       a_tag       <= g_out_tag;
-    end
-  end
-
-  // Ignore token marks for 63 advancing cycles after reset. The GCM sideband
-  // is not reset, and 63 covers the pre-check and the core latency (45).
-  reg [5:0] prime_count;
-  wire primed = &prime_count;
-  always @(posedge clk) begin
-    if (rst) begin
-      prime_count <= 6'd0;
-    end else if (adv && !primed) begin
-      prime_count <= prime_count + 6'd1;
     end
   end
 
@@ -202,8 +193,7 @@ module orb_irx_validator #(
   wire [MAX_SOF*128-1:0] a_icv = a_user[U_ICV+:MAX_SOF*128];
   wire [MAX_SOF-1:0] a_strip = a_user[U_STRIP+:MAX_SOF];
   wire [MAX_SOF-1:0] a_replay = a_user[U_REPLAY+:MAX_SOF];
-  wire a_tok = a_user[U_TOK] && primed;
-
+  
   // Frame open at this stage
   reg open_valid_reg;
   reg [DW-1:0] open_desc_reg;

@@ -191,9 +191,11 @@ module tb_irx_validator;
     gcm_desc_next = d;
   end
 
+  // Reset every stage, sideband included, as the core does
   always @(posedge clk) begin
     if (rst) begin
-      for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i][PIPE_W-1] <= 1'b0;
+      for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i] <= '0;
+      gcm_open_desc <= '0;
     end else if (adv) begin
       gcm_pipe[0] <= {g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_tags};
       for (int i = 1; i < GCM_LAT; i++) gcm_pipe[i] <= gcm_pipe[i-1];
@@ -436,6 +438,11 @@ module tb_irx_validator;
       "backpressure": begin
         ready_pct  = 40;
         bubble_pct = 30;
+      end
+      "reset_mid": begin
+        sa_used   = 2;
+        lowpn_pct = 20;
+        gap_max   = 0;
       end
       default: ;
     endcase
@@ -695,7 +702,7 @@ module tb_irx_validator;
     p_tok <= it.tok;
   endtask
 
-  // Hold traffic until the validator has flushed its unreset sideband
+  // Present traffic from the first cycle after reset
   bit go = 1'b0;
   always @(posedge clk) begin
     if (!rst && adv && go) begin
@@ -858,7 +865,13 @@ module tb_irx_validator;
 
   // Test sequence
   longint cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  longint reset_cycle = 0;
+  longint first_item_cycle = -1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst) reset_cycle <= cycle + 1;
+    else if (adv && first_item_cycle < 0) first_item_cycle <= cycle - reset_cycle;
+  end
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
@@ -876,13 +889,29 @@ module tb_irx_validator;
     item_index = 0;
     m_ready = 1'b1;
     sa_rd_addr = '0;
-    drive(items.size());
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (100) @(posedge clk);
-    @(negedge clk);
     drive(0);
     go = 1'b1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+
+    // Reset in mid-traffic, then replay the stimulus from its first token
+    if (scen == "reset_mid") begin
+      wait (item_index >= items.size() / 2);
+      @(posedge clk);
+      rst <= 1'b1;
+      repeat (3) @(posedge clk);
+      $display("cycle %0d: reset after %0d items, %0d frames out, %0d records", cycle, item_index,
+               out_frames, rec_count);
+      if (out_frames == 0) fail("no frame left before the reset");
+      item_index <= 0;
+      drive(0);
+      out_frames = 0;
+      out_open = 0;
+      rec_count = 0;
+      ret_count = 0;
+      first_item_cycle = -1;
+      rst <= 1'b0;
+    end
     while (out_frames < frames.size() && cycle < WATCHDOG) begin
       repeat (1000) @(posedge clk);
       $display("cycle %0d: %0d of %0d items taken, %0d frames out, %0d records, %0d errors", cycle,
@@ -930,6 +959,10 @@ module tb_irx_validator;
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
       fail("late frames not seen at both stages");
     if (scen == "xpn_wrap" && cov_wrap == 0) fail("no frame crossed the lower-half wrap");
+    if (scen == "reset_mid") begin
+      $display("first item taken %0d cycles after reset", first_item_cycle);
+      if (first_item_cycle < 0 || first_item_cycle > 2) fail("first item not taken right after reset");
+    end
     if (scen == "policies" || scen == "mixed")
       for (int v = 0; v < 3; v++)
       for (int ec = 0; ec < 4; ec++)
