@@ -30,6 +30,15 @@ module orb_irx_precheck #(
     input  wire [           `ORB_SA_W-1:0] park_sa,
     input  wire                            park_low_set,
     input  wire [                    63:0] park_low,
+    input  wire                            eval_tok_valid,
+    input  wire [           `ORB_SA_W-1:0] eval_tok_sa,
+    input  wire [                    63:0] eval_tok_pn,
+    input  wire [             MAX_SOF-1:0] wb_lane_valid,
+    input  wire [   MAX_SOF*`ORB_SA_W-1:0] wb_lane_sa,
+    input  wire [          MAX_SOF*64-1:0] wb_lane_low,
+    input  wire                            wb_tok_valid,
+    input  wire [           `ORB_SA_W-1:0] wb_tok_sa,
+    input  wire [                    63:0] wb_tok_low,
     input  wire                            tok_pop,
     output wire                            tok_head_valid,
     output wire                            tok_head_set_next,
@@ -110,9 +119,15 @@ module orb_irx_precheck #(
   assign tok_head_sa       = fifo_sa[0];
   assign tok_head_pn       = fifo_pn[0];
 
-  // Look up lowestPN per start slot, newest source first
+  // Look up lowestPN per start slot, newest source first. The youngest
+  // queued token of the SA is picked one-hot so that the queue adds no
+  // priority chain.
   reg [MAX_SOF*64-1:0] low_look;
+  reg [TOK_DEPTH-1:0] fifo_match;
+  reg [TOK_DEPTH-1:0] fifo_youngest;
+  reg [63:0] fifo_low;
   integer slot;
+  integer src;
   reg [`ORB_SA_W-1:0] look_sa;
   // Only the SA field is read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,12 +137,25 @@ module orb_irx_precheck #(
     for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin
       look_desc_slot = p_desc[slot*`ORB_DESC_W+:`ORB_DESC_W];
       look_sa = look_desc_slot[`ORB_D_SA];
+
+      // Find the youngest queued token
+      for (entry = 0; entry < TOK_DEPTH; entry = entry + 1)
+      fifo_match[entry] = (entry < fifo_count) && (fifo_sa[entry] == look_sa);
+      for (entry = 0; entry < TOK_DEPTH; entry = entry + 1)
+      fifo_youngest[entry] = fifo_match[entry] && ((fifo_match >> entry) == {{(TOK_DEPTH - 1) {1'b0}}, 1'b1});
+      fifo_low = 64'd0;
+      for (entry = 0; entry < TOK_DEPTH; entry = entry + 1)
+      fifo_low = fifo_low | ({64{fifo_youngest[entry]}} & fifo_pn[entry]);
+
+      // Committed state, then the write-back, park and evaluate stages
       low_look[slot*64+:64] = low_rd_data[slot*64+:64];
+      if (wb_tok_valid && (wb_tok_sa == look_sa)) low_look[slot*64+:64] = wb_tok_low;
+      for (src = 0; src < MAX_SOF; src = src + 1)
+      if (wb_lane_valid[src] && (wb_lane_sa[src*`ORB_SA_W+:`ORB_SA_W] == look_sa))
+        low_look[slot*64+:64] = wb_lane_low[src*64+:64];
       if (park_valid && park_low_set && (park_sa == look_sa)) low_look[slot*64+:64] = park_low;
-      for (entry = 0; entry < TOK_DEPTH; entry = entry + 1) begin
-        if ((entry < fifo_count) && (fifo_sa[entry] == look_sa))
-          low_look[slot*64+:64] = fifo_pn[entry];
-      end
+      if (eval_tok_valid && (eval_tok_sa == look_sa)) low_look[slot*64+:64] = eval_tok_pn;
+      if (|fifo_match) low_look[slot*64+:64] = fifo_low;
       if (tok_in && (tok_in_sa == look_sa)) low_look[slot*64+:64] = tok_in_pn;
     end
   end

@@ -42,6 +42,15 @@ module orb_irx_replay #(
     output wire [             `ORB_SA_W-1:0] park_sa,
     output wire                              park_low_set,
     output wire [                      63:0] park_low,
+    output wire                              eval_tok_valid,
+    output wire [             `ORB_SA_W-1:0] eval_tok_sa,
+    output wire [                      63:0] eval_tok_pn,
+    output wire [               MAX_SOF-1:0] wb_lane_valid,
+    output wire [     MAX_SOF*`ORB_SA_W-1:0] wb_lane_sa,
+    output wire [            MAX_SOF*64-1:0] wb_lane_low,
+    output wire                              wb_tok_valid,
+    output wire [             `ORB_SA_W-1:0] wb_tok_sa,
+    output wire [                      63:0] wb_tok_low,
     /* verilator lint_off UNUSEDSIGNAL */
     // Index bits above the table size are zero in the small build
     input  wire [             `ORB_SA_W-1:0] sa_rd_addr,
@@ -52,24 +61,38 @@ module orb_irx_replay #(
 
   localparam IDX_W = (NUM_RXSA > 1) ? $clog2(NUM_RXSA) : 1;
   localparam EVAL_W = `ORB_OUTCOME_W + 1 + 128;
+  localparam SA_W = `ORB_SA_W;
 
   // Lowest and next PN per receive SA
-  reg [         63:0] low_mem           [0:NUM_RXSA-1];
-  reg [         63:0] next_mem          [0:NUM_RXSA-1];
+  reg [ 63:0] low_mem      [0:NUM_RXSA-1];
+  reg [ 63:0] next_mem     [0:NUM_RXSA-1];
 
-  // Parked token for the SA of the frame open at this stage
-  reg                 park_valid_reg;
-  reg [`ORB_SA_W-1:0] park_sa_reg;
-  reg                 park_low_set_reg;
-  reg [         63:0] park_low_reg;
-  reg                 park_next_set_reg;
-  reg [         63:0] park_next_reg;
+  // Parked token for the SA of the frame open at the evaluate stage
+  reg         park_valid_reg;
+  reg [SA_W-1:0] park_sa_reg;
+  reg         park_low_set_reg;
+  reg [ 63:0] park_low_reg;
+  reg         park_next_set_reg;
+  reg [ 63:0] park_next_reg;
 
-  // Check one frame against a replay state and give its outcome and update
+  // Write-back stage
+  reg [MAX_SOF-1:0] wb_write_reg;
+  reg [MAX_SOF*SA_W-1:0] wb_sa_reg;
+  reg [MAX_SOF*128-1:0] wb_state_reg;
+  reg wb_tok_reg;
+  reg wb_tok_set_next_reg;
+  reg [SA_W-1:0] wb_tok_sa_reg;
+  reg [63:0] wb_tok_pn_reg;
+
+  // Check one frame against a replay state and give its outcome and update.
+  // The PN comes recovered from the pre-check, so the exact recovery only has
+  // to be confirmed here.
   function [EVAL_W-1:0] evaluate;
     input [63:0] low;
     input [63:0] next;
     input [63:0] pn;
+    input [31:0] pn_hi_less;
+    input [63:0] pn_plus;
     input [31:0] window;
     input xpn;
     input protect;
@@ -79,34 +102,27 @@ module orb_irx_replay #(
     input in_err;
     input late_in;
     reg lo_ge;
-    reg [31:0] upper;
-    reg [63:0] pn_exact;
-    reg [63:0] pn_plus;
-    reg [63:0] next_new;
-    reg [63:0] floor;
-    reg below;
     reg mismatch;
+    reg below;
     reg late;
     reg good;
+    reg [63:0] next_new;
+    reg [63:0] floor;
     reg [`ORB_OUTCOME_W-1:0] outcome;
     begin
-      lo_ge    = pn[31:0] >= low[31:0];
-      upper    = lo_ge ? low[63:32] : low[63:32] + 32'd1;
-      pn_exact = xpn ? {upper, pn[31:0]} : pn;
-      mismatch = xpn && (upper != pn[63:32]);
-      below    = pn_exact < low;
-      late     = late_in || (protect && below);
-      good     = icv_ok && !mismatch;
+      lo_ge = pn[31:0] >= low[31:0];
+      mismatch = xpn && (lo_ge ? (pn[63:32] != low[63:32]) : (pn_hi_less != low[63:32]));
+      below = xpn ? (!lo_ge && (&low[63:32])) : (!lo_ge || (low[63:32] != 32'd0));
+      late = late_in || (protect && below);
+      good = icv_ok && !mismatch;
       if (late) outcome = `ORB_IRX_LATE;
       else if (!check) outcome = `ORB_IRX_UNCHECKED;
       else if (!good) outcome = strict ? `ORB_IRX_NOT_VALID : `ORB_IRX_INVALID;
       else if (below) outcome = `ORB_IRX_DELAYED;
       else outcome = `ORB_IRX_OK;
 
-      // PN + 1 saturates so that nextPN never wraps to zero
-      pn_plus  = (&pn_exact) ? pn_exact : pn_exact + 64'd1;
       next_new = (pn_plus > next) ? pn_plus : next;
-      floor    = (next_new > {32'd0, window}) ? next_new - {32'd0, window} : 64'd0;
+      floor = (next_new > {32'd0, window}) ? next_new - {32'd0, window} : 64'd0;
       if (!late && check && good && !in_err)
         evaluate = {outcome, 1'b1, ((floor > low) ? floor : low), next_new};
       else evaluate = {outcome, 1'b0, low, next};
@@ -126,37 +142,149 @@ module orb_irx_replay #(
     end
   endfunction
 
+  // Read stage: table read with the write-back bypassed, and the frame terms
+  // that do not depend on the state
+  reg [MAX_SOF*128-1:0] read_state;
+  reg [MAX_SOF*MAX_SOF-1:0] read_fwd_lane;
+  reg [MAX_SOF-1:0] read_fwd_tok;
+  reg [MAX_SOF*32-1:0] read_hi_less;
+  reg [MAX_SOF*64-1:0] read_plus;
+  reg [SA_W-1:0] read_sa;
+  reg [63:0] read_pn;
+  integer lane;
+  integer src;
+  always @(*) begin
+    for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin
+      read_sa = lane_sa[lane*SA_W+:SA_W];
+      read_pn = lane_pn[lane*64+:64];
+      read_state[lane*128+:128] = {low_mem[read_sa[IDX_W-1:0]], next_mem[read_sa[IDX_W-1:0]]};
+      if (wb_tok_reg && (wb_tok_sa_reg == read_sa)) begin
+        read_state[lane*128+64+:64] = wb_tok_pn_reg;
+        if (wb_tok_set_next_reg) read_state[lane*128+:64] = wb_tok_pn_reg;
+      end
+      for (src = 0; src < MAX_SOF; src = src + 1)
+      if (wb_write_reg[src] && (wb_sa_reg[src*SA_W+:SA_W] == read_sa))
+        read_state[lane*128+:128] = wb_state_reg[src*128+:128];
+      for (src = 0; src < MAX_SOF; src = src + 1)
+      read_fwd_lane[lane*MAX_SOF+src] = (eval_sa[src*SA_W+:SA_W] == read_sa);
+      read_fwd_tok[lane] = (eval_tok_sa_reg == read_sa);
+      read_hi_less[lane*32+:32] = read_pn[63:32] - 32'd1;
+      // PN + 1 saturates so that nextPN never wraps to zero
+      read_plus[lane*64+:64] = (&read_pn) ? read_pn : read_pn + 64'd1;
+    end
+  end
+
+  // Evaluate stage registers
+  reg eval_tok_reg;
+  reg eval_tok_set_next_reg;
+  reg [SA_W-1:0] eval_tok_sa_reg;
+  reg [63:0] eval_tok_pn_reg;
+  reg eval_open_replay;
+  reg [SA_W-1:0] eval_open_sa;
+  reg [MAX_SOF-1:0] eval_valid;
+  reg eval_open;
+  reg [MAX_SOF-1:0] eval_replay;
+  reg [MAX_SOF-1:0] eval_late;
+  reg [MAX_SOF-1:0] eval_xpn;
+  reg [MAX_SOF-1:0] eval_protect;
+  reg [MAX_SOF-1:0] eval_check;
+  reg [MAX_SOF-1:0] eval_strict;
+  reg [MAX_SOF-1:0] eval_icv_ok;
+  reg [MAX_SOF-1:0] eval_in_err;
+  reg [MAX_SOF*SA_W-1:0] eval_sa;
+  reg [MAX_SOF*64-1:0] eval_pn;
+  reg [MAX_SOF*32-1:0] eval_hi_less;
+  reg [MAX_SOF*64-1:0] eval_plus;
+  reg [MAX_SOF*32-1:0] eval_window;
+  reg [MAX_SOF*128-1:0] eval_read;
+  reg [MAX_SOF*MAX_SOF-1:0] eval_fwd_lane;
+  reg [MAX_SOF-1:0] eval_fwd_tok;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eval_tok_reg <= 1'b0;
+      eval_valid   <= {MAX_SOF{1'b0}};
+    end else if (adv) begin
+      eval_tok_reg <= tok_valid;
+      eval_valid   <= lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      eval_tok_set_next_reg <= tok_set_next;
+      eval_tok_sa_reg <= tok_sa;
+      eval_tok_pn_reg <= tok_pn;
+      eval_open_replay <= open_replay;
+      eval_open_sa <= open_sa;
+      eval_open <= lane_open[0];
+      eval_replay <= lane_replay;
+      eval_late <= lane_late;
+      eval_xpn <= lane_xpn;
+      eval_protect <= lane_protect;
+      eval_check <= lane_check;
+      eval_strict <= lane_strict;
+      eval_icv_ok <= lane_icv_ok;
+      eval_in_err <= lane_in_err;
+      eval_sa <= lane_sa;
+      eval_pn <= lane_pn;
+      eval_hi_less <= read_hi_less;
+      eval_plus <= read_plus;
+      eval_window <= lane_window;
+      eval_read <= read_state;
+      eval_fwd_lane <= read_fwd_lane;
+      eval_fwd_tok <= read_fwd_tok;
+    end
+  end
+
+  // Pick the state of each lane from the registered candidates: the frames
+  // and token that left this stage one cycle ago, else the table read
+  reg [MAX_SOF*128-1:0] base_state;
+  always @(*) begin
+    for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin
+      base_state[lane*128+:128] = eval_read[lane*128+:128];
+      if (wb_tok_reg && eval_fwd_tok[lane]) begin
+        base_state[lane*128+64+:64] = wb_tok_pn_reg;
+        if (wb_tok_set_next_reg) base_state[lane*128+:64] = wb_tok_pn_reg;
+      end
+      for (src = 0; src < MAX_SOF; src = src + 1)
+      if (wb_write_reg[src] && eval_fwd_lane[lane*MAX_SOF+src])
+        base_state[lane*128+:128] = wb_state_reg[src*128+:128];
+    end
+  end
+
   // Token placement
-  wire tok_park = tok_valid && open_replay && (tok_sa == open_sa);
-  wire tok_now = tok_valid && !tok_park;
+  wire tok_park = eval_tok_reg && eval_open_replay && (eval_tok_sa_reg == eval_open_sa);
+  wire tok_now = eval_tok_reg && !tok_park;
 
   // Merge the token of this beat into the parked one
   wire merge_low_set = park_low_set_reg || tok_park;
-  wire [63:0] merge_low = tok_park ? tok_pn : park_low_reg;
-  wire merge_next_set = park_next_set_reg || (tok_park && tok_set_next);
-  wire [63:0] merge_next = (tok_park && tok_set_next) ? tok_pn : park_next_reg;
+  wire [63:0] merge_low = tok_park ? eval_tok_pn_reg : park_low_reg;
+  wire merge_next_set = park_next_set_reg || (tok_park && eval_tok_set_next_reg);
+  wire [63:0] merge_next = (tok_park && eval_tok_set_next_reg) ? eval_tok_pn_reg : park_next_reg;
 
   // Lane zero
-  wire [`ORB_SA_W-1:0] sa0 = lane_sa[0+:`ORB_SA_W];
-  wire [IDX_W-1:0] idx0 = sa0[IDX_W-1:0];
-  wire tok_hit0 = tok_now && (tok_sa == sa0);
-  wire [63:0] base0_low = tok_hit0 ? tok_pn : low_mem[idx0];
-  wire [63:0] base0_next = (tok_hit0 && tok_set_next) ? tok_pn : next_mem[idx0];
+  wire [SA_W-1:0] sa0 = eval_sa[0+:SA_W];
+  wire tok_hit0 = tok_now && (eval_tok_sa_reg == sa0);
+  wire [63:0] base0_low = tok_hit0 ? eval_tok_pn_reg : base_state[64+:64];
+  wire [63:0] base0_next = (tok_hit0 && eval_tok_set_next_reg) ? eval_tok_pn_reg : base_state[0+:64];
   wire [EVAL_W-1:0] eval0 = evaluate(
       base0_low,
       base0_next,
-      lane_pn[0+:64],
-      lane_window[0+:32],
-      lane_xpn[0],
-      lane_protect[0],
-      lane_check[0],
-      lane_strict[0],
-      lane_icv_ok[0],
-      lane_in_err[0],
-      lane_late[0]
+      eval_pn[0+:64],
+      eval_hi_less[0+:32],
+      eval_plus[0+:64],
+      eval_window[0+:32],
+      eval_xpn[0],
+      eval_protect[0],
+      eval_check[0],
+      eval_strict[0],
+      eval_icv_ok[0],
+      eval_in_err[0],
+      eval_late[0]
   );
-  wire update0 = lane_valid[0] && lane_replay[0] && eval0[128];
-  wire park_apply = lane_valid[0] && lane_open[0] && (park_valid_reg || tok_park);
+  wire update0 = eval_valid[0] && eval_replay[0] && eval0[128];
+  wire park_apply = eval_valid[0] && eval_open && (park_valid_reg || tok_park);
   wire [127:0] post0_update = park_apply ? apply_park(
       eval0[127:64], eval0[63:0], merge_low_set, merge_low, merge_next_set, merge_next
   ) : eval0[127:0];
@@ -164,7 +292,7 @@ module orb_irx_replay #(
       base0_low, base0_next, merge_low_set, merge_low, merge_next_set, merge_next
   ) : {base0_low, base0_next};
   wire [127:0] post0 = update0 ? post0_update : post0_keep;
-  wire write0 = lane_valid[0] && (lane_replay[0] || park_apply);
+  wire write0 = eval_valid[0] && (eval_replay[0] || park_apply);
 
   assign lane_outcome[0+:`ORB_OUTCOME_W] = eval0[EVAL_W-1-:`ORB_OUTCOME_W];
   assign lane_update[0] = update0;
@@ -174,84 +302,102 @@ module orb_irx_replay #(
   assign lane_write[0] = write0;
   assign lane_state[0+:128] = post0;
 
-  // Second lane, checked against both outcomes of the first in parallel
+  // Second lane, checked against both states of the first in parallel
   generate
     if (MAX_SOF > 1) begin : g_lane1
-      wire [`ORB_SA_W-1:0] sa1 = lane_sa[`ORB_SA_W+:`ORB_SA_W];
-      wire [IDX_W-1:0] idx1 = sa1[IDX_W-1:0];
-      wire tok_hit1 = tok_now && (tok_sa == sa1);
-      wire [63:0] direct_low = tok_hit1 ? tok_pn : low_mem[idx1];
-      wire [63:0] direct_next = (tok_hit1 && tok_set_next) ? tok_pn : next_mem[idx1];
+      wire [SA_W-1:0] sa1 = eval_sa[SA_W+:SA_W];
+      wire tok_hit1 = tok_now && (eval_tok_sa_reg == sa1);
+      wire [63:0] direct_low = tok_hit1 ? eval_tok_pn_reg : base_state[128+64+:64];
+      wire [63:0] direct_next = (tok_hit1 && eval_tok_set_next_reg) ? eval_tok_pn_reg :
+          base_state[128+:64];
       wire same_sa = write0 && (sa1 == sa0);
       wire [EVAL_W-1:0] eval_direct = evaluate(
           direct_low,
           direct_next,
-          lane_pn[64+:64],
-          lane_window[32+:32],
-          lane_xpn[1],
-          lane_protect[1],
-          lane_check[1],
-          lane_strict[1],
-          lane_icv_ok[1],
-          lane_in_err[1],
-          lane_late[1]
+          eval_pn[64+:64],
+          eval_hi_less[32+:32],
+          eval_plus[64+:64],
+          eval_window[32+:32],
+          eval_xpn[1],
+          eval_protect[1],
+          eval_check[1],
+          eval_strict[1],
+          eval_icv_ok[1],
+          eval_in_err[1],
+          eval_late[1]
       );
       wire [EVAL_W-1:0] eval_after_update = evaluate(
           post0_update[127:64],
           post0_update[63:0],
-          lane_pn[64+:64],
-          lane_window[32+:32],
-          lane_xpn[1],
-          lane_protect[1],
-          lane_check[1],
-          lane_strict[1],
-          lane_icv_ok[1],
-          lane_in_err[1],
-          lane_late[1]
+          eval_pn[64+:64],
+          eval_hi_less[32+:32],
+          eval_plus[64+:64],
+          eval_window[32+:32],
+          eval_xpn[1],
+          eval_protect[1],
+          eval_check[1],
+          eval_strict[1],
+          eval_icv_ok[1],
+          eval_in_err[1],
+          eval_late[1]
       );
       wire [EVAL_W-1:0] eval_after_keep = evaluate(
           post0_keep[127:64],
           post0_keep[63:0],
-          lane_pn[64+:64],
-          lane_window[32+:32],
-          lane_xpn[1],
-          lane_protect[1],
-          lane_check[1],
-          lane_strict[1],
-          lane_icv_ok[1],
-          lane_in_err[1],
-          lane_late[1]
+          eval_pn[64+:64],
+          eval_hi_less[32+:32],
+          eval_plus[64+:64],
+          eval_window[32+:32],
+          eval_xpn[1],
+          eval_protect[1],
+          eval_check[1],
+          eval_strict[1],
+          eval_icv_ok[1],
+          eval_in_err[1],
+          eval_late[1]
       );
-      wire [EVAL_W-1:0] eval1 = !same_sa ? eval_direct :
-          update0 ? eval_after_update : eval_after_keep;
+      wire [EVAL_W-1:0] eval1 = !same_sa ? eval_direct : update0 ? eval_after_update :
+          eval_after_keep;
       assign lane_outcome[`ORB_OUTCOME_W+:`ORB_OUTCOME_W] = eval1[EVAL_W-1-:`ORB_OUTCOME_W];
-      assign lane_update[1] = lane_valid[1] && lane_replay[1] && eval1[128];
-      assign lane_write[1] = lane_valid[1] && lane_replay[1];
+      assign lane_update[1] = eval_valid[1] && eval_replay[1] && eval1[128];
+      assign lane_write[1] = eval_valid[1] && eval_replay[1];
       assign lane_state[128+:128] = eval1[127:0];
     end
   endgenerate
 
-  // Write the state, later lanes override earlier ones of the same SA
-  wire [IDX_W-1:0] tok_idx = tok_sa[IDX_W-1:0];
-  wire [MAX_SOF*IDX_W-1:0] write_idx;
-  genvar index_lane;
-  generate
-    for (index_lane = 0; index_lane < MAX_SOF; index_lane = index_lane + 1) begin : g_idx
-      assign write_idx[index_lane*IDX_W+:IDX_W] = lane_sa[index_lane*`ORB_SA_W+:IDX_W];
+  // Write-back stage
+  always @(posedge clk) begin
+    if (rst) begin
+      wb_write_reg <= {MAX_SOF{1'b0}};
+      wb_tok_reg   <= 1'b0;
+    end else if (adv) begin
+      wb_write_reg <= lane_write;
+      wb_tok_reg   <= tok_now;
     end
-  endgenerate
+  end
 
-  integer lane;
   always @(posedge clk) begin
     if (adv) begin
-      if (tok_now) begin
-        low_mem[tok_idx] <= tok_pn;
-        if (tok_set_next) next_mem[tok_idx] <= tok_pn;
+      wb_sa_reg <= eval_sa;
+      wb_state_reg <= lane_state;
+      wb_tok_set_next_reg <= eval_tok_set_next_reg;
+      wb_tok_sa_reg <= eval_tok_sa_reg;
+      wb_tok_pn_reg <= eval_tok_pn_reg;
+    end
+  end
+
+  // Write the table, later lanes over earlier ones and over the token
+  integer write_lane;
+  always @(posedge clk) begin
+    if (adv) begin
+      if (wb_tok_reg) begin
+        low_mem[wb_tok_sa_reg[IDX_W-1:0]] <= wb_tok_pn_reg;
+        if (wb_tok_set_next_reg) next_mem[wb_tok_sa_reg[IDX_W-1:0]] <= wb_tok_pn_reg;
       end
-      for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin
-        if (lane_write[lane]) begin
-          low_mem[write_idx[lane*IDX_W+:IDX_W]]  <= lane_state[lane*128+64+:64];
-          next_mem[write_idx[lane*IDX_W+:IDX_W]] <= lane_state[lane*128+:64];
+      for (write_lane = 0; write_lane < MAX_SOF; write_lane = write_lane + 1) begin
+        if (wb_write_reg[write_lane]) begin
+          low_mem[wb_sa_reg[write_lane*SA_W+:IDX_W]]  <= wb_state_reg[write_lane*128+64+:64];
+          next_mem[wb_sa_reg[write_lane*SA_W+:IDX_W]] <= wb_state_reg[write_lane*128+:64];
         end
       end
     end
@@ -264,7 +410,7 @@ module orb_irx_replay #(
       park_low_set_reg  <= 1'b0;
       park_next_set_reg <= 1'b0;
     end else if (adv) begin
-      if (lane_valid[0] && lane_open[0]) begin
+      if (eval_valid[0] && eval_open) begin
         park_valid_reg    <= 1'b0;
         park_low_set_reg  <= 1'b0;
         park_next_set_reg <= 1'b0;
@@ -278,23 +424,33 @@ module orb_irx_replay #(
 
   always @(posedge clk) begin
     if (adv && tok_park) begin
-      park_sa_reg   <= open_sa;
+      park_sa_reg   <= eval_open_sa;
       park_low_reg  <= merge_low;
       park_next_reg <= merge_next;
     end
   end
 
-  assign park_valid   = park_valid_reg;
-  assign park_sa      = park_sa_reg;
-  assign park_low_set = park_low_set_reg;
-  assign park_low     = park_low_reg;
+  assign park_valid     = park_valid_reg;
+  assign park_sa        = park_sa_reg;
+  assign park_low_set   = park_low_set_reg;
+  assign park_low       = park_low_reg;
 
-  // Pre-check reads
+  // Values in flight for the pre-check
+  assign eval_tok_valid = eval_tok_reg;
+  assign eval_tok_sa    = eval_tok_sa_reg;
+  assign eval_tok_pn    = eval_tok_pn_reg;
+  assign wb_tok_valid   = wb_tok_reg;
+  assign wb_tok_sa      = wb_tok_sa_reg;
+  assign wb_tok_low     = wb_tok_pn_reg;
+  assign wb_lane_valid  = wb_write_reg;
+  assign wb_lane_sa     = wb_sa_reg;
+
   genvar read;
   generate
     for (read = 0; read < MAX_SOF; read = read + 1) begin : g_pre
-      wire [IDX_W-1:0] read_idx = pre_sa[read*`ORB_SA_W+:IDX_W];
+      wire [IDX_W-1:0] read_idx = pre_sa[read*SA_W+:IDX_W];
       assign pre_low[read*64+:64] = low_mem[read_idx];
+      assign wb_lane_low[read*64+:64] = wb_state_reg[read*128+64+:64];
     end
   endgenerate
 

@@ -75,6 +75,15 @@ module orb_irx_validator #(
   wire [`ORB_SA_W-1:0] park_sa;
   wire park_low_set;
   wire [63:0] park_low;
+  wire eval_tok_valid;
+  wire [`ORB_SA_W-1:0] eval_tok_sa;
+  wire [63:0] eval_tok_pn;
+  wire [MAX_SOF-1:0] wb_lane_valid;
+  wire [MAX_SOF*`ORB_SA_W-1:0] wb_lane_sa;
+  wire [MAX_SOF*64-1:0] wb_lane_low;
+  wire wb_tok_valid;
+  wire [`ORB_SA_W-1:0] wb_tok_sa;
+  wire [63:0] wb_tok_low;
   wire tok_pop;
   wire tok_head_valid;
   wire tok_head_set_next;
@@ -119,6 +128,15 @@ module orb_irx_validator #(
       .park_sa          (park_sa),
       .park_low_set     (park_low_set),
       .park_low         (park_low),
+      .eval_tok_valid   (eval_tok_valid),
+      .eval_tok_sa      (eval_tok_sa),
+      .eval_tok_pn      (eval_tok_pn),
+      .wb_lane_valid    (wb_lane_valid),
+      .wb_lane_sa       (wb_lane_sa),
+      .wb_lane_low      (wb_lane_low),
+      .wb_tok_valid     (wb_tok_valid),
+      .wb_tok_sa        (wb_tok_sa),
+      .wb_tok_low       (wb_tok_low),
       .tok_pop          (tok_pop),
       .tok_head_valid   (tok_head_valid),
       .tok_head_set_next(tok_head_set_next),
@@ -193,7 +211,7 @@ module orb_irx_validator #(
   wire [MAX_SOF*128-1:0] a_icv = a_user[U_ICV+:MAX_SOF*128];
   wire [MAX_SOF-1:0] a_strip = a_user[U_STRIP+:MAX_SOF];
   wire [MAX_SOF-1:0] a_replay = a_user[U_REPLAY+:MAX_SOF];
-  
+
   // Frame open at this stage
   reg open_valid_reg;
   reg [DW-1:0] open_desc_reg;
@@ -494,10 +512,72 @@ module orb_irx_validator #(
       .park_sa        (park_sa),
       .park_low_set   (park_low_set),
       .park_low       (park_low),
+      .eval_tok_valid (eval_tok_valid),
+      .eval_tok_sa    (eval_tok_sa),
+      .eval_tok_pn    (eval_tok_pn),
+      .wb_lane_valid  (wb_lane_valid),
+      .wb_lane_sa     (wb_lane_sa),
+      .wb_lane_low    (wb_lane_low),
+      .wb_tok_valid   (wb_tok_valid),
+      .wb_tok_sa      (wb_tok_sa),
+      .wb_tok_low     (wb_tok_low),
       .sa_rd_addr     (sa_rd_addr),
       .sa_rd_next_pn  (sa_rd_next_pn),
       .sa_rd_lowest_pn(sa_rd_lowest_pn)
   );
+
+  // Frames wait one cycle for the replay evaluate stage
+  reg                                 e_valid;
+  reg     [              MAX_SOF-1:0] e_lane_valid;
+  reg     [              MAX_SOF-1:0] e_lane_replay;
+  reg     [              MAX_SOF-1:0] e_lane_in_err;
+  reg     [       MAX_SOF*SLOT_W-1:0] e_lane_slot;
+  reg     [           MAX_SOF*DW-1:0] e_lane_desc;
+  reg     [MAX_SOF*`ORB_OCTETS_W-1:0] e_lane_octets;
+  reg     [          128*NUM_SEG-1:0] e_data;
+  reg     [              NUM_SEG-1:0] e_sop;
+  reg     [              NUM_SEG-1:0] e_eop;
+  reg     [ `ORB_EMPTY_W*NUM_SEG-1:0] e_empty;
+  reg     [              NUM_SEG-1:0] e_dlast;
+  reg     [ `ORB_EMPTY_W*NUM_SEG-1:0] e_pos;
+  reg     [       NUM_SEG*SLOT_W-1:0] e_seg_slot;
+  reg     [                SLOTS-1:0] e_slot_strip;
+  reg     [                SLOTS-1:0] e_slot_long;
+  reg     [                SLOTS-1:0] e_slot_ends;
+  reg                                 e_open_strip;
+  reg                                 e_closes_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e_valid      <= 1'b0;
+      e_lane_valid <= {MAX_SOF{1'b0}};
+    end else if (adv) begin
+      e_valid      <= b_valid;
+      e_lane_valid <= b_lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      e_lane_replay <= b_lane_replay;
+      e_lane_in_err <= b_lane_in_err;
+      e_lane_slot   <= b_lane_slot;
+      e_lane_desc   <= b_lane_desc;
+      e_lane_octets <= b_lane_octets;
+      e_data        <= b_data;
+      e_sop         <= b_sop;
+      e_eop         <= b_eop;
+      e_empty       <= b_empty;
+      e_dlast       <= b_dlast;
+      e_pos         <= b_pos;
+      e_seg_slot    <= b_seg_slot;
+      e_slot_strip  <= b_slot_strip;
+      e_slot_long   <= b_slot_long;
+      e_slot_ends   <= b_slot_ends;
+      e_open_strip  <= b_open_strip;
+      e_closes_open <= b_closes_open;
+    end
+  end
 
   // Final outcome and verdict per frame
   reg [MAX_SOF*`ORB_OUTCOME_W-1:0] lane_outcome;
@@ -508,16 +588,16 @@ module orb_irx_validator #(
   always @(*) begin
     slot_err = {SLOTS{1'b0}};
     for (v_lane = 0; v_lane < MAX_SOF; v_lane = v_lane + 1) begin
-      outcome = b_lane_replay[v_lane] ?
+      outcome = e_lane_replay[v_lane] ?
           replay_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] :
-          b_lane_desc[v_lane*DW+`ORB_OUTCOME_W-1-:`ORB_OUTCOME_W];
-      lane_err[v_lane] = b_lane_in_err[v_lane] ||
+          e_lane_desc[v_lane*DW+`ORB_OUTCOME_W-1-:`ORB_OUTCOME_W];
+      lane_err[v_lane] = e_lane_in_err[v_lane] ||
           (outcome == `ORB_IRX_LATE) || (outcome == `ORB_IRX_NOT_VALID) ||
           (outcome == `ORB_IRX_NO_TAG) || (outcome == `ORB_IRX_BAD_TAG) ||
           (outcome == `ORB_IRX_NO_SCI) || (outcome == `ORB_IRX_NOT_USING_SA);
       lane_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] =
-          b_lane_in_err[v_lane] ? `ORB_IRX_IN_ERR : outcome;
-      if (b_lane_valid[v_lane]) slot_err[b_lane_slot[v_lane*SLOT_W+:SLOT_W]] = lane_err[v_lane];
+          e_lane_in_err[v_lane] ? `ORB_IRX_IN_ERR : outcome;
+      if (e_lane_valid[v_lane]) slot_err[e_lane_slot[v_lane*SLOT_W+:SLOT_W]] = lane_err[v_lane];
     end
   end
 
@@ -529,10 +609,10 @@ module orb_irx_validator #(
   reg [ SLOT_W-1:0] seg_frame;
   always @(*) begin
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
-      seg_frame      = b_seg_slot[seg*SLOT_W+:SLOT_W];
-      seg_strip[seg] = b_slot_strip[seg_frame];
-      seg_long[seg]  = b_slot_long[seg_frame];
-      seg_ends[seg]  = b_slot_ends[seg_frame];
+      seg_frame      = e_seg_slot[seg*SLOT_W+:SLOT_W];
+      seg_strip[seg] = e_slot_strip[seg_frame];
+      seg_long[seg]  = e_slot_long[seg_frame];
+      seg_ends[seg]  = e_slot_ends[seg_frame];
       seg_err[seg]   = slot_err[seg_frame];
     end
   end
@@ -551,16 +631,16 @@ module orb_irx_validator #(
   always @(*) begin
     record = {MAX_SOF * `ORB_REC_W{1'b0}};
     for (rec_lane = 0; rec_lane < MAX_SOF; rec_lane = rec_lane + 1) begin
-      rec_desc = b_lane_desc[rec_lane*DW+:DW];
+      rec_desc = e_lane_desc[rec_lane*DW+:DW];
       rec_word = {`ORB_REC_W{1'b0}};
       rec_word[`ORB_REC_OUTCOME] = lane_outcome[rec_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W];
       rec_word[`ORB_REC_SECY] = rec_desc[`ORB_D_SECY];
       rec_word[`ORB_REC_SC] = rec_desc[`ORB_D_SC];
       rec_word[`ORB_REC_SA] = rec_desc[`ORB_D_SA];
-      rec_word[`ORB_REC_OCTETS] = b_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
+      rec_word[`ORB_REC_OCTETS] = e_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
       record[rec_lane*`ORB_REC_W+:`ORB_REC_W] = rec_word;
       record_conf[rec_lane] = rec_desc[`ORB_D_CONF];
-      retire[rec_lane] = b_lane_valid[rec_lane] && rec_desc[`ORB_D_GCM_EN];
+      retire[rec_lane] = e_lane_valid[rec_lane] && rec_desc[`ORB_D_GCM_EN];
       retire_sa[rec_lane*`ORB_SA_W+:`ORB_SA_W] = rec_desc[`ORB_D_SA];
     end
   end
@@ -570,7 +650,7 @@ module orb_irx_validator #(
       rec_valid <= {MAX_SOF{1'b0}};
       ret_valid <= {MAX_SOF{1'b0}};
     end else begin
-      rec_valid <= adv ? b_lane_valid : {MAX_SOF{1'b0}};
+      rec_valid <= adv ? e_lane_valid : {MAX_SOF{1'b0}};
       ret_valid <= adv ? retire : {MAX_SOF{1'b0}};
     end
   end
@@ -601,24 +681,24 @@ module orb_irx_validator #(
     if (rst) begin
       c_valid <= 1'b0;
     end else if (adv) begin
-      c_valid <= b_valid;
+      c_valid <= e_valid;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      c_data       <= b_data;
-      c_sop        <= b_sop;
-      c_eop        <= b_eop;
-      c_empty      <= b_empty;
-      c_dlast      <= b_dlast;
-      c_pos        <= b_pos;
+      c_data       <= e_data;
+      c_sop        <= e_sop;
+      c_eop        <= e_eop;
+      c_empty      <= e_empty;
+      c_dlast      <= e_dlast;
+      c_pos        <= e_pos;
       c_strip      <= seg_strip;
       c_long       <= seg_long;
       c_ends       <= seg_ends;
       c_err        <= seg_err;
-      c_open_strip <= b_open_strip;
-      c_res_valid  <= b_valid && b_closes_open && b_slot_strip[0];
+      c_open_strip <= e_open_strip;
+      c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
       c_res_err    <= slot_err[0];
     end
   end

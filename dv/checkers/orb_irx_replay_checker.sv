@@ -23,11 +23,15 @@ module orb_irx_replay_checker #(
 
   localparam int IDX_W = $clog2(NUM_RXSA);
 
-  // Compare every SA against its value one cycle ago
+  // Compare every SA against its value one cycle ago. The evaluate stage
+  // marks the SAs that may change, and the write-back stage writes them at
+  // the next advance.
   logic [63:0] low_prev[NUM_RXSA];
   logic [63:0] next_prev[NUM_RXSA];
   logic committed[NUM_RXSA];
   logic updated[NUM_RXSA];
+  logic wb_committed[NUM_RXSA];
+  logic wb_updated[NUM_RXSA];
   logic primed;
   int bad_sa;
   logic bad_move;
@@ -56,13 +60,24 @@ module orb_irx_replay_checker #(
       committed[s] <= 1'b0;
       updated[s]   <= 1'b0;
     end
-    if (adv) begin
-      if (tok_now) committed[tok_sa[IDX_W-1:0]] <= 1'b1;
-      if (park_apply) committed[lane_sa[IDX_W-1:0]] <= 1'b1;
+    if (rst) begin
+      for (int s = 0; s < NUM_RXSA; s++) begin
+        wb_committed[s] <= 1'b0;
+        wb_updated[s]   <= 1'b0;
+      end
+    end else if (adv) begin
+      for (int s = 0; s < NUM_RXSA; s++) begin
+        committed[s] <= wb_committed[s];
+        updated[s] <= wb_updated[s];
+        wb_committed[s] <= 1'b0;
+        wb_updated[s] <= 1'b0;
+      end
+      if (tok_now) wb_committed[tok_sa[IDX_W-1:0]] <= 1'b1;
+      if (park_apply) wb_committed[lane_sa[IDX_W-1:0]] <= 1'b1;
       for (int lane = 0; lane < MAX_SOF; lane++)
       if (lane_valid[lane] && lane_replay[lane] && lane_check[lane] && lane_icv_ok[lane] &&
             !lane_in_err[lane] && !lane_late[lane])
-        updated[lane_sa[lane*9+:IDX_W]] <= 1'b1;
+        wb_updated[lane_sa[lane*9+:IDX_W]] <= 1'b1;
     end
     primed <= !rst;
   end
@@ -84,15 +99,15 @@ bind orb_irx_replay orb_irx_replay_checker #(
     .rst        (rst),
     .adv        (adv),
     .tok_now    (tok_now),
-    .tok_sa     (tok_sa),
+    .tok_sa     (eval_tok_sa_reg),
     .park_apply (park_apply),
-    .lane_sa    (lane_sa),
-    .lane_valid (lane_valid),
-    .lane_replay(lane_replay),
-    .lane_check (lane_check),
-    .lane_icv_ok(lane_icv_ok),
-    .lane_in_err(lane_in_err),
-    .lane_late  (lane_late),
+    .lane_sa    (eval_sa),
+    .lane_valid (eval_valid),
+    .lane_replay(eval_replay),
+    .lane_check (eval_check),
+    .lane_icv_ok(eval_icv_ok),
+    .lane_in_err(eval_in_err),
+    .lane_late  (eval_late),
     .low_mem    (low_mem),
     .next_mem   (next_mem)
 );

@@ -847,14 +847,15 @@ module tb_irx_validator;
       if (dut.u_replay.tok_park) cov_park++;
       if (dut.u_replay.park_apply) cov_park_apply++;
       for (int lane = 0; lane < MS; lane++) begin
-        if (dut.b_lane_valid[lane] && dut.b_lane_replay[lane]) begin
-          if (dut.r_late[lane]) cov_pre_late++;
+        if (dut.u_replay.eval_valid[lane] && dut.u_replay.eval_replay[lane]) begin
+          if (dut.u_replay.eval_late[lane]) cov_pre_late++;
           else if (dut.replay_outcome[lane*4+:4] == `ORB_IRX_LATE) cov_final_late++;
-          if (dut.r_xpn[lane] && dut.r_pn[lane*64+32+:32] == 32'd2) cov_wrap++;
+          if (dut.u_replay.eval_xpn[lane] && dut.u_replay.eval_pn[lane*64+32+:32] == 32'd2)
+            cov_wrap++;
         end
       end
-      if (MS > 1 && dut.b_lane_valid == '1 && dut.b_lane_replay == '1 &&
-          dut.r_sa[0+:9] == dut.r_sa[9+:9]) begin
+      if (MS > 1 && dut.u_replay.eval_valid == '1 && dut.u_replay.eval_replay == '1 &&
+          dut.u_replay.eval_sa[0+:9] == dut.u_replay.eval_sa[9+:9]) begin
         cov_pair++;
         if (dut.replay_update[0]) cov_pair_update++;
       end
