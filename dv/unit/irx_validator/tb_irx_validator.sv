@@ -278,13 +278,18 @@ module tb_irx_validator;
   // Place a token so that it applies to the frames generated after it
   function automatic void place_token(bit set_next, int sa, longint unsigned pn);
     int b;
-    logic [`ORB_TOK_W-1:0] t;
-    event_t e;
     b = cursor / NS;
     ensure_beat(b);
     if (beats[b].nsop > 0) b++;
     ensure_beat(b);
     if (cursor < b * NS) cursor = b * NS;
+    place_token_at(b, set_next, sa, pn);
+  endfunction
+
+  // Place a token on a given beat, which must hold no frame start
+  function automatic void place_token_at(int b, bit set_next, int sa, longint unsigned pn);
+    logic [`ORB_TOK_W-1:0] t;
+    event_t e;
     t = '0;
     t[`ORB_T_VALID] = 1'b1;
     t[`ORB_T_OP] = set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN;
@@ -438,6 +443,31 @@ module tb_irx_validator;
       "backpressure": begin
         ready_pct  = 40;
         bubble_pct = 30;
+      end
+      "lowpn_twice": begin
+        long_pct  = 70;
+        small_pct = 20;
+        sa_used   = 2;
+        lowpn_pct = 5;
+        reorder   = 10;
+        other_pct = 2;
+        bad_pct   = 4;
+        in_err_pct = 2;
+      end
+      "pairs_wrap": begin
+        force_xpn = 1;
+        xpn_wrap = 1;
+        small_pct = 98;
+        long_pct = 0;
+        sa_used = 2;
+        gap_max = 0;
+        other_pct = 1;
+        bubble_pct = 3;
+        bad_pct = 4;
+        in_err_pct = 2;
+        lowpn_pct = 1;
+        reorder = 6;
+        window_max = 3;
       end
       "reset_mid": begin
         sa_used   = 2;
@@ -618,6 +648,23 @@ module tb_irx_validator;
       f = make_frame(n);
       frames.push_back(f);
       place_frame(f, urange(0, gap_max));
+
+      // Two commits of the SA on beats inside its long frame
+      if (scen == "lowpn_twice" && f.replay && ($urandom % 100 < 60)) begin
+        int first;
+        int last;
+        int b1;
+        int b2;
+        first = (cursor - (f.bytes.size() + 15) / 16) / NS;
+        last  = (cursor - 1) / NS;
+        if (last - first >= 3) begin
+          b1 = urange(first + 1, last - 2);
+          b2 = urange(b1 + 1, last - 1);
+          sa = int'(f.desc[`ORB_D_SA]);
+          place_token_at(b1, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
+          place_token_at(b2, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
+        end
+      end
     end
 
     // Walk the events in order through the sequential model
@@ -842,9 +889,12 @@ module tb_irx_validator;
   int cov_hold = 0;
   int cov_deep_hold = 0;
   int cov_wrap = 0;
+  int cov_park_twice = 0;
+  int cov_pair_wrap = 0;
   always @(posedge clk) begin
     if (!rst && adv) begin
       if (dut.u_replay.tok_park) cov_park++;
+      if (dut.u_replay.tok_park && dut.u_replay.park_valid_reg) cov_park_twice++;
       if (dut.u_replay.park_apply) cov_park_apply++;
       for (int lane = 0; lane < MS; lane++) begin
         if (dut.u_replay.eval_valid[lane] && dut.u_replay.eval_replay[lane]) begin
@@ -858,6 +908,9 @@ module tb_irx_validator;
           dut.u_replay.eval_sa[0+:9] == dut.u_replay.eval_sa[9+:9]) begin
         cov_pair++;
         if (dut.replay_update[0]) cov_pair_update++;
+        if (dut.u_replay.eval_xpn[0] &&
+            dut.u_replay.eval_pn[32+:32] != dut.u_replay.eval_pn[64+32+:32])
+          cov_pair_wrap++;
       end
       if (dut.u_strip.count != 0 && dut.u_strip.q_open_strip[0] && dut.u_strip.pending) cov_hold++;
       if (dut.u_strip.count == 3) cov_deep_hold++;
@@ -960,6 +1013,12 @@ module tb_irx_validator;
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
       fail("late frames not seen at both stages");
     if (scen == "xpn_wrap" && cov_wrap == 0) fail("no frame crossed the lower-half wrap");
+    $display("coverage: second commit parked %0d, same-SA pairs across the wrap %0d",
+             cov_park_twice, cov_pair_wrap);
+    if (scen == "lowpn_twice" && cov_park_twice == 0)
+      fail("no second commit during one open frame");
+    if (scen == "pairs_wrap" && MS > 1 && cov_pair_wrap == 0)
+      fail("no same-SA pair ended in one beat across the lower-half wrap");
     if (scen == "reset_mid") begin
       $display("first item taken %0d cycles after reset", first_item_cycle);
       if (first_item_cycle < 0 || first_item_cycle > 2) fail("first item not taken right after reset");
