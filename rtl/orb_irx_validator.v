@@ -174,13 +174,37 @@ module orb_irx_validator #(
     q_sop
   };
 
+  // Swap an ICV from bus order to block order
+  function [127:0] block_order;
+    input [127:0] bus;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1)
+      block_order[127-8*byte_index-:8] = bus[8*byte_index+:8];
+    end
+  endfunction
+
+  // Compare every tag of the beat with every ICV before the walk, which then
+  // only picks a result by rank
+  reg [MAX_SOF*MAX_SOF-1:0] tag_match;
+  integer tag_slot;
+  integer icv_slot;
+  always @(*) begin
+    for (tag_slot = 0; tag_slot < MAX_SOF; tag_slot = tag_slot + 1)
+    for (icv_slot = 0; icv_slot < MAX_SOF; icv_slot = icv_slot + 1)
+    tag_match[tag_slot*MAX_SOF+icv_slot] = g_out_tag[tag_slot*128+:128] ==
+        block_order(g_out_user[U_ICV+icv_slot*128+:128]);
+  end
+
   // Register the GCM output
-  reg                   a_valid;
-  reg                   a_tok;
-  reg [128*NUM_SEG-1:0] a_data;
-  reg [      U_TOK-1:0] a_user;
-  reg [    NUM_SEG-1:0] a_tag_valid;
-  reg [MAX_SOF*128-1:0] a_tag;
+  reg                       a_valid;
+  reg                       a_tok;
+  reg [    128*NUM_SEG-1:0] a_data;
+  reg [          U_ICV-1:0] a_user;
+  reg [        MAX_SOF-1:0] a_strip;
+  reg [        MAX_SOF-1:0] a_replay;
+  reg [        NUM_SEG-1:0] a_tag_valid;
+  reg [MAX_SOF*MAX_SOF-1:0] a_tag_match;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -195,9 +219,11 @@ module orb_irx_validator #(
   always @(posedge clk) begin
     if (adv) begin
       a_data      <= g_out_data;
-      a_user      <= g_out_user[U_TOK-1:0];
+      a_user      <= g_out_user[U_ICV-1:0];
+      a_strip     <= g_out_user[U_STRIP+:MAX_SOF];
+      a_replay    <= g_out_user[U_REPLAY+:MAX_SOF];
       a_tag_valid <= g_out_valid ? g_out_tag_valid : {NUM_SEG{1'b0}};
-      a_tag       <= g_out_tag;
+      a_tag_match <= tag_match;
     end
   end
 
@@ -208,9 +234,6 @@ module orb_irx_validator #(
   wire [NUM_SEG-1:0] a_dlast = a_valid ? a_user[U_DLAST+:NUM_SEG] : {NUM_SEG{1'b0}};
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] a_pos = a_user[U_POS+:`ORB_EMPTY_W*NUM_SEG];
   wire [MAX_SOF*DW-1:0] a_desc = a_user[U_DESC+:MAX_SOF*DW];
-  wire [MAX_SOF*128-1:0] a_icv = a_user[U_ICV+:MAX_SOF*128];
-  wire [MAX_SOF-1:0] a_strip = a_user[U_STRIP+:MAX_SOF];
-  wire [MAX_SOF-1:0] a_replay = a_user[U_REPLAY+:MAX_SOF];
 
   // Frame open at this stage
   reg open_valid_reg;
@@ -221,15 +244,21 @@ module orb_irx_validator #(
   reg [`ORB_OCTETS_W-1:0] open_octets_reg;
   reg [`ORB_OCTETS_W-1:0] open_count_reg;
 
-  // Swap an ICV from bus order to block order
-  function [127:0] block_order;
-    input [127:0] bus;
-    integer byte_index;
-    begin
-      for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1)
-      block_order[127-8*byte_index-:8] = bus[8*byte_index+:8];
+  // Position of each segment in its frame, counted from the frame's start
+  reg [NUM_SEG*`ORB_OCTETS_W-1:0] seg_rel;
+  reg [`ORB_OCTETS_W-1:0] end_rel;
+  integer rel_seg;
+  integer start_seg;
+  always @(*) begin
+    for (rel_seg = 0; rel_seg < NUM_SEG; rel_seg = rel_seg + 1) begin
+      seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = open_count_reg + rel_seg[`ORB_OCTETS_W-1:0];
+      for (start_seg = 0; start_seg <= rel_seg; start_seg = start_seg + 1)
+      if (a_sop[start_seg])
+        seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = rel_seg[`ORB_OCTETS_W-1:0] -
+            start_seg[`ORB_OCTETS_W-1:0];
     end
-  endfunction
+    end_rel = seg_rel[(NUM_SEG-1)*`ORB_OCTETS_W+:`ORB_OCTETS_W] + 1'b1;
+  end
 
   // Walk the segments, attach tags, ICVs and ends to their frames. A frame is
   // checked at its last input segment rather than at dlast, so that an input
@@ -246,13 +275,11 @@ module orb_irx_validator #(
   reg [MAX_SOF-1:0] lane_in_err;
   reg open_end;
   reg [SLOT_W-1:0] open_end_slot;
-  reg [`ORB_OCTETS_W-1:0] rel;
+  reg [`ORB_OCTETS_W-5:0] rel;
   // Only some descriptor fields are read in each block
   /* verilator lint_off UNUSEDSIGNAL */
   reg [DW-1:0] walk_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [127:0] tag;
-  reg [127:0] icv;
   reg [`ORB_EMPTY_W-1:0] pos;
   integer seg;
   integer slot;
@@ -283,27 +310,23 @@ module orb_irx_validator #(
     lane_slot   = {MAX_SOF * SLOT_W{1'b0}};
     lane_in_err = {MAX_SOF{1'b0}};
     open_end    = open_valid_reg;
-    rel         = open_count_reg;
     frame       = 0;
     dlast_rank  = 0;
     tag_rank    = 0;
     end_rank    = 0;
-    tag         = 128'd0;
-    icv         = 128'd0;
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
       if (a_sop[seg]) begin
         frame    = (frame < MAX_SOF) ? frame + 1 : frame;
-        rel      = {`ORB_OCTETS_W{1'b0}};
         open_end = 1'b1;
       end
       seg_slot[seg*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
       walk_desc = slot_desc[frame*DW+:DW];
       pos = a_pos[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W];
+      rel = seg_rel[seg*`ORB_OCTETS_W+:`ORB_OCTETS_W-4];
 
       if (a_dlast[seg]) begin
-        tag = a_tag[((tag_rank<MAX_SOF)?tag_rank : 0)*128+:128];
-        icv = a_icv[((dlast_rank<MAX_SOF)?dlast_rank : 0)*128+:128];
-        slot_icv_ok[frame] = a_tag_valid[seg] && (tag == block_order(icv));
+        slot_icv_ok[frame] = a_tag_valid[seg] &&
+            a_tag_match[((tag_rank<MAX_SOF)?tag_rank : 0)*MAX_SOF+((dlast_rank<MAX_SOF)?dlast_rank : 0)];
         slot_octets[frame*`ORB_OCTETS_W+:`ORB_OCTETS_W] =
             {rel[`ORB_OCTETS_W-5:0], 4'd0} + {{(`ORB_OCTETS_W - 4) {1'b0}}, pos} -
             (walk_desc[`ORB_D_TAG_LONG] ? 14'd27 : 14'd19);
@@ -325,7 +348,6 @@ module orb_irx_validator #(
         end_rank = end_rank + 1;
         open_end = 1'b0;
       end
-      rel = rel + 1'b1;
     end
     open_end_slot = frame[SLOT_W-1:0];
   end
@@ -345,7 +367,7 @@ module orb_irx_validator #(
       open_replay_reg <= slot_replay[open_end_slot];
       open_icv_ok_reg <= slot_icv_ok[open_end_slot];
       open_octets_reg <= slot_octets[open_end_slot*`ORB_OCTETS_W+:`ORB_OCTETS_W];
-      open_count_reg  <= rel;
+      open_count_reg  <= end_rel;
     end
   end
 
@@ -527,25 +549,25 @@ module orb_irx_validator #(
   );
 
   // Frames wait one cycle for the replay evaluate stage
-  reg                                 e_valid;
-  reg     [              MAX_SOF-1:0] e_lane_valid;
-  reg     [              MAX_SOF-1:0] e_lane_replay;
-  reg     [              MAX_SOF-1:0] e_lane_in_err;
-  reg     [       MAX_SOF*SLOT_W-1:0] e_lane_slot;
-  reg     [           MAX_SOF*DW-1:0] e_lane_desc;
-  reg     [MAX_SOF*`ORB_OCTETS_W-1:0] e_lane_octets;
-  reg     [          128*NUM_SEG-1:0] e_data;
-  reg     [              NUM_SEG-1:0] e_sop;
-  reg     [              NUM_SEG-1:0] e_eop;
-  reg     [ `ORB_EMPTY_W*NUM_SEG-1:0] e_empty;
-  reg     [              NUM_SEG-1:0] e_dlast;
-  reg     [ `ORB_EMPTY_W*NUM_SEG-1:0] e_pos;
-  reg     [       NUM_SEG*SLOT_W-1:0] e_seg_slot;
-  reg     [                SLOTS-1:0] e_slot_strip;
-  reg     [                SLOTS-1:0] e_slot_long;
-  reg     [                SLOTS-1:0] e_slot_ends;
-  reg                                 e_open_strip;
-  reg                                 e_closes_open;
+  reg                             e_valid;
+  reg [              MAX_SOF-1:0] e_lane_valid;
+  reg [              MAX_SOF-1:0] e_lane_replay;
+  reg [              MAX_SOF-1:0] e_lane_in_err;
+  reg [       MAX_SOF*SLOT_W-1:0] e_lane_slot;
+  reg [           MAX_SOF*DW-1:0] e_lane_desc;
+  reg [MAX_SOF*`ORB_OCTETS_W-1:0] e_lane_octets;
+  reg [          128*NUM_SEG-1:0] e_data;
+  reg [              NUM_SEG-1:0] e_sop;
+  reg [              NUM_SEG-1:0] e_eop;
+  reg [ `ORB_EMPTY_W*NUM_SEG-1:0] e_empty;
+  reg [              NUM_SEG-1:0] e_dlast;
+  reg [ `ORB_EMPTY_W*NUM_SEG-1:0] e_pos;
+  reg [       NUM_SEG*SLOT_W-1:0] e_seg_slot;
+  reg [                SLOTS-1:0] e_slot_strip;
+  reg [                SLOTS-1:0] e_slot_long;
+  reg [                SLOTS-1:0] e_slot_ends;
+  reg                             e_open_strip;
+  reg                             e_closes_open;
 
   always @(posedge clk) begin
     if (rst) begin
