@@ -60,40 +60,37 @@ module orb_irx_replay #(
 );
 
   localparam IDX_W = (NUM_RXSA > 1) ? $clog2(NUM_RXSA) : 1;
-  localparam EVAL_W = `ORB_OUTCOME_W + 1 + 128;
+  localparam JUDGE_W = `ORB_OUTCOME_W + 1;
   localparam SA_W = `ORB_SA_W;
 
   // Lowest and next PN per receive SA
-  reg [ 63:0] low_mem      [0:NUM_RXSA-1];
-  reg [ 63:0] next_mem     [0:NUM_RXSA-1];
+  reg [            63:0] low_mem             [0:NUM_RXSA-1];
+  reg [            63:0] next_mem            [0:NUM_RXSA-1];
 
   // Parked token for the SA of the frame open at the evaluate stage
-  reg         park_valid_reg;
-  reg [SA_W-1:0] park_sa_reg;
-  reg         park_low_set_reg;
-  reg [ 63:0] park_low_reg;
-  reg         park_next_set_reg;
-  reg [ 63:0] park_next_reg;
+  reg                    park_valid_reg;
+  reg [        SA_W-1:0] park_sa_reg;
+  reg                    park_low_set_reg;
+  reg [            63:0] park_low_reg;
+  reg                    park_next_set_reg;
+  reg [            63:0] park_next_reg;
 
   // Write-back stage
-  reg [MAX_SOF-1:0] wb_write_reg;
+  reg [     MAX_SOF-1:0] wb_write_reg;
   reg [MAX_SOF*SA_W-1:0] wb_sa_reg;
-  reg [MAX_SOF*128-1:0] wb_state_reg;
-  reg wb_tok_reg;
-  reg wb_tok_set_next_reg;
-  reg [SA_W-1:0] wb_tok_sa_reg;
-  reg [63:0] wb_tok_pn_reg;
+  reg [ MAX_SOF*128-1:0] wb_state_reg;
+  reg                    wb_tok_reg;
+  reg                    wb_tok_set_next_reg;
+  reg [        SA_W-1:0] wb_tok_sa_reg;
+  reg [            63:0] wb_tok_pn_reg;
 
-  // Check one frame against a replay state and give its outcome and update.
-  // The PN comes recovered from the pre-check, so the exact recovery only has
-  // to be confirmed here.
-  function [EVAL_W-1:0] evaluate;
+  // Judge one frame against a lowestPN and give its outcome and whether it
+  // updates the state. The PN comes recovered from the pre-check, so the
+  // exact recovery only has to be confirmed here.
+  function [`ORB_OUTCOME_W:0] judge;
     input [63:0] low;
-    input [63:0] next;
     input [63:0] pn;
     input [31:0] pn_hi_less;
-    input [63:0] pn_plus;
-    input [31:0] window;
     input xpn;
     input protect;
     input check;
@@ -106,8 +103,6 @@ module orb_irx_replay #(
     reg below;
     reg late;
     reg good;
-    reg [63:0] next_new;
-    reg [63:0] floor;
     reg [`ORB_OUTCOME_W-1:0] outcome;
     begin
       lo_ge = pn[31:0] >= low[31:0];
@@ -120,27 +115,46 @@ module orb_irx_replay #(
       else if (!good) outcome = strict ? `ORB_IRX_NOT_VALID : `ORB_IRX_INVALID;
       else if (below) outcome = `ORB_IRX_DELAYED;
       else outcome = `ORB_IRX_OK;
-
-      next_new = (pn_plus > next) ? pn_plus : next;
-      floor = (next_new > {32'd0, window}) ? next_new - {32'd0, window} : 64'd0;
-      if (!late && check && good && !in_err)
-        evaluate = {outcome, 1'b1, ((floor > low) ? floor : low), next_new};
-      else evaluate = {outcome, 1'b0, low, next};
+      judge = {outcome, !late && check && good && !in_err};
     end
   endfunction
 
-  // Apply the parked token over a state
-  function [127:0] apply_park;
-    input [63:0] low;
-    input [63:0] next;
-    input low_set;
-    input [63:0] low_value;
-    input next_set;
-    input [63:0] next_value;
+  // Value less the window, never below zero
+  function [63:0] floor_sub;
+    input [63:0] value;
+    input [31:0] window;
+    reg [64:0] diff;
     begin
-      apply_park = {(low_set ? low_value : low), (next_set ? next_value : next)};
+      diff = {1'b0, value} - {33'd0, window};
+      floor_sub = diff[64] ? 64'd0 : diff[63:0];
     end
   endfunction
+
+  // Evaluate stage registers
+  reg eval_tok_reg;
+  reg eval_tok_set_next_reg;
+  reg [SA_W-1:0] eval_tok_sa_reg;
+  reg [63:0] eval_tok_pn_reg;
+  reg eval_open_replay;
+  reg [SA_W-1:0] eval_open_sa;
+  reg [MAX_SOF-1:0] eval_valid;
+  reg eval_open;
+  reg [MAX_SOF-1:0] eval_replay;
+  reg [MAX_SOF-1:0] eval_late;
+  reg [MAX_SOF-1:0] eval_xpn;
+  reg [MAX_SOF-1:0] eval_protect;
+  reg [MAX_SOF-1:0] eval_check;
+  reg [MAX_SOF-1:0] eval_strict;
+  reg [MAX_SOF-1:0] eval_icv_ok;
+  reg [MAX_SOF-1:0] eval_in_err;
+  reg [MAX_SOF*SA_W-1:0] eval_sa;
+  reg [MAX_SOF*64-1:0] eval_pn;
+  reg [MAX_SOF*32-1:0] eval_hi_less;
+  reg [MAX_SOF*64-1:0] eval_plus;
+  reg [MAX_SOF*32-1:0] eval_window;
+  reg [MAX_SOF*128-1:0] eval_read;
+  reg [MAX_SOF*MAX_SOF-1:0] eval_fwd_lane;
+  reg [MAX_SOF-1:0] eval_fwd_tok;
 
   // Read stage: table read with the write-back bypassed, and the frame terms
   // that do not depend on the state
@@ -173,32 +187,6 @@ module orb_irx_replay #(
       read_plus[lane*64+:64] = (&read_pn) ? read_pn : read_pn + 64'd1;
     end
   end
-
-  // Evaluate stage registers
-  reg eval_tok_reg;
-  reg eval_tok_set_next_reg;
-  reg [SA_W-1:0] eval_tok_sa_reg;
-  reg [63:0] eval_tok_pn_reg;
-  reg eval_open_replay;
-  reg [SA_W-1:0] eval_open_sa;
-  reg [MAX_SOF-1:0] eval_valid;
-  reg eval_open;
-  reg [MAX_SOF-1:0] eval_replay;
-  reg [MAX_SOF-1:0] eval_late;
-  reg [MAX_SOF-1:0] eval_xpn;
-  reg [MAX_SOF-1:0] eval_protect;
-  reg [MAX_SOF-1:0] eval_check;
-  reg [MAX_SOF-1:0] eval_strict;
-  reg [MAX_SOF-1:0] eval_icv_ok;
-  reg [MAX_SOF-1:0] eval_in_err;
-  reg [MAX_SOF*SA_W-1:0] eval_sa;
-  reg [MAX_SOF*64-1:0] eval_pn;
-  reg [MAX_SOF*32-1:0] eval_hi_less;
-  reg [MAX_SOF*64-1:0] eval_plus;
-  reg [MAX_SOF*32-1:0] eval_window;
-  reg [MAX_SOF*128-1:0] eval_read;
-  reg [MAX_SOF*MAX_SOF-1:0] eval_fwd_lane;
-  reg [MAX_SOF-1:0] eval_fwd_tok;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -263,18 +251,17 @@ module orb_irx_replay #(
   wire merge_next_set = park_next_set_reg || (tok_park && eval_tok_set_next_reg);
   wire [63:0] merge_next = (tok_park && eval_tok_set_next_reg) ? eval_tok_pn_reg : park_next_reg;
 
-  // Lane zero
+  // Lane zero. The new lowestPN is max(lowestPN, nextPN - window, PN + 1 -
+  // window), taken by compares that all start together.
   wire [SA_W-1:0] sa0 = eval_sa[0+:SA_W];
   wire tok_hit0 = tok_now && (eval_tok_sa_reg == sa0);
-  wire [63:0] base0_low = tok_hit0 ? eval_tok_pn_reg : base_state[64+:64];
-  wire [63:0] base0_next = (tok_hit0 && eval_tok_set_next_reg) ? eval_tok_pn_reg : base_state[0+:64];
-  wire [EVAL_W-1:0] eval0 = evaluate(
-      base0_low,
-      base0_next,
+  wire [63:0] low0 = tok_hit0 ? eval_tok_pn_reg : base_state[64+:64];
+  wire [63:0] next0 = (tok_hit0 && eval_tok_set_next_reg) ? eval_tok_pn_reg : base_state[0+:64];
+  wire [63:0] plus0 = eval_plus[0+:64];
+  wire [JUDGE_W-1:0] judge0 = judge(
+      low0,
       eval_pn[0+:64],
       eval_hi_less[0+:32],
-      eval_plus[0+:64],
-      eval_window[0+:32],
       eval_xpn[0],
       eval_protect[0],
       eval_check[0],
@@ -283,85 +270,146 @@ module orb_irx_replay #(
       eval_in_err[0],
       eval_late[0]
   );
-  wire update0 = eval_valid[0] && eval_replay[0] && eval0[128];
+  wire [63:0] next_floor0 = floor_sub(next0, eval_window[0+:32]);
+  wire [63:0] plus_floor0 = floor_sub(plus0, eval_window[0+:32]);
+  wire plus_above0 = plus0 > next0;
+  wire pick_plus0 = (plus_floor0 >= low0) && (plus_floor0 >= next_floor0);
+  wire pick_next0 = !pick_plus0 && (next_floor0 >= low0);
+  wire update0 = eval_valid[0] && eval_replay[0] && judge0[0];
+  wire [63:0] low0_update = pick_plus0 ? plus_floor0 : pick_next0 ? next_floor0 : low0;
+  wire [63:0] next0_update = plus_above0 ? plus0 : next0;
+
+  // The parked token goes over the state of the frame that closes
   wire park_apply = eval_valid[0] && eval_open && (park_valid_reg || tok_park);
-  wire [127:0] post0_update = park_apply ? apply_park(
-      eval0[127:64], eval0[63:0], merge_low_set, merge_low, merge_next_set, merge_next
-  ) : eval0[127:0];
-  wire [127:0] post0_keep = park_apply ? apply_park(
-      base0_low, base0_next, merge_low_set, merge_low, merge_next_set, merge_next
-  ) : {base0_low, base0_next};
-  wire [127:0] post0 = update0 ? post0_update : post0_keep;
+  wire park_low_take = park_apply && merge_low_set;
+  wire park_next_take = park_apply && merge_next_set;
+  wire [63:0] post0_low = park_low_take ? merge_low : update0 ? low0_update : low0;
+  wire [63:0] post0_next = park_next_take ? merge_next : update0 ? next0_update : next0;
   wire write0 = eval_valid[0] && (eval_replay[0] || park_apply);
 
-  assign lane_outcome[0+:`ORB_OUTCOME_W] = eval0[EVAL_W-1-:`ORB_OUTCOME_W];
+  assign lane_outcome[0+:`ORB_OUTCOME_W] = judge0[JUDGE_W-1-:`ORB_OUTCOME_W];
   assign lane_update[0] = update0;
 
   wire [MAX_SOF-1:0] lane_write;
   wire [MAX_SOF*128-1:0] lane_state;
   assign lane_write[0] = write0;
-  assign lane_state[0+:128] = post0;
+  assign lane_state[0+:128] = {post0_low, post0_next};
 
-  // Second lane, checked against both states of the first in parallel
+  // Second lane. Its state is one of a few candidates computed in parallel
+  // with lane zero (the table, or what lane zero keeps, updates or parks),
+  // and every compare it needs is made against every candidate, so lane zero
+  // only selects.
   generate
     if (MAX_SOF > 1) begin : g_lane1
+      localparam LOW_CANDS = 5;
+      localparam NEXT_CANDS = 4;
       wire [SA_W-1:0] sa1 = eval_sa[SA_W+:SA_W];
       wire tok_hit1 = tok_now && (eval_tok_sa_reg == sa1);
       wire [63:0] direct_low = tok_hit1 ? eval_tok_pn_reg : base_state[128+64+:64];
       wire [63:0] direct_next = (tok_hit1 && eval_tok_set_next_reg) ? eval_tok_pn_reg :
           base_state[128+:64];
       wire same_sa = write0 && (sa1 == sa0);
-      wire [EVAL_W-1:0] eval_direct = evaluate(
-          direct_low,
-          direct_next,
-          eval_pn[64+:64],
-          eval_hi_less[32+:32],
-          eval_plus[64+:64],
-          eval_window[32+:32],
-          eval_xpn[1],
-          eval_protect[1],
-          eval_check[1],
-          eval_strict[1],
-          eval_icv_ok[1],
-          eval_in_err[1],
-          eval_late[1]
-      );
-      wire [EVAL_W-1:0] eval_after_update = evaluate(
-          post0_update[127:64],
-          post0_update[63:0],
-          eval_pn[64+:64],
-          eval_hi_less[32+:32],
-          eval_plus[64+:64],
-          eval_window[32+:32],
-          eval_xpn[1],
-          eval_protect[1],
-          eval_check[1],
-          eval_strict[1],
-          eval_icv_ok[1],
-          eval_in_err[1],
-          eval_late[1]
-      );
-      wire [EVAL_W-1:0] eval_after_keep = evaluate(
-          post0_keep[127:64],
-          post0_keep[63:0],
-          eval_pn[64+:64],
-          eval_hi_less[32+:32],
-          eval_plus[64+:64],
-          eval_window[32+:32],
-          eval_xpn[1],
-          eval_protect[1],
-          eval_check[1],
-          eval_strict[1],
-          eval_icv_ok[1],
-          eval_in_err[1],
-          eval_late[1]
-      );
-      wire [EVAL_W-1:0] eval1 = !same_sa ? eval_direct : update0 ? eval_after_update :
-          eval_after_keep;
-      assign lane_outcome[`ORB_OUTCOME_W+:`ORB_OUTCOME_W] = eval1[EVAL_W-1-:`ORB_OUTCOME_W];
-      assign lane_update[1] = eval_valid[1] && eval_replay[1] && eval1[128];
+      wire [63:0] plus1 = eval_plus[64+:64];
+      wire [63:0] plus_floor1 = floor_sub(plus1, eval_window[32+:32]);
+
+      // Candidates: direct read, lane zero kept, updated by lowestPN source,
+      // and parked
+      wire [LOW_CANDS*64-1:0] low_cand = {merge_low, plus_floor0, next_floor0, low0, direct_low};
+      wire [LOW_CANDS-1:0] low_sel;
+      assign low_sel[0] = !same_sa;
+      assign low_sel[1] = same_sa && !park_low_take && !(update0 && (pick_plus0 || pick_next0));
+      assign low_sel[2] = same_sa && !park_low_take && update0 && pick_next0;
+      assign low_sel[3] = same_sa && !park_low_take && update0 && pick_plus0;
+      assign low_sel[4] = same_sa && park_low_take;
+      wire [NEXT_CANDS*64-1:0] next_cand = {merge_next, plus0, next0, direct_next};
+      wire [NEXT_CANDS-1:0] next_sel;
+      assign next_sel[0] = !same_sa;
+      assign next_sel[1] = same_sa && !park_next_take && !(update0 && plus_above0);
+      assign next_sel[2] = same_sa && !park_next_take && update0 && plus_above0;
+      assign next_sel[3] = same_sa && park_next_take;
+
+      // Judge and compare against every candidate
+      reg [LOW_CANDS*JUDGE_W-1:0] judge_cand;
+      reg [NEXT_CANDS*64-1:0] floor_cand;
+      reg [NEXT_CANDS-1:0] plus_above_cand;
+      reg [LOW_CANDS-1:0] plus_floor_ge_low;
+      reg [NEXT_CANDS-1:0] plus_floor_ge_floor;
+      reg [LOW_CANDS*NEXT_CANDS-1:0] floor_ge_low;
+      integer low_index;
+      integer next_index;
+      always @(*) begin
+        for (low_index = 0; low_index < LOW_CANDS; low_index = low_index + 1) begin
+          judge_cand[low_index*JUDGE_W+:JUDGE_W] = judge(
+            low_cand[low_index*64+:64],
+            eval_pn[64+:64],
+            eval_hi_less[32+:32],
+            eval_xpn[1],
+            eval_protect[1],
+            eval_check[1],
+            eval_strict[1],
+            eval_icv_ok[1],
+            eval_in_err[1],
+            eval_late[1]
+          );
+          plus_floor_ge_low[low_index] = plus_floor1 >= low_cand[low_index*64+:64];
+        end
+        for (next_index = 0; next_index < NEXT_CANDS; next_index = next_index + 1) begin
+          floor_cand[next_index*64+:64] =
+              floor_sub(next_cand[next_index*64+:64], eval_window[32+:32]);
+          plus_above_cand[next_index] = plus1 > next_cand[next_index*64+:64];
+          plus_floor_ge_floor[next_index] = plus_floor1 >= floor_cand[next_index*64+:64];
+          for (low_index = 0; low_index < LOW_CANDS; low_index = low_index + 1)
+          floor_ge_low[low_index*NEXT_CANDS+next_index] =
+              floor_cand[next_index*64+:64] >= low_cand[low_index*64+:64];
+        end
+      end
+
+      // Select by the candidate that lane zero leaves
+      reg [JUDGE_W-1:0] judge1;
+      reg [63:0] low1;
+      reg [63:0] next1;
+      reg [63:0] floor1;
+      reg plus_above1;
+      reg plus_ge_low1;
+      reg plus_ge_floor1;
+      reg floor_ge_low1;
+      always @(*) begin
+        judge1 = {JUDGE_W{1'b0}};
+        low1 = 64'd0;
+        next1 = 64'd0;
+        floor1 = 64'd0;
+        plus_above1 = 1'b0;
+        plus_ge_low1 = 1'b0;
+        plus_ge_floor1 = 1'b0;
+        floor_ge_low1 = 1'b0;
+        for (low_index = 0; low_index < LOW_CANDS; low_index = low_index + 1) begin
+          judge1 = judge1 | ({JUDGE_W{low_sel[low_index]}} &
+                             judge_cand[low_index*JUDGE_W+:JUDGE_W]);
+          low1 = low1 | ({64{low_sel[low_index]}} & low_cand[low_index*64+:64]);
+          plus_ge_low1 = plus_ge_low1 | (low_sel[low_index] && plus_floor_ge_low[low_index]);
+          for (next_index = 0; next_index < NEXT_CANDS; next_index = next_index + 1)
+          floor_ge_low1 = floor_ge_low1 | (low_sel[low_index] && next_sel[next_index] &&
+                                           floor_ge_low[low_index*NEXT_CANDS+next_index]);
+        end
+        for (next_index = 0; next_index < NEXT_CANDS; next_index = next_index + 1) begin
+          next1 = next1 | ({64{next_sel[next_index]}} & next_cand[next_index*64+:64]);
+          floor1 = floor1 | ({64{next_sel[next_index]}} & floor_cand[next_index*64+:64]);
+          plus_above1 = plus_above1 | (next_sel[next_index] && plus_above_cand[next_index]);
+          plus_ge_floor1 = plus_ge_floor1 |
+              (next_sel[next_index] && plus_floor_ge_floor[next_index]);
+        end
+      end
+
+      wire update1 = judge1[0];
+      wire pick_plus1 = plus_ge_low1 && plus_ge_floor1;
+      wire pick_next1 = !pick_plus1 && floor_ge_low1;
+      wire [63:0] post1_low = !update1 ? low1 : pick_plus1 ? plus_floor1 : pick_next1 ? floor1 :
+          low1;
+      wire [63:0] post1_next = (update1 && plus_above1) ? plus1 : next1;
+      assign lane_outcome[`ORB_OUTCOME_W+:`ORB_OUTCOME_W] = judge1[JUDGE_W-1-:`ORB_OUTCOME_W];
+      assign lane_update[1] = eval_valid[1] && eval_replay[1] && update1;
       assign lane_write[1] = eval_valid[1] && eval_replay[1];
-      assign lane_state[128+:128] = eval1[127:0];
+      assign lane_state[128+:128] = {post1_low, post1_next};
     end
   endgenerate
 
