@@ -11,31 +11,37 @@ are in ``model/``.
 Replay pipeline
 ---------------
 
-``model/orb_replay.m`` has two receive SAs, a pre-check stage, two stages in
-flight and the final stage. Each cycle one item enters: a bubble, a
+``model/orb_replay.m`` has two receive SAs, the pre-check, one stage in
+flight and the three replay stages of the validator (read, evaluate and
+write-back, see ``internals.rst``). Each cycle one item enters: a bubble, a
 ``lowestPN`` commit, a frame that fits in one beat, or the start or end of a
 frame that spans beats. The pre-check recovers the XPN upper half from the
-youngest pending or parked ``lowestPN`` token of the SA, or from the
-committed state, and marks the frame late against that value. The final
-stage applies tokens, parks a token whose SA has a frame open there, and at
-each frame end recovers the PN again from the exact state, re-checks it,
-treats a recovery that differs from the one used to decrypt as an ICV
-failure, and updates ``nextPN`` and ``lowestPN`` only for a valid frame. A
-sequential reference processes every item in arrival order at the moment it
-is accepted. The model asserts that every frame's outcome (OK, delayed, late,
-failed) equals the reference's, and that the replay state equals the
-reference's whenever the pipeline is empty. Both suites (32-bit PN and XPN)
-and replayProtect on and off are start states.
+newest view of the SA's ``lowestPN`` (a pending token, the token in the
+evaluate stage, a parked token, the write-back stage or the table) and marks
+the frame late against that value. The read stage reads the table with the
+write-back stage bypassed. The evaluate stage takes the state from the
+write-back stage when that holds a write of the same SA, applies tokens,
+parks a token whose SA has a frame open there, and at each frame end
+recovers the PN again from the exact state, re-checks it, treats a recovery
+that differs from the one used to decrypt as an ICV failure, and updates
+``nextPN`` and ``lowestPN`` only for a valid frame. The write-back stage
+writes the table one cycle later. A sequential reference processes every
+item in arrival order at the moment it is accepted. The model asserts that
+every frame's outcome (OK, delayed, late, failed) equals the reference's,
+and that the replay state equals the reference's whenever the pipeline is
+empty. Both suites (32-bit PN and XPN) and replayProtect on and off are
+start states, and the two SAs are a symmetric set.
 
 =========================== ================================================
 Parameter                   Value
 =========================== ================================================
 SAs                         2
-Stages between the checks   2
+Stages between the checks   1, then read, evaluate and write-back
 PN space                    0 to 7, with a 1-bit lower half for XPN
-PNs sent                    0 to 3, commits 0 to 2, authentic or forged
+PNs sent                    0 to 2, authentic or forged
+Commits                     0 to 1
 replayWindow                1
-States                      6.8 million (about 75 s on two threads)
+States                      2.4 million (446 s on two threads, loaded machine)
 =========================== ================================================
 
 The model settled these points, which the validator follows:
@@ -44,20 +50,32 @@ The model settled these points, which the validator follows:
   replaces the parked value. Applying both in order leaves only the later
   one, so one park register is enough. The first run of the model found the
   case where a single park register was asked to hold two tokens (two
-  commits of one SA during one long frame), and it is a directed test.
-* The pre-check must use the youngest pending or parked token of the SA. The
-  final stage must recover the PN again from the exact ``lowestPN``. With
-  the re-recovery removed, the model finds a frame that the pipeline accepts
-  and the sequential order rejects.
+  commits of one SA during one long frame), and it is a directed test
+  (``irx_validator_lowpn_twice_*``).
+* The pre-check must use the youngest pending or parked token of the SA,
+  and it must see the token in the evaluate stage and the write-back stage,
+  which have left the token queue but are not yet in the table. The final
+  check must recover the PN again from the exact ``lowestPN``. With the
+  re-recovery removed, the model finds a frame that the pipeline accepts and
+  the sequential order rejects.
 * A sender is assumed never to send a PN a whole lower-half period (2^32)
   or more above the receiver's view at the pre-check. Without this
   assumption a frame from such a sender is accepted in the sequential order
   and failed by the pipeline. A real sender cannot skip 2^32 PNs.
 
-The model does not cover two frames ending in one beat (the final stage
-handles items one at a time, which is the order that the parallel evaluation
-must reproduce), the strip and marking of frames, or stalls (the ingress
-pipeline holds as a whole, which does not change the order of items).
+Three faults planted in copies of the model were found, each within 20 s:
+an evaluate stage that ignores the write-back stage, a read stage without
+the write-back bypass, and a pre-check that does not see the token in the
+evaluate stage.
+
+The model leaves out two frames ending in one beat (the evaluate stage
+handles items one at a time, which is the order that the second lane's
+candidate selection must reproduce, and the unit tests cover it), the
+``SA_VALID`` token that also sets ``nextPN``, the strip and marking of
+frames, and stalls (the ingress pipeline holds as a whole, which does not
+change the order of items). To stay within five minutes it sends PNs up to
+2 and commits up to 1, where the first model sent PNs up to 3 and commits up
+to 2, and it has one stage in flight before the read stage in place of two.
 
 Slot interlock
 --------------

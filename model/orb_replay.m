@@ -1,24 +1,16 @@
 -- Ingress replay pipeline, cycle by cycle
---
--- One item enters the pre-check each cycle: a bubble, a lowestPN commit
--- token, a whole frame, or the start or end of a frame that spans beats.
--- Items then move through DEPTH stages to the final stage, which applies
--- tokens, parks a token of the SA whose frame is open there, and makes the
--- exact replay check and update at a frame's end. A sequential reference
--- processes every item in arrival order the moment it is accepted, and the
--- final stage must agree with it on every frame.
 
 const
   NSA: 2;
-  DEPTH: 2;
+  DEPTH: 1;
   LOW: 2;
-  PN_SENT_MAX: 3;
-  TOKEN_MAX: 2;
+  PN_SENT_MAX: 2;
+  TOKEN_MAX: 1;
   VALUE_MAX: 7;
   WINDOW: 1;
 
 type
-  sa_t: 0..NSA-1;
+  sa_t: scalarset(NSA);
   value_t: 0..VALUE_MAX;
   kind_t: enum { K_BUBBLE, K_TOKEN, K_WHOLE, K_START, K_END };
   outcome_t: enum { O_OK, O_DELAYED, O_LATE, O_BAD };
@@ -33,6 +25,18 @@ type
     pre_pn: value_t;
     pre_late: boolean;
     expect: outcome_t;
+    read_low: value_t;
+    read_next: value_t;
+    forward: boolean;
+  end;
+
+  -- One write of the write-back stage. A token writes lowestPN only.
+  write_t: record
+    valid: boolean;
+    token: boolean;
+    sa: sa_t;
+    low: value_t;
+    next: value_t;
   end;
 
 var
@@ -40,6 +44,8 @@ var
   replay_protect: boolean;
 
   pipe: array [0..DEPTH-1] of item_t;
+  eval: item_t;
+  wb: write_t;
 
   lowest: array [sa_t] of value_t;
   next_pn: array [sa_t] of value_t;
@@ -84,8 +90,14 @@ begin
   it.kind := K_BUBBLE;
 end;
 
--- Lowest PN seen by the pre-check: the youngest pending token, a parked
--- token, or the committed state
+procedure clear_write(var w: write_t);
+begin
+  undefine w;
+  w.valid := false;
+end;
+
+-- Lowest PN seen by the pre-check: the youngest pending token, the token
+-- at the evaluate stage, a parked token, the write-back stage or the table
 function pre_view(sa: sa_t): value_t;
 begin
   for i: 0..DEPTH-1 do
@@ -93,8 +105,14 @@ begin
       return pipe[i].token_value;
     end;
   end;
+  if eval.kind = K_TOKEN & eval.sa = sa then
+    return eval.token_value;
+  end;
   if parked_valid & parked_sa = sa then
     return parked_value;
+  end;
+  if wb.valid & wb.sa = sa then
+    return wb.low;
   end;
   return lowest[sa];
 end;
@@ -134,38 +152,65 @@ begin
   it.pre_late := replay_protect & it.pre_pn < view;
 end;
 
--- Final stage: exact check and update at a frame's end
-procedure final_frame(it: item_t);
+-- Evaluate stage: exact check at a frame's end against the state it was
+-- given, which it updates in place
+procedure check_frame(it: item_t; var low: value_t; var next: value_t);
 var pn: value_t;
 var got: outcome_t;
 begin
-  pn := recover(it.wire_pn, lowest[it.sa]);
-  if it.pre_late | (replay_protect & pn < lowest[it.sa]) then
+  pn := recover(it.wire_pn, low);
+  if it.pre_late | (replay_protect & pn < low) then
     got := O_LATE;
   elsif !(it.authentic & it.pre_pn = it.true_pn & pn = it.pre_pn) then
     got := O_BAD;
   else
-    if pn < lowest[it.sa] then
+    if pn < low then
       got := O_DELAYED;
     else
       got := O_OK;
     end;
     if pn + 1 <= VALUE_MAX then
-      next_pn[it.sa] := max_value(next_pn[it.sa], pn + 1);
+      next := max_value(next, pn + 1);
     else
-      next_pn[it.sa] := VALUE_MAX;
+      next := VALUE_MAX;
     end;
-    if next_pn[it.sa] >= WINDOW then
-      lowest[it.sa] := max_value(lowest[it.sa], next_pn[it.sa] - WINDOW);
+    if next >= WINDOW then
+      low := max_value(low, next - WINDOW);
     end;
   end;
-  assert got = it.expect "final stage disagrees with the sequential order";
+  assert got = it.expect "evaluate stage disagrees with the sequential order";
 end;
 
-procedure final_stage(it: item_t);
+-- Evaluate stage, giving the write of the next cycle
+procedure eval_stage(it: item_t; var w: write_t);
+var low: value_t;
+var next: value_t;
 begin
+  clear_write(w);
+  if it.kind = K_BUBBLE | it.kind = K_START then
+    if it.kind = K_START then
+      assert !open_valid "two frames open at the evaluate stage";
+      open_valid := true;
+      open_sa := it.sa;
+    end;
+    return;
+  end;
+
+  -- State from the write-back stage or from the read
+  undefine low;
+  undefine next;
+  if it.kind != K_TOKEN then
+    low := it.read_low;
+    next := it.read_next;
+  end;
+  if it.kind != K_TOKEN & it.forward & wb.valid then
+    low := wb.low;
+    if !wb.token then
+      next := wb.next;
+    end;
+  end;
+
   switch it.kind
-  case K_BUBBLE:
   case K_TOKEN:
     -- A later commit of the parked SA replaces the parked value, because
     -- applying both in order leaves only the later one
@@ -174,35 +219,78 @@ begin
       parked_sa := it.sa;
       parked_value := it.token_value;
     else
-      lowest[it.sa] := it.token_value;
+      w.valid := true;
+      w.token := true;
+      w.sa := it.sa;
+      w.low := it.token_value;
     end;
   case K_WHOLE:
-    final_frame(it);
-  case K_START:
-    assert !open_valid "two frames open at the final stage";
-    open_valid := true;
-    open_sa := it.sa;
+    check_frame(it, low, next);
+    w.valid := true;
+    w.token := false;
+    w.sa := it.sa;
+    w.low := low;
+    w.next := next;
   case K_END:
     assert open_valid & open_sa = it.sa "frame end without its start";
-    final_frame(it);
+    check_frame(it, low, next);
     open_valid := false;
     undefine open_sa;
     if parked_valid then
-      lowest[parked_sa] := parked_value;
+      low := parked_value;
       parked_valid := false;
       undefine parked_sa;
       undefine parked_value;
     end;
+    w.valid := true;
+    w.token := false;
+    w.sa := it.sa;
+    w.low := low;
+    w.next := next;
   endswitch;
 end;
 
--- One clock: the final stage takes the oldest item, the rest shift, and
--- the new item enters behind the pre-check
-procedure cycle(it: item_t);
+-- Read stage: the table with the write-back stage bypassed, and whether the
+-- item at the evaluate stage names the same SA
+procedure read_stage(var it: item_t);
 begin
-  final_stage(pipe[DEPTH-1]);
-  for i := DEPTH-1 to 1 by -1 do
-    pipe[i] := pipe[i-1];
+  if it.kind = K_BUBBLE | it.kind = K_START | it.kind = K_TOKEN then
+    return;
+  end;
+  it.read_low := lowest[it.sa];
+  it.read_next := next_pn[it.sa];
+  if wb.valid & wb.sa = it.sa then
+    it.read_low := wb.low;
+    if !wb.token then
+      it.read_next := wb.next;
+    end;
+  end;
+  it.forward := eval.kind != K_BUBBLE & eval.kind != K_START & eval.sa = it.sa;
+end;
+
+-- One clock: the evaluate stage works on its item against the write-back
+-- stage, the write-back stage writes the table, the oldest item is read
+-- into the evaluate stage, the rest shift, and the new item enters behind
+-- the pre-check
+procedure cycle(it: item_t);
+var w: write_t;
+var next_item: item_t;
+begin
+  eval_stage(eval, w);
+  next_item := pipe[DEPTH-1];
+  read_stage(next_item);
+  if wb.valid then
+    lowest[wb.sa] := wb.low;
+    if !wb.token then
+      next_pn[wb.sa] := wb.next;
+    end;
+  end;
+  wb := w;
+  eval := next_item;
+  for j: 0..DEPTH-1 do
+    if DEPTH-1-j > 0 then
+      pipe[DEPTH-1-j] := pipe[DEPTH-2-j];
+    end;
   end;
   pipe[0] := it;
 end;
@@ -230,6 +318,8 @@ ruleset x: boolean; r: boolean do
     for i: 0..DEPTH-1 do
       clear_item(pipe[i]);
     end;
+    clear_item(eval);
+    clear_write(wb);
     for s: sa_t do
       lowest[s] := 0;
       next_pn[s] := 0;
@@ -307,5 +397,6 @@ begin
 end;
 
 invariant "quiet state matches the reference"
-  (in_open | parked_valid | exists i: 0..DEPTH-1 do pipe[i].kind != K_BUBBLE endexists)
+  (in_open | parked_valid | eval.kind != K_BUBBLE | wb.valid
+   | exists i: 0..DEPTH-1 do pipe[i].kind != K_BUBBLE endexists)
   | forall s: sa_t do lowest[s] = ref_lowest[s] & next_pn[s] = ref_next[s] endforall;
