@@ -104,8 +104,9 @@ the selection stage pulse ``tok_ack_valid`` with ``tok_ack_src`` equal to the
 token's ``SRC`` in the cycle it applies the token. Each source has at most one
 acknowledged token in flight per direction.
 
-The validator applies ``LOWPN`` at its pre-check and parks it at the final
-stage while a frame of the same SA is open there (design review R8).
+The validator applies ``LOWPN`` at its pre-check and parks it at the
+evaluate stage while a frame of the same SA is open there (design review R8).
+See `Ingress replay stages`_.
 
 Key store ports
 ---------------
@@ -275,3 +276,49 @@ first cycle the token is on ``p_tok``, and pulses ``sel_valid`` once per
 waits in the input stage until every beat accepted with or before it has
 left that stage. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
+
+Ingress replay stages
+---------------------
+
+The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in flops
+and checks replay twice. The pre-check, before the GCM core, recovers the
+XPN upper half and marks a frame late against its view of ``lowestPN``.
+After the core, the frames that end in a beat (one per lane, at most
+``MAX_SOF``) pass three stages.
+
+============= ===============================================================
+Stage         Work
+============= ===============================================================
+Read          Reads the state of each lane's SA, with the write of the
+              write-back stage bypassed. Notes whether the SA is the one of a
+              lane or token in the evaluate stage. Computes ``PN + 1``
+              (saturating) and the upper PN half less one.
+Evaluate      Takes the state from the write-back stage when that holds a
+              write of the same SA, and the read otherwise. Applies the token
+              of the beat, or parks it. Confirms the recovery of the PN,
+              gives each frame its outcome and computes the new state.
+Write-back    Writes the table at the next advance, the token first and
+              then the lanes in order.
+============= ===============================================================
+
+A frame's outcome is known one cycle after the read stage, so the beat
+waits one extra cycle before the records and the strip stage. The second
+lane is judged against every state it can start from (its own read, or
+what lane zero keeps, updates or parks) in parallel with lane zero, and
+lane zero's result only selects among them. The new ``lowestPN`` is taken
+as the largest of the old value, ``nextPN`` less the window and ``PN + 1``
+less the window, by compares that all start in the same cycle.
+
+The pre-check takes the newest of these views of an SA's ``lowestPN``:
+
+#. the token riding the incoming beat,
+#. the youngest token queued between the pre-check and the read stage,
+#. the token in the evaluate stage,
+#. the parked token,
+#. the write-back stage,
+#. the table.
+
+The token mark that rides the GCM core's sideband is reset in the core and
+in the register that takes the core's output, so a token can enter in the
+first cycle after reset.
+
