@@ -5,7 +5,8 @@
 module orb_irx_validator #(
     parameter NUM_SEG   = 8,
     parameter MAX_SOF   = 2,
-    parameter NUM_RXSA  = 512,
+    parameter NUM_RXSC  = 128,
+    parameter NUM_RXSA  = 4 * NUM_RXSC,
     parameter TOK_DEPTH = 64,
     parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1
 ) (
