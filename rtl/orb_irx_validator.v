@@ -5,7 +5,8 @@
 module orb_irx_validator #(
     parameter NUM_SEG   = 8,
     parameter MAX_SOF   = 2,
-    parameter NUM_RXSA  = 512,
+    parameter NUM_RXSC  = 128,
+    parameter NUM_RXSA  = 4 * NUM_RXSC,
     parameter TOK_DEPTH = 64,
     parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1
 ) (
@@ -75,6 +76,15 @@ module orb_irx_validator #(
   wire [`ORB_SA_W-1:0] park_sa;
   wire park_low_set;
   wire [63:0] park_low;
+  wire eval_tok_valid;
+  wire [`ORB_SA_W-1:0] eval_tok_sa;
+  wire [63:0] eval_tok_pn;
+  wire [MAX_SOF-1:0] wb_lane_valid;
+  wire [MAX_SOF*`ORB_SA_W-1:0] wb_lane_sa;
+  wire [MAX_SOF*64-1:0] wb_lane_low;
+  wire wb_tok_valid;
+  wire [`ORB_SA_W-1:0] wb_tok_sa;
+  wire [63:0] wb_tok_low;
   wire tok_pop;
   wire tok_head_valid;
   wire tok_head_set_next;
@@ -119,6 +129,15 @@ module orb_irx_validator #(
       .park_sa          (park_sa),
       .park_low_set     (park_low_set),
       .park_low         (park_low),
+      .eval_tok_valid   (eval_tok_valid),
+      .eval_tok_sa      (eval_tok_sa),
+      .eval_tok_pn      (eval_tok_pn),
+      .wb_lane_valid    (wb_lane_valid),
+      .wb_lane_sa       (wb_lane_sa),
+      .wb_lane_low      (wb_lane_low),
+      .wb_tok_valid     (wb_tok_valid),
+      .wb_tok_sa        (wb_tok_sa),
+      .wb_tok_low       (wb_tok_low),
       .tok_pop          (tok_pop),
       .tok_head_valid   (tok_head_valid),
       .tok_head_set_next(tok_head_set_next),
@@ -156,39 +175,56 @@ module orb_irx_validator #(
     q_sop
   };
 
+  // Swap an ICV from bus order to block order
+  function [127:0] block_order;
+    input [127:0] bus;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1)
+      block_order[127-8*byte_index-:8] = bus[8*byte_index+:8];
+    end
+  endfunction
+
+  // Compare every tag of the beat with every ICV before the walk, which then
+  // only picks a result by rank
+  reg [MAX_SOF*MAX_SOF-1:0] tag_match;
+  integer tag_slot;
+  integer icv_slot;
+  always @(*) begin
+    for (tag_slot = 0; tag_slot < MAX_SOF; tag_slot = tag_slot + 1)
+    for (icv_slot = 0; icv_slot < MAX_SOF; icv_slot = icv_slot + 1)
+    tag_match[tag_slot*MAX_SOF+icv_slot] = g_out_tag[tag_slot*128+:128] ==
+        block_order(g_out_user[U_ICV+icv_slot*128+:128]);
+  end
+
   // Register the GCM output
-  reg                   a_valid;
-  reg [128*NUM_SEG-1:0] a_data;
-  reg [     USER_W-1:0] a_user;
-  reg [    NUM_SEG-1:0] a_tag_valid;
-  reg [MAX_SOF*128-1:0] a_tag;
+  reg                       a_valid;
+  reg                       a_tok;
+  reg [    128*NUM_SEG-1:0] a_data;
+  reg [          U_ICV-1:0] a_user;
+  reg [        MAX_SOF-1:0] a_strip;
+  reg [        MAX_SOF-1:0] a_replay;
+  reg [        NUM_SEG-1:0] a_tag_valid;
+  reg [MAX_SOF*MAX_SOF-1:0] a_tag_match;
 
   always @(posedge clk) begin
     if (rst) begin
       a_valid <= 1'b0;
+      a_tok   <= 1'b0;
     end else if (adv) begin
       a_valid <= g_out_valid;
+      a_tok   <= g_out_user[U_TOK];
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
       a_data      <= g_out_data;
-      a_user      <= g_out_user;
+      a_user      <= g_out_user[U_ICV-1:0];
+      a_strip     <= g_out_user[U_STRIP+:MAX_SOF];
+      a_replay    <= g_out_user[U_REPLAY+:MAX_SOF];
       a_tag_valid <= g_out_valid ? g_out_tag_valid : {NUM_SEG{1'b0}};
-      a_tag       <= g_out_tag;
-    end
-  end
-
-  // Ignore token marks for 63 advancing cycles after reset. The GCM sideband
-  // is not reset, and 63 covers the pre-check and the core latency (45).
-  reg [5:0] prime_count;
-  wire primed = &prime_count;
-  always @(posedge clk) begin
-    if (rst) begin
-      prime_count <= 6'd0;
-    end else if (adv && !primed) begin
-      prime_count <= prime_count + 6'd1;
+      a_tag_match <= tag_match;
     end
   end
 
@@ -199,10 +235,6 @@ module orb_irx_validator #(
   wire [NUM_SEG-1:0] a_dlast = a_valid ? a_user[U_DLAST+:NUM_SEG] : {NUM_SEG{1'b0}};
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] a_pos = a_user[U_POS+:`ORB_EMPTY_W*NUM_SEG];
   wire [MAX_SOF*DW-1:0] a_desc = a_user[U_DESC+:MAX_SOF*DW];
-  wire [MAX_SOF*128-1:0] a_icv = a_user[U_ICV+:MAX_SOF*128];
-  wire [MAX_SOF-1:0] a_strip = a_user[U_STRIP+:MAX_SOF];
-  wire [MAX_SOF-1:0] a_replay = a_user[U_REPLAY+:MAX_SOF];
-  wire a_tok = a_user[U_TOK] && primed;
 
   // Frame open at this stage
   reg open_valid_reg;
@@ -213,15 +245,21 @@ module orb_irx_validator #(
   reg [`ORB_OCTETS_W-1:0] open_octets_reg;
   reg [`ORB_OCTETS_W-1:0] open_count_reg;
 
-  // Swap an ICV from bus order to block order
-  function [127:0] block_order;
-    input [127:0] bus;
-    integer byte_index;
-    begin
-      for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1)
-      block_order[127-8*byte_index-:8] = bus[8*byte_index+:8];
+  // Position of each segment in its frame, counted from the frame's start
+  reg [NUM_SEG*`ORB_OCTETS_W-1:0] seg_rel;
+  reg [`ORB_OCTETS_W-1:0] end_rel;
+  integer rel_seg;
+  integer start_seg;
+  always @(*) begin
+    for (rel_seg = 0; rel_seg < NUM_SEG; rel_seg = rel_seg + 1) begin
+      seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = open_count_reg + rel_seg[`ORB_OCTETS_W-1:0];
+      for (start_seg = 0; start_seg <= rel_seg; start_seg = start_seg + 1)
+      if (a_sop[start_seg])
+        seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = rel_seg[`ORB_OCTETS_W-1:0] -
+            start_seg[`ORB_OCTETS_W-1:0];
     end
-  endfunction
+    end_rel = seg_rel[(NUM_SEG-1)*`ORB_OCTETS_W+:`ORB_OCTETS_W] + 1'b1;
+  end
 
   // Walk the segments, attach tags, ICVs and ends to their frames. A frame is
   // checked at its last input segment rather than at dlast, so that an input
@@ -238,13 +276,11 @@ module orb_irx_validator #(
   reg [MAX_SOF-1:0] lane_in_err;
   reg open_end;
   reg [SLOT_W-1:0] open_end_slot;
-  reg [`ORB_OCTETS_W-1:0] rel;
+  reg [`ORB_OCTETS_W-5:0] rel;
   // Only some descriptor fields are read in each block
   /* verilator lint_off UNUSEDSIGNAL */
   reg [DW-1:0] walk_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [127:0] tag;
-  reg [127:0] icv;
   reg [`ORB_EMPTY_W-1:0] pos;
   integer seg;
   integer slot;
@@ -275,27 +311,23 @@ module orb_irx_validator #(
     lane_slot   = {MAX_SOF * SLOT_W{1'b0}};
     lane_in_err = {MAX_SOF{1'b0}};
     open_end    = open_valid_reg;
-    rel         = open_count_reg;
     frame       = 0;
     dlast_rank  = 0;
     tag_rank    = 0;
     end_rank    = 0;
-    tag         = 128'd0;
-    icv         = 128'd0;
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
       if (a_sop[seg]) begin
         frame    = (frame < MAX_SOF) ? frame + 1 : frame;
-        rel      = {`ORB_OCTETS_W{1'b0}};
         open_end = 1'b1;
       end
       seg_slot[seg*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
       walk_desc = slot_desc[frame*DW+:DW];
       pos = a_pos[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W];
+      rel = seg_rel[seg*`ORB_OCTETS_W+:`ORB_OCTETS_W-4];
 
       if (a_dlast[seg]) begin
-        tag = a_tag[((tag_rank<MAX_SOF)?tag_rank : 0)*128+:128];
-        icv = a_icv[((dlast_rank<MAX_SOF)?dlast_rank : 0)*128+:128];
-        slot_icv_ok[frame] = a_tag_valid[seg] && (tag == block_order(icv));
+        slot_icv_ok[frame] = a_tag_valid[seg] &&
+            a_tag_match[((tag_rank<MAX_SOF)?tag_rank : 0)*MAX_SOF+((dlast_rank<MAX_SOF)?dlast_rank : 0)];
         slot_octets[frame*`ORB_OCTETS_W+:`ORB_OCTETS_W] =
             {rel[`ORB_OCTETS_W-5:0], 4'd0} + {{(`ORB_OCTETS_W - 4) {1'b0}}, pos} -
             (walk_desc[`ORB_D_TAG_LONG] ? 14'd27 : 14'd19);
@@ -317,7 +349,6 @@ module orb_irx_validator #(
         end_rank = end_rank + 1;
         open_end = 1'b0;
       end
-      rel = rel + 1'b1;
     end
     open_end_slot = frame[SLOT_W-1:0];
   end
@@ -337,7 +368,7 @@ module orb_irx_validator #(
       open_replay_reg <= slot_replay[open_end_slot];
       open_icv_ok_reg <= slot_icv_ok[open_end_slot];
       open_octets_reg <= slot_octets[open_end_slot*`ORB_OCTETS_W+:`ORB_OCTETS_W];
-      open_count_reg  <= rel;
+      open_count_reg  <= end_rel;
     end
   end
 
@@ -453,8 +484,8 @@ module orb_irx_validator #(
       r_desc = b_lane_desc[r_lane*DW+:DW];
       r_xpn[r_lane] = r_desc[`ORB_D_SUITE] >= `ORB_SUITE_XPN128;
       r_protect[r_lane] = r_desc[`ORB_D_REPLAY];
-      r_check[r_lane] = r_desc[`ORB_D_GCM_EN];
-      r_strict[r_lane] = (r_desc[`ORB_D_VALIDATE] == `ORB_VAL_STRICT) || r_desc[`ORB_D_CONF];
+      r_check[r_lane] = (r_desc[`ORB_D_VALIDATE] != `ORB_VAL_DISABLED) || r_desc[`ORB_D_CHANGED];
+      r_strict[r_lane] = (r_desc[`ORB_D_VALIDATE] == `ORB_VAL_STRICT) || r_desc[`ORB_D_CHANGED];
       r_late[r_lane] = r_desc[`ORB_D_OUTCOME] == `ORB_IRX_LATE;
       r_sa[r_lane*`ORB_SA_W+:`ORB_SA_W] = r_desc[`ORB_D_SA];
       r_pn[r_lane*64+:64] = r_desc[`ORB_D_PN];
@@ -504,10 +535,72 @@ module orb_irx_validator #(
       .park_sa        (park_sa),
       .park_low_set   (park_low_set),
       .park_low       (park_low),
+      .eval_tok_valid (eval_tok_valid),
+      .eval_tok_sa    (eval_tok_sa),
+      .eval_tok_pn    (eval_tok_pn),
+      .wb_lane_valid  (wb_lane_valid),
+      .wb_lane_sa     (wb_lane_sa),
+      .wb_lane_low    (wb_lane_low),
+      .wb_tok_valid   (wb_tok_valid),
+      .wb_tok_sa      (wb_tok_sa),
+      .wb_tok_low     (wb_tok_low),
       .sa_rd_addr     (sa_rd_addr),
       .sa_rd_next_pn  (sa_rd_next_pn),
       .sa_rd_lowest_pn(sa_rd_lowest_pn)
   );
+
+  // Frames wait one cycle for the replay evaluate stage
+  reg                             e_valid;
+  reg [              MAX_SOF-1:0] e_lane_valid;
+  reg [              MAX_SOF-1:0] e_lane_replay;
+  reg [              MAX_SOF-1:0] e_lane_in_err;
+  reg [       MAX_SOF*SLOT_W-1:0] e_lane_slot;
+  reg [           MAX_SOF*DW-1:0] e_lane_desc;
+  reg [MAX_SOF*`ORB_OCTETS_W-1:0] e_lane_octets;
+  reg [          128*NUM_SEG-1:0] e_data;
+  reg [              NUM_SEG-1:0] e_sop;
+  reg [              NUM_SEG-1:0] e_eop;
+  reg [ `ORB_EMPTY_W*NUM_SEG-1:0] e_empty;
+  reg [              NUM_SEG-1:0] e_dlast;
+  reg [ `ORB_EMPTY_W*NUM_SEG-1:0] e_pos;
+  reg [       NUM_SEG*SLOT_W-1:0] e_seg_slot;
+  reg [                SLOTS-1:0] e_slot_strip;
+  reg [                SLOTS-1:0] e_slot_long;
+  reg [                SLOTS-1:0] e_slot_ends;
+  reg                             e_open_strip;
+  reg                             e_closes_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e_valid      <= 1'b0;
+      e_lane_valid <= {MAX_SOF{1'b0}};
+    end else if (adv) begin
+      e_valid      <= b_valid;
+      e_lane_valid <= b_lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      e_lane_replay <= b_lane_replay;
+      e_lane_in_err <= b_lane_in_err;
+      e_lane_slot   <= b_lane_slot;
+      e_lane_desc   <= b_lane_desc;
+      e_lane_octets <= b_lane_octets;
+      e_data        <= b_data;
+      e_sop         <= b_sop;
+      e_eop         <= b_eop;
+      e_empty       <= b_empty;
+      e_dlast       <= b_dlast;
+      e_pos         <= b_pos;
+      e_seg_slot    <= b_seg_slot;
+      e_slot_strip  <= b_slot_strip;
+      e_slot_long   <= b_slot_long;
+      e_slot_ends   <= b_slot_ends;
+      e_open_strip  <= b_open_strip;
+      e_closes_open <= b_closes_open;
+    end
+  end
 
   // Final outcome and verdict per frame
   reg [MAX_SOF*`ORB_OUTCOME_W-1:0] lane_outcome;
@@ -518,16 +611,16 @@ module orb_irx_validator #(
   always @(*) begin
     slot_err = {SLOTS{1'b0}};
     for (v_lane = 0; v_lane < MAX_SOF; v_lane = v_lane + 1) begin
-      outcome = b_lane_replay[v_lane] ?
+      outcome = e_lane_replay[v_lane] ?
           replay_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] :
-          b_lane_desc[v_lane*DW+`ORB_OUTCOME_W-1-:`ORB_OUTCOME_W];
-      lane_err[v_lane] = b_lane_in_err[v_lane] ||
+          e_lane_desc[v_lane*DW+`ORB_OUTCOME_W-1-:`ORB_OUTCOME_W];
+      lane_err[v_lane] = e_lane_in_err[v_lane] ||
           (outcome == `ORB_IRX_LATE) || (outcome == `ORB_IRX_NOT_VALID) ||
           (outcome == `ORB_IRX_NO_TAG) || (outcome == `ORB_IRX_BAD_TAG) ||
           (outcome == `ORB_IRX_NO_SCI) || (outcome == `ORB_IRX_NOT_USING_SA);
       lane_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] =
-          b_lane_in_err[v_lane] ? `ORB_IRX_IN_ERR : outcome;
-      if (b_lane_valid[v_lane]) slot_err[b_lane_slot[v_lane*SLOT_W+:SLOT_W]] = lane_err[v_lane];
+          e_lane_in_err[v_lane] ? `ORB_IRX_IN_ERR : outcome;
+      if (e_lane_valid[v_lane]) slot_err[e_lane_slot[v_lane*SLOT_W+:SLOT_W]] = lane_err[v_lane];
     end
   end
 
@@ -539,10 +632,10 @@ module orb_irx_validator #(
   reg [ SLOT_W-1:0] seg_frame;
   always @(*) begin
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
-      seg_frame      = b_seg_slot[seg*SLOT_W+:SLOT_W];
-      seg_strip[seg] = b_slot_strip[seg_frame];
-      seg_long[seg]  = b_slot_long[seg_frame];
-      seg_ends[seg]  = b_slot_ends[seg_frame];
+      seg_frame      = e_seg_slot[seg*SLOT_W+:SLOT_W];
+      seg_strip[seg] = e_slot_strip[seg_frame];
+      seg_long[seg]  = e_slot_long[seg_frame];
+      seg_ends[seg]  = e_slot_ends[seg_frame];
       seg_err[seg]   = slot_err[seg_frame];
     end
   end
@@ -561,16 +654,16 @@ module orb_irx_validator #(
   always @(*) begin
     record = {MAX_SOF * `ORB_REC_W{1'b0}};
     for (rec_lane = 0; rec_lane < MAX_SOF; rec_lane = rec_lane + 1) begin
-      rec_desc = b_lane_desc[rec_lane*DW+:DW];
+      rec_desc = e_lane_desc[rec_lane*DW+:DW];
       rec_word = {`ORB_REC_W{1'b0}};
       rec_word[`ORB_REC_OUTCOME] = lane_outcome[rec_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W];
       rec_word[`ORB_REC_SECY] = rec_desc[`ORB_D_SECY];
       rec_word[`ORB_REC_SC] = rec_desc[`ORB_D_SC];
       rec_word[`ORB_REC_SA] = rec_desc[`ORB_D_SA];
-      rec_word[`ORB_REC_OCTETS] = b_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
+      rec_word[`ORB_REC_OCTETS] = e_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
       record[rec_lane*`ORB_REC_W+:`ORB_REC_W] = rec_word;
       record_conf[rec_lane] = rec_desc[`ORB_D_CONF];
-      retire[rec_lane] = b_lane_valid[rec_lane] && rec_desc[`ORB_D_GCM_EN];
+      retire[rec_lane] = e_lane_valid[rec_lane] && rec_desc[`ORB_D_GCM_EN];
       retire_sa[rec_lane*`ORB_SA_W+:`ORB_SA_W] = rec_desc[`ORB_D_SA];
     end
   end
@@ -580,7 +673,7 @@ module orb_irx_validator #(
       rec_valid <= {MAX_SOF{1'b0}};
       ret_valid <= {MAX_SOF{1'b0}};
     end else begin
-      rec_valid <= adv ? b_lane_valid : {MAX_SOF{1'b0}};
+      rec_valid <= adv ? e_lane_valid : {MAX_SOF{1'b0}};
       ret_valid <= adv ? retire : {MAX_SOF{1'b0}};
     end
   end
@@ -611,24 +704,24 @@ module orb_irx_validator #(
     if (rst) begin
       c_valid <= 1'b0;
     end else if (adv) begin
-      c_valid <= b_valid;
+      c_valid <= e_valid;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      c_data       <= b_data;
-      c_sop        <= b_sop;
-      c_eop        <= b_eop;
-      c_empty      <= b_empty;
-      c_dlast      <= b_dlast;
-      c_pos        <= b_pos;
+      c_data       <= e_data;
+      c_sop        <= e_sop;
+      c_eop        <= e_eop;
+      c_empty      <= e_empty;
+      c_dlast      <= e_dlast;
+      c_pos        <= e_pos;
       c_strip      <= seg_strip;
       c_long       <= seg_long;
       c_ends       <= seg_ends;
       c_err        <= seg_err;
-      c_open_strip <= b_open_strip;
-      c_res_valid  <= b_valid && b_closes_open && b_slot_strip[0];
+      c_open_strip <= e_open_strip;
+      c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
       c_res_err    <= slot_err[0];
     end
   end

@@ -93,7 +93,7 @@ module tb_irx_validator;
   wire [128*NS-1:0] m_data;
   wire [NS-1:0] m_sop, m_eop, m_err;
   wire [4*NS-1:0] m_empty;
-  wire [MS-1:0] rec_valid, ret_valid;
+  wire [MS-1:0] rec_valid, ret_valid, rec_conf;
   wire [MS*`ORB_REC_W-1:0] rec;
   wire [MS*`ORB_SA_W-1:0] ret_sa;
   logic [`ORB_SA_W-1:0] sa_rd_addr;
@@ -141,6 +141,7 @@ module tb_irx_validator;
       .m_irx_err      (m_err),
       .rec_valid      (rec_valid),
       .rec            (rec),
+      .rec_conf       (rec_conf),
       .ret_valid      (ret_valid),
       .ret_sa         (ret_sa),
       .sa_rd_addr     (sa_rd_addr),
@@ -190,9 +191,11 @@ module tb_irx_validator;
     gcm_desc_next = d;
   end
 
+  // Reset every stage, sideband included, as the core does
   always @(posedge clk) begin
     if (rst) begin
-      for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i][PIPE_W-1] <= 1'b0;
+      for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i] <= '0;
+      gcm_open_desc <= '0;
     end else if (adv) begin
       gcm_pipe[0] <= {g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_tags};
       for (int i = 1; i < GCM_LAT; i++) gcm_pipe[i] <= gcm_pipe[i-1];
@@ -275,13 +278,18 @@ module tb_irx_validator;
   // Place a token so that it applies to the frames generated after it
   function automatic void place_token(bit set_next, int sa, longint unsigned pn);
     int b;
-    logic [`ORB_TOK_W-1:0] t;
-    event_t e;
     b = cursor / NS;
     ensure_beat(b);
     if (beats[b].nsop > 0) b++;
     ensure_beat(b);
     if (cursor < b * NS) cursor = b * NS;
+    place_token_at(b, set_next, sa, pn);
+  endfunction
+
+  // Place a token on a given beat, which must hold no frame start
+  function automatic void place_token_at(int b, bit set_next, int sa, longint unsigned pn);
+    logic [`ORB_TOK_W-1:0] t;
+    event_t e;
     t = '0;
     t[`ORB_T_VALID] = 1'b1;
     t[`ORB_T_OP] = set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN;
@@ -436,6 +444,36 @@ module tb_irx_validator;
         ready_pct  = 40;
         bubble_pct = 30;
       end
+      "lowpn_twice": begin
+        long_pct  = 70;
+        small_pct = 20;
+        sa_used   = 2;
+        lowpn_pct = 5;
+        reorder   = 10;
+        other_pct = 2;
+        bad_pct   = 4;
+        in_err_pct = 2;
+      end
+      "pairs_wrap": begin
+        force_xpn = 1;
+        xpn_wrap = 1;
+        small_pct = 98;
+        long_pct = 0;
+        sa_used = 2;
+        gap_max = 0;
+        other_pct = 1;
+        bubble_pct = 3;
+        bad_pct = 4;
+        in_err_pct = 2;
+        lowpn_pct = 1;
+        reorder = 6;
+        window_max = 3;
+      end
+      "reset_mid": begin
+        sa_used   = 2;
+        lowpn_pct = 20;
+        gap_max   = 0;
+      end
       default: ;
     endcase
   endfunction
@@ -449,6 +487,7 @@ module tb_irx_validator;
     int len;
     logic [1:0] validate;
     bit conf;
+    bit changed;
     bit protect;
     int window;
     longint unsigned pn;
@@ -459,6 +498,7 @@ module tb_irx_validator;
     validate = 2'(urange(0, 2));
     if ($urandom % 100 < 60) validate = `ORB_VAL_STRICT;
     conf = ($urandom % 100) < 50;
+    changed = ($urandom % 100) < 50;
     protect = ($urandom % 100) < 80;
     window = urange(0, window_max);
     f.tag_long = $urandom % 2;
@@ -490,6 +530,7 @@ module tb_irx_validator;
     f.desc[`ORB_D_SUITE] = sa_suite[sa_index];
     f.desc[`ORB_D_TAG_LONG] = f.tag_long;
     f.desc[`ORB_D_CONF] = conf;
+    f.desc[`ORB_D_CHANGED] = changed;
     f.desc[`ORB_D_VALIDATE] = validate;
     f.desc[`ORB_D_REPLAY] = protect;
     f.desc[`ORB_D_WINDOW] = 32'(window);
@@ -507,7 +548,7 @@ module tb_irx_validator;
     endcase
     f.replay = (kind == 0);
     f.strip = (kind == 0) || (kind == 8);
-    f.gcm_en = (kind == 0) && (validate != `ORB_VAL_DISABLED || conf);
+    f.gcm_en = (kind == 0) && (validate != `ORB_VAL_DISABLED || changed);
     f.desc[`ORB_D_GCM_EN] = f.gcm_en;
 
     // Bytes on the wire: addresses, SecTAG, secure data, ICV, padding
@@ -551,8 +592,8 @@ module tb_irx_validator;
       below = pn_r < low;
       late = f.desc[`ORB_D_REPLAY] && below;
       validate = f.desc[`ORB_D_VALIDATE];
-      check = (validate != `ORB_VAL_DISABLED) || f.desc[`ORB_D_CONF];
-      strict = (validate == `ORB_VAL_STRICT) || f.desc[`ORB_D_CONF];
+      check = (validate != `ORB_VAL_DISABLED) || f.desc[`ORB_D_CHANGED];
+      strict = (validate == `ORB_VAL_STRICT) || f.desc[`ORB_D_CHANGED];
       good = f.genuine && (pn_r == f.true_pn);
       if (late) outcome = `ORB_IRX_LATE;
       else if (!check) outcome = `ORB_IRX_UNCHECKED;
@@ -607,6 +648,23 @@ module tb_irx_validator;
       f = make_frame(n);
       frames.push_back(f);
       place_frame(f, urange(0, gap_max));
+
+      // Two commits of the SA on beats inside its long frame
+      if (scen == "lowpn_twice" && f.replay && ($urandom % 100 < 60)) begin
+        int first;
+        int last;
+        int b1;
+        int b2;
+        first = (cursor - (f.bytes.size() + 15) / 16) / NS;
+        last  = (cursor - 1) / NS;
+        if (last - first >= 3) begin
+          b1 = urange(first + 1, last - 2);
+          b2 = urange(b1 + 1, last - 1);
+          sa = int'(f.desc[`ORB_D_SA]);
+          place_token_at(b1, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
+          place_token_at(b2, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
+        end
+      end
     end
 
     // Walk the events in order through the sequential model
@@ -624,9 +682,10 @@ module tb_irx_validator;
           Frame f;
           f = frames[events[i].frame];
           $display(
-              "frame %0d sa %0d pn %0h suite %0d win %0d protect %0d val %0d conf %0d genuine %0d in_err %0d len %0d long %0d out %0d -> low %0h next %0h",
+              "frame %0d sa %0d pn %0h suite %0d win %0d protect %0d val %0d e %0d c %0d genuine %0d in_err %0d len %0d long %0d out %0d -> low %0h next %0h",
               f.id, f.desc[`ORB_D_SA], f.true_pn, f.desc[`ORB_D_SUITE], f.desc[`ORB_D_WINDOW],
-              f.desc[`ORB_D_REPLAY], f.desc[`ORB_D_VALIDATE], f.desc[`ORB_D_CONF], f.genuine,
+              f.desc[`ORB_D_REPLAY], f.desc[`ORB_D_VALIDATE], f.desc[`ORB_D_CONF],
+              f.desc[`ORB_D_CHANGED], f.genuine,
               f.in_err, f.secure_len, f.tag_long, f.outcome, model_low[f.desc[`ORB_D_SA]],
               model_next[f.desc[`ORB_D_SA]]);
         end
@@ -690,7 +749,7 @@ module tb_irx_validator;
     p_tok <= it.tok;
   endtask
 
-  // Hold traffic until the validator has flushed its unreset sideband
+  // Present traffic from the first cycle after reset
   bit go = 1'b0;
   always @(posedge clk) begin
     if (!rst && adv && go) begin
@@ -747,6 +806,7 @@ module tb_irx_validator;
   end
 
   // Record and retirement monitors
+  int cov_policy[12];
   int rec_count = 0;
   int ret_count = 0;
   int ret_expect[$];
@@ -775,6 +835,12 @@ module tb_irx_validator;
             if (r[`ORB_REC_SA] != f.desc[`ORB_D_SA] || r[`ORB_REC_SC] != f.desc[`ORB_D_SC] ||
                 r[`ORB_REC_SECY] != f.desc[`ORB_D_SECY])
               fail($sformatf("frame %0d record indices differ", f.id));
+            if (f.replay)
+              cov_policy[int'(f.desc[`ORB_D_VALIDATE])*4+int'(f.desc[`ORB_D_CONF])*2+
+                         int'(f.desc[`ORB_D_CHANGED])]++;
+            if (rec_conf[lane] != f.desc[`ORB_D_CONF])
+              fail($sformatf("frame %0d octet counter bit %0b, expected E = %0b", f.id,
+                             rec_conf[lane], f.desc[`ORB_D_CONF]));
             if (int'(r[`ORB_REC_OCTETS]) != f.octets)
               fail($sformatf(
                    "frame %0d octets %0d, expected %0d", f.id, r[`ORB_REC_OCTETS], f.octets));
@@ -823,21 +889,28 @@ module tb_irx_validator;
   int cov_hold = 0;
   int cov_deep_hold = 0;
   int cov_wrap = 0;
+  int cov_park_twice = 0;
+  int cov_pair_wrap = 0;
   always @(posedge clk) begin
     if (!rst && adv) begin
       if (dut.u_replay.tok_park) cov_park++;
+      if (dut.u_replay.tok_park && dut.u_replay.park_valid_reg) cov_park_twice++;
       if (dut.u_replay.park_apply) cov_park_apply++;
       for (int lane = 0; lane < MS; lane++) begin
-        if (dut.b_lane_valid[lane] && dut.b_lane_replay[lane]) begin
-          if (dut.r_late[lane]) cov_pre_late++;
+        if (dut.u_replay.eval_valid[lane] && dut.u_replay.eval_replay[lane]) begin
+          if (dut.u_replay.eval_late[lane]) cov_pre_late++;
           else if (dut.replay_outcome[lane*4+:4] == `ORB_IRX_LATE) cov_final_late++;
-          if (dut.r_xpn[lane] && dut.r_pn[lane*64+32+:32] == 32'd2) cov_wrap++;
+          if (dut.u_replay.eval_xpn[lane] && dut.u_replay.eval_pn[lane*64+32+:32] == 32'd2)
+            cov_wrap++;
         end
       end
-      if (MS > 1 && dut.b_lane_valid == '1 && dut.b_lane_replay == '1 &&
-          dut.r_sa[0+:9] == dut.r_sa[9+:9]) begin
+      if (MS > 1 && dut.u_replay.eval_valid == '1 && dut.u_replay.eval_replay == '1 &&
+          dut.u_replay.eval_sa[0+:9] == dut.u_replay.eval_sa[9+:9]) begin
         cov_pair++;
         if (dut.replay_update[0]) cov_pair_update++;
+        if (dut.u_replay.eval_xpn[0] &&
+            dut.u_replay.eval_pn[32+:32] != dut.u_replay.eval_pn[64+32+:32])
+          cov_pair_wrap++;
       end
       if (dut.u_strip.count != 0 && dut.u_strip.q_open_strip[0] && dut.u_strip.pending) cov_hold++;
       if (dut.u_strip.count == 3) cov_deep_hold++;
@@ -846,7 +919,13 @@ module tb_irx_validator;
 
   // Test sequence
   longint cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  longint reset_cycle = 0;
+  longint first_item_cycle = -1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst) reset_cycle <= cycle + 1;
+    else if (adv && first_item_cycle < 0) first_item_cycle <= cycle - reset_cycle;
+  end
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
@@ -864,13 +943,29 @@ module tb_irx_validator;
     item_index = 0;
     m_ready = 1'b1;
     sa_rd_addr = '0;
-    drive(items.size());
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (100) @(posedge clk);
-    @(negedge clk);
     drive(0);
     go = 1'b1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+
+    // Reset in mid-traffic, then replay the stimulus from its first token
+    if (scen == "reset_mid") begin
+      wait (item_index >= items.size() / 2);
+      @(posedge clk);
+      rst <= 1'b1;
+      repeat (3) @(posedge clk);
+      $display("cycle %0d: reset after %0d items, %0d frames out, %0d records", cycle, item_index,
+               out_frames, rec_count);
+      if (out_frames == 0) fail("no frame left before the reset");
+      item_index <= 0;
+      drive(0);
+      out_frames = 0;
+      out_open = 0;
+      rec_count = 0;
+      ret_count = 0;
+      first_item_cycle = -1;
+      rst <= 1'b0;
+    end
     while (out_frames < frames.size() && cycle < WATCHDOG) begin
       repeat (1000) @(posedge clk);
       $display("cycle %0d: %0d of %0d items taken, %0d frames out, %0d records, %0d errors", cycle,
@@ -918,6 +1013,21 @@ module tb_irx_validator;
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
       fail("late frames not seen at both stages");
     if (scen == "xpn_wrap" && cov_wrap == 0) fail("no frame crossed the lower-half wrap");
+    $display("coverage: second commit parked %0d, same-SA pairs across the wrap %0d",
+             cov_park_twice, cov_pair_wrap);
+    if (scen == "lowpn_twice" && cov_park_twice == 0)
+      fail("no second commit during one open frame");
+    if (scen == "pairs_wrap" && MS > 1 && cov_pair_wrap == 0)
+      fail("no same-SA pair ended in one beat across the lower-half wrap");
+    if (scen == "reset_mid") begin
+      $display("first item taken %0d cycles after reset", first_item_cycle);
+      if (first_item_cycle < 0 || first_item_cycle > 2) fail("first item not taken right after reset");
+    end
+    if (scen == "policies" || scen == "mixed")
+      for (int v = 0; v < 3; v++)
+      for (int ec = 0; ec < 4; ec++)
+      if (cov_policy[v*4+ec] == 0)
+        fail($sformatf("no checked record for validateFrames %0d E %0d C %0d", v, ec / 2, ec % 2));
     if (failures == 0) $display("PASS irx_validator %s %s", scen, seed_name);
     else $display("FAIL irx_validator %s %s: %0d errors", scen, seed_name, failures);
     $finish;
