@@ -40,6 +40,7 @@ module orb_tx_sa #(
     input  wire [           `ORB_SA_W-1:0] sa_rd_addr,
     output reg                             sa_rd_in_use,
     output reg  [                    63:0] sa_rd_next_pn,
+    output reg                             sa_rd_exhausted,
     input  wire [                    31:0] cfg_pn_thr32,
     input  wire [                    63:0] cfg_pn_thr64,
     output reg  [             MAX_SOF-1:0] pn_evt_thr,
@@ -51,15 +52,16 @@ module orb_tx_sa #(
   localparam integer BEAT_W = `ORB_SEG_W * NUM_SEG + NUM_SEG * (4 + `ORB_EMPTY_W);
   // Policy bits kept, from bit 0 (protect, includeSCI, useES, useSCB, confidentiality, offset, suite, SCI)
   localparam integer POL_W = 73;
-  localparam integer PN_W = 65;
   localparam integer TOK_KEEP = 80;
+  localparam integer STEP_N = MAX_SOF + 1;
   localparam [`ORB_SA_W-1:0] SECY_COUNT = NUM_SECY[`ORB_SA_W-1:0];
 
   // Tables
-  reg [POL_W-1:0] policy_reg[0:NUM_SECY-1];
-  reg [1:0] an_reg[0:NUM_SECY-1];
+  reg [NUM_SECY*POL_W-1:0] policy_reg;
+  reg [NUM_SECY*2-1:0] an_reg;
   reg [NUM_SA-1:0] in_use_reg;
-  reg [PN_W-1:0] next_pn_reg[0:NUM_SA-1];
+  reg [NUM_SA-1:0] exhausted_reg;
+  reg [NUM_SA*64-1:0] next_pn_reg;
 
   // Policy read stage
   reg pol_valid_reg;
@@ -84,6 +86,7 @@ module orb_tx_sa #(
   // Allocation stage
   reg al_valid_reg;
   reg [BEAT_W-1:0] al_beat_reg;
+  reg [TOK_KEEP-1:0] al_tok_reg;
   reg [MAX_SOF-1:0] al_start_reg;
   reg [MAX_SOF-1:0] al_eapol_reg;
   reg [MAX_SOF*2-1:0] al_action_reg;
@@ -91,11 +94,23 @@ module orb_tx_sa #(
   reg [MAX_SOF*POL_W-1:0] al_pol_reg;
   reg [MAX_SOF*2-1:0] al_an_reg;
   reg [MAX_SOF-1:0] al_in_use_reg;
-  reg [MAX_SOF*PN_W-1:0] al_pn_reg;
+  reg [MAX_SOF-1:0] al_exhausted_reg;
+  reg [MAX_SOF*64-1:0] al_pn_reg;
+
+  // Writes of the beat ahead, which the table read missed
+  reg [MAX_SOF-1:0] fw_alloc_reg;
+  reg [MAX_SOF*`ORB_SA_W-1:0] fw_sa_reg;
+  reg [MAX_SOF*64-1:0] fw_pn_reg;
+  reg [MAX_SOF-1:0] fw_exhausted_reg;
+  reg fw_tok_reg;
+  reg fw_tok_setpn_reg;
+  reg [`ORB_SA_W-1:0] fw_tok_sa_reg;
+  reg [63:0] fw_tok_pn_reg;
 
   // Event compare stage
   reg [MAX_SOF-1:0] ev_fresh_reg;
   reg [MAX_SOF-1:0] ev_alloc_reg;
+  reg [MAX_SOF-1:0] ev_last_reg;
   reg [MAX_SOF-1:0] ev_exh_drop_reg;
   reg [MAX_SOF-1:0] ev_xpn_reg;
   reg [MAX_SOF*64-1:0] ev_pn_reg;
@@ -104,21 +119,32 @@ module orb_tx_sa #(
   reg [MAX_SOF*POL_W-1:0] pol_read;
   reg [MAX_SOF*2-1:0] an_read;
   reg [MAX_SOF-1:0] in_use_read;
-  reg [MAX_SOF*PN_W-1:0] pn_read;
+  reg [MAX_SOF-1:0] exhausted_read;
+  reg [MAX_SOF*64-1:0] pn_read;
+  reg [MAX_SOF-1:0] base_in_use;
+  reg [MAX_SOF-1:0] base_exhausted;
+  reg [MAX_SOF*64-1:0] base_pn;
+  reg [MAX_SOF*STEP_N*64-1:0] step_pn;
+  reg [MAX_SOF*STEP_N-1:0] step_last;
+  reg [MAX_SOF-1:0] xpn_slot;
   reg [MAX_SOF-1:0] protect;
   reg [MAX_SOF-1:0] alloc;
   reg [MAX_SOF-1:0] exhausted;
-  reg [MAX_SOF*PN_W-1:0] pn_use;
-  reg [MAX_SOF*PN_W-1:0] pn_after;
+  reg [MAX_SOF-1:0] last_use;
+  reg [MAX_SOF*64-1:0] pn_use;
+  reg [MAX_SOF*64-1:0] pn_after;
   reg [MAX_SOF*`ORB_SA_W-1:0] al_sa;
   reg [MAX_SOF*`ORB_SA_W-1:0] rd_sa;
   reg [MAX_SOF*`ORB_DESC_W-1:0] desc;
-  reg [PN_W-1:0] pn_cur;
   reg [POL_W-1:0] dpol;
   reg [`ORB_DESC_W-1:0] d;
   reg [`ORB_SECY_W-1:0] secy;
-  reg [`ORB_SA_W-1:0] sa_index;
-  reg xpn;
+  reg [`ORB_SA_W-1:0] rd_index;
+  reg [`ORB_SA_W-1:0] al_index;
+  reg [63:0] step_base;
+  reg [31:0] alloc_high;
+  reg [63:0] pn_step;
+  reg high_used;
 
   // Token decode
   wire in_tok_on = in_valid && in_tok[`ORB_T_VALID];
@@ -126,30 +152,30 @@ module orb_tx_sa #(
   wire in_tok_an = in_tok_on && in_tok[`ORB_T_OP] == `ORB_TOK_TXSC_AN;
   wire [`ORB_SECY_W-1:0] in_tok_secy_index = in_tok[7+:`ORB_SECY_W];
   wire in_tok_secy_ok = in_tok[`ORB_T_INDEX] < SECY_COUNT;
-  wire rd_tok_on = rd_valid_reg && rd_tok_reg[`ORB_T_VALID];
-  wire rd_tok_inval = rd_tok_on && rd_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_INVAL;
-  wire rd_tok_setpn = rd_tok_on && rd_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID;
-  wire [`ORB_SA_W-1:0] rd_tok_sa = rd_tok_reg[`ORB_T_INDEX];
-  wire [63:0] rd_tok_pn = rd_tok_reg[16+:64];
+  wire al_tok_on = al_valid_reg && al_tok_reg[`ORB_T_VALID];
+  wire al_tok_inval = al_tok_on && al_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_INVAL;
+  wire al_tok_setpn = al_tok_on && al_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID;
+  wire [`ORB_SA_W-1:0] al_tok_sa = al_tok_reg[`ORB_T_INDEX];
+  wire [63:0] al_tok_pn = al_tok_reg[16+:64];
 
-  assign tok_ack_valid = adv && rd_tok_on && rd_tok_reg[`ORB_T_ACK];
-  assign tok_ack_src   = rd_tok_reg[`ORB_T_SRC];
+  assign tok_ack_valid = adv && al_tok_on && al_tok_reg[`ORB_T_ACK];
+  assign tok_ack_src   = al_tok_reg[`ORB_T_SRC];
 
   // Policy and encoding AN, written as the token enters stage 1
   always @(posedge clk) begin : policy_write
     integer k;
     if (rst) begin
       for (k = 0; k < NUM_SECY; k = k + 1) begin
-        policy_reg[k][0] <= 1'b0;
-        an_reg[k] <= 2'd0;
+        policy_reg[k*POL_W] <= 1'b0;
+        an_reg[k*2+:2] <= 2'd0;
       end
     end else if (adv) begin
       for (k = 0; k < NUM_SECY; k = k + 1) begin
         if (in_tok_secy && in_tok_secy_ok && in_tok_secy_index == k[`ORB_SECY_W-1:0]) begin
-          policy_reg[k] <= {in_tok[16+44+:64], in_tok[16+3+:9]};
+          policy_reg[k*POL_W+:POL_W] <= {in_tok[16+44+:64], in_tok[16+3+:9]};
         end
         if (in_tok_an && in_tok_secy_ok && in_tok_secy_index == k[`ORB_SECY_W-1:0]) begin
-          an_reg[k] <= in_tok[16+:2];
+          an_reg[k*2+:2] <= in_tok[16+:2];
         end
       end
     end
@@ -186,8 +212,8 @@ module orb_tx_sa #(
       an_read[s*2+:2] = 2'd0;
       for (k = 0; k < NUM_SECY; k = k + 1) begin
         if (secy == k[`ORB_SECY_W-1:0]) begin
-          pol_read[s*POL_W+:POL_W] = policy_reg[k];
-          an_read[s*2+:2] = an_reg[k];
+          pol_read[s*POL_W+:POL_W] = policy_reg[k*POL_W+:POL_W];
+          an_read[s*2+:2] = an_reg[k*2+:2];
         end
       end
     end
@@ -216,34 +242,24 @@ module orb_tx_sa #(
     end
   end
 
-  // Read SA state, newest first: own token, then the allocation ahead
+  // Read SA state from the table only
   always @(*) begin : state_read
     integer s;
-    integer p;
     integer k;
     for (s = 0; s < MAX_SOF; s = s + 1) begin
       rd_sa[s*`ORB_SA_W+:`ORB_SA_W] = {
         1'b0, rd_secy_reg[s*`ORB_SECY_W+:`ORB_SECY_W], rd_an_reg[s*2+:2]
       };
-      sa_index = rd_sa[s*`ORB_SA_W+:`ORB_SA_W];
+      rd_index = rd_sa[s*`ORB_SA_W+:`ORB_SA_W];
       in_use_read[s] = 1'b0;
-      pn_read[s*PN_W+:PN_W] = {PN_W{1'b0}};
+      exhausted_read[s] = 1'b0;
+      pn_read[s*64+:64] = 64'd0;
       for (k = 0; k < NUM_SA; k = k + 1) begin
-        if (sa_index == k[`ORB_SA_W-1:0]) begin
+        if (rd_index == k[`ORB_SA_W-1:0]) begin
           in_use_read[s] = in_use_reg[k];
-          pn_read[s*PN_W+:PN_W] = next_pn_reg[k];
+          exhausted_read[s] = exhausted_reg[k];
+          pn_read[s*64+:64] = next_pn_reg[k*64+:64];
         end
-      end
-      for (p = 0; p < MAX_SOF; p = p + 1) begin
-        if (al_valid_reg && alloc[p] && al_sa[p*`ORB_SA_W+:`ORB_SA_W] == sa_index) begin
-          pn_read[s*PN_W+:PN_W] = pn_after[p*PN_W+:PN_W];
-        end
-      end
-      if ((rd_tok_inval || rd_tok_setpn) && rd_tok_sa == sa_index) begin
-        in_use_read[s] = rd_tok_setpn;
-      end
-      if (rd_tok_setpn && rd_tok_sa == sa_index) begin
-        pn_read[s*PN_W+:PN_W] = {1'b0, rd_tok_pn};
       end
     end
   end
@@ -251,47 +267,103 @@ module orb_tx_sa #(
   always @(posedge clk) begin
     if (rst) begin
       al_valid_reg <= 1'b0;
+      al_tok_reg   <= {TOK_KEEP{1'b0}};
       al_start_reg <= {MAX_SOF{1'b0}};
     end else if (adv) begin
       al_valid_reg <= rd_valid_reg;
+      al_tok_reg   <= rd_tok_reg;
       al_start_reg <= rd_start_reg;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      al_beat_reg   <= rd_beat_reg;
-      al_eapol_reg  <= rd_eapol_reg;
-      al_action_reg <= rd_action_reg;
-      al_secy_reg   <= rd_secy_reg;
-      al_pol_reg    <= rd_pol_reg;
-      al_an_reg     <= rd_an_reg;
-      al_in_use_reg <= in_use_read;
-      al_pn_reg     <= pn_read;
+      al_beat_reg      <= rd_beat_reg;
+      al_eapol_reg     <= rd_eapol_reg;
+      al_action_reg    <= rd_action_reg;
+      al_secy_reg      <= rd_secy_reg;
+      al_pol_reg       <= rd_pol_reg;
+      al_an_reg        <= rd_an_reg;
+      al_in_use_reg    <= in_use_read;
+      al_exhausted_reg <= exhausted_read;
+      al_pn_reg        <= pn_read;
     end
   end
 
-  // Allocate PNs in slot order, chaining slots of one SA
-  always @(*) begin : pn_allocate
+  // Newest state per slot: table, then the beat ahead, then the own token
+  always @(*) begin : state_forward
     integer s;
     integer p;
     for (s = 0; s < MAX_SOF; s = s + 1) begin
-      xpn = al_pol_reg[s*POL_W+8];
       al_sa[s*`ORB_SA_W+:`ORB_SA_W] = {
         1'b0, al_secy_reg[s*`ORB_SECY_W+:`ORB_SECY_W], al_an_reg[s*2+:2]
       };
-      protect[s] = al_valid_reg && al_start_reg[s] && !al_eapol_reg[s] &&
-          al_action_reg[s*2+:2] == `ORB_ACT_PROTECT && al_pol_reg[s*POL_W];
-      pn_cur = al_pn_reg[s*PN_W+:PN_W];
-      for (p = 0; p < s; p = p + 1) begin
-        if (alloc[p] && al_sa[p*`ORB_SA_W+:`ORB_SA_W] == al_sa[s*`ORB_SA_W+:`ORB_SA_W]) begin
-          pn_cur = pn_after[p*PN_W+:PN_W];
+      al_index = al_sa[s*`ORB_SA_W+:`ORB_SA_W];
+      base_in_use[s] = al_in_use_reg[s];
+      base_exhausted[s] = al_exhausted_reg[s];
+      base_pn[s*64+:64] = al_pn_reg[s*64+:64];
+      if (fw_tok_reg && fw_tok_sa_reg == al_index) begin
+        base_in_use[s] = fw_tok_setpn_reg;
+        if (fw_tok_setpn_reg) begin
+          base_exhausted[s] = 1'b0;
+          base_pn[s*64+:64] = fw_tok_pn_reg;
         end
       end
-      exhausted[s] = pn_cur[64] || (!xpn && pn_cur[63:32] != 32'd0);
-      alloc[s] = protect[s] && al_in_use_reg[s] && !exhausted[s];
-      pn_use[s*PN_W+:PN_W] = pn_cur;
-      pn_after[s*PN_W+:PN_W] = pn_cur + 1'b1;
+      for (p = 0; p < MAX_SOF; p = p + 1) begin
+        if (fw_alloc_reg[p] && fw_sa_reg[p*`ORB_SA_W+:`ORB_SA_W] == al_index) begin
+          base_exhausted[s] = fw_exhausted_reg[p];
+          base_pn[s*64+:64] = fw_pn_reg[p*64+:64];
+        end
+      end
+      if ((al_tok_inval || al_tok_setpn) && al_tok_sa == al_index) begin
+        base_in_use[s] = al_tok_setpn;
+      end
+      if (al_tok_setpn && al_tok_sa == al_index) begin
+        base_exhausted[s] = 1'b0;
+        base_pn[s*64+:64] = al_tok_pn;
+      end
+    end
+  end
+
+  // Add every step a beat can take from the base in parallel, with its last-PN flag
+  always @(*) begin : pn_steps
+    integer s;
+    integer j;
+    for (s = 0; s < MAX_SOF; s = s + 1) begin
+      xpn_slot[s] = al_pol_reg[s*POL_W+8];
+      step_base   = base_pn[s*64+:64];
+      for (j = 0; j < STEP_N; j = j + 1) begin
+        pn_step = {32'd0, j[31:0]};
+        step_pn[(s*STEP_N+j)*64+:64] = step_base + pn_step;
+        pn_step = ~pn_step;
+        step_last[s*STEP_N+j] = xpn_slot[s] ? (step_base == pn_step) : (step_base[31:0] == pn_step[31:0]);
+      end
+    end
+  end
+
+  // Allocate PNs in slot order, counting the earlier slots of the same SA
+  always @(*) begin : pn_allocate
+    integer s;
+    integer p;
+    integer ahead;
+    for (s = 0; s < MAX_SOF; s = s + 1) begin
+      protect[s] = al_valid_reg && al_start_reg[s] && !al_eapol_reg[s] &&
+          al_action_reg[s*2+:2] == `ORB_ACT_PROTECT && al_pol_reg[s*POL_W];
+      alloc_high = base_pn[s*64+32+:32];
+      high_used = !xpn_slot[s] && alloc_high != 32'd0;
+      ahead = 0;
+      exhausted[s] = base_exhausted[s] || high_used;
+      for (p = 0; p < s; p = p + 1) begin
+        if (alloc[p] && al_sa[p*`ORB_SA_W+:`ORB_SA_W] == al_sa[s*`ORB_SA_W+:`ORB_SA_W]) begin
+          if (step_last[s*STEP_N+ahead]) exhausted[s] = 1'b1;
+          ahead = ahead + 1;
+        end
+      end
+      alloc[s] = protect[s] && base_in_use[s] && !exhausted[s];
+      last_use[s] = step_last[s*STEP_N+ahead];
+      pn_use[s*64+:64] = step_pn[(s*STEP_N+ahead)*64+:64];
+      pn_after[s*64+:64] = last_use[s] ? step_pn[(s*STEP_N+ahead)*64+:64] :
+          step_pn[(s*STEP_N+ahead+1)*64+:64];
     end
   end
 
@@ -306,7 +378,7 @@ module orb_tx_sa #(
       else if (al_action_reg[s*2+:2] == `ORB_ACT_BYPASS) d[`ORB_D_OUTCOME] = `ORB_ETX_UNTAGGED;
       else if (al_action_reg[s*2+:2] != `ORB_ACT_PROTECT) d[`ORB_D_OUTCOME] = `ORB_ETX_DROP_RULE;
       else if (!dpol[0]) d[`ORB_D_OUTCOME] = `ORB_ETX_UNTAGGED;
-      else if (!al_in_use_reg[s]) d[`ORB_D_OUTCOME] = `ORB_ETX_DROP_NOSA;
+      else if (!base_in_use[s]) d[`ORB_D_OUTCOME] = `ORB_ETX_DROP_NOSA;
       else if (exhausted[s]) d[`ORB_D_OUTCOME] = `ORB_ETX_DROP_EXHAUSTED;
       else if (dpol[4]) d[`ORB_D_OUTCOME] = `ORB_ETX_ENCRYPTED;
       else d[`ORB_D_OUTCOME] = `ORB_ETX_PROTECTED;
@@ -322,7 +394,7 @@ module orb_tx_sa #(
       d[`ORB_D_SC] = {1'b0, d[`ORB_D_SECY]};
       d[`ORB_D_SA] = {1'b0, d[`ORB_D_SECY], al_an_reg[s*2+:2]};
       d[`ORB_D_SCI] = dpol[72:9];
-      d[`ORB_D_PN] = pn_use[s*PN_W+:64];
+      d[`ORB_D_PN] = pn_use[s*64+:64];
       d[`ORB_D_EAPOL] = al_eapol_reg[s];
       desc[s*`ORB_DESC_W+:`ORB_DESC_W] = d;
     end
@@ -337,27 +409,52 @@ module orb_tx_sa #(
     end
   end
 
-  // Write SA state, the token after the allocation it follows
+  // Write SA state, the token ahead of the allocations of its beat
   always @(posedge clk) begin : state_write
     integer s;
     integer k;
     if (rst) begin
       in_use_reg <= {NUM_SA{1'b0}};
-      for (k = 0; k < NUM_SA; k = k + 1) next_pn_reg[k] <= {PN_W{1'b0}};
+      exhausted_reg <= {NUM_SA{1'b0}};
+      for (k = 0; k < NUM_SA; k = k + 1) next_pn_reg[k*64+:64] <= 64'd0;
     end else if (adv) begin
       for (k = 0; k < NUM_SA; k = k + 1) begin
+        if ((al_tok_inval || al_tok_setpn) && al_tok_sa == k[`ORB_SA_W-1:0]) begin
+          in_use_reg[k] <= al_tok_setpn;
+        end
+        if (al_tok_setpn && al_tok_sa == k[`ORB_SA_W-1:0]) begin
+          exhausted_reg[k] <= 1'b0;
+          next_pn_reg[k*64+:64] <= al_tok_pn;
+        end
         for (s = 0; s < MAX_SOF; s = s + 1) begin
           if (alloc[s] && al_sa[s*`ORB_SA_W+:`ORB_SA_W] == k[`ORB_SA_W-1:0]) begin
-            next_pn_reg[k] <= pn_after[s*PN_W+:PN_W];
+            exhausted_reg[k] <= last_use[s];
+            next_pn_reg[k*64+:64] <= pn_after[s*64+:64];
           end
         end
-        if ((rd_tok_inval || rd_tok_setpn) && rd_tok_sa == k[`ORB_SA_W-1:0]) begin
-          in_use_reg[k] <= rd_tok_setpn;
-        end
-        if (rd_tok_setpn && rd_tok_sa == k[`ORB_SA_W-1:0]) begin
-          next_pn_reg[k] <= {1'b0, rd_tok_pn};
-        end
       end
+    end
+  end
+
+  // Keep the writes of this beat for the beat behind
+  always @(posedge clk) begin
+    if (rst) begin
+      fw_alloc_reg <= {MAX_SOF{1'b0}};
+      fw_tok_reg   <= 1'b0;
+    end else if (adv) begin
+      fw_alloc_reg <= alloc;
+      fw_tok_reg   <= al_tok_inval || al_tok_setpn;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      fw_sa_reg        <= al_sa;
+      fw_pn_reg        <= pn_after;
+      fw_exhausted_reg <= last_use;
+      fw_tok_setpn_reg <= al_tok_setpn;
+      fw_tok_sa_reg    <= al_tok_sa;
+      fw_tok_pn_reg    <= al_tok_pn;
     end
   end
 
@@ -391,27 +488,25 @@ module orb_tx_sa #(
     if (rst) begin
       ev_fresh_reg <= {MAX_SOF{1'b0}};
       ev_alloc_reg <= {MAX_SOF{1'b0}};
+      ev_last_reg <= {MAX_SOF{1'b0}};
       ev_exh_drop_reg <= {MAX_SOF{1'b0}};
     end else begin
       ev_fresh_reg <= adv ? {MAX_SOF{al_valid_reg}} : {MAX_SOF{1'b0}};
       if (adv) begin
         ev_alloc_reg <= alloc;
+        ev_last_reg  <= alloc & last_use;
         for (s = 0; s < MAX_SOF; s = s + 1) begin
-          ev_exh_drop_reg[s] <= protect[s] && al_in_use_reg[s] && exhausted[s];
+          ev_exh_drop_reg[s] <= protect[s] && base_in_use[s] && exhausted[s];
         end
       end
     end
   end
 
-  always @(posedge clk) begin : event_data
-    integer s;
+  always @(posedge clk) begin
     if (adv) begin
-      ev_pn_reg <= {MAX_SOF * 64{1'b0}};
-      for (s = 0; s < MAX_SOF; s = s + 1) begin
-        ev_pn_reg[s*64+:64] <= pn_use[s*PN_W+:64];
-        ev_xpn_reg[s] <= al_pol_reg[s*POL_W+8];
-      end
-      ev_sa_reg <= al_sa;
+      ev_pn_reg  <= pn_use;
+      ev_xpn_reg <= xpn_slot;
+      ev_sa_reg  <= al_sa;
     end
   end
 
@@ -425,9 +520,7 @@ module orb_tx_sa #(
         pn_evt_thr[s] <= ev_fresh_reg[s] && ev_alloc_reg[s] &&
             (ev_xpn_reg[s] ? ev_pn_reg[s*64+:64] >= cfg_pn_thr64
                            : ev_pn_reg[s*64+:32] >= cfg_pn_thr32);
-        pn_evt_exh[s] <= ev_fresh_reg[s] && (ev_exh_drop_reg[s] || (ev_alloc_reg[s] &&
-            (ev_xpn_reg[s] ? ev_pn_reg[s*64+:64] == {64{1'b1}}
-                           : ev_pn_reg[s*64+:32] == {32{1'b1}})));
+        pn_evt_exh[s] <= ev_fresh_reg[s] && (ev_exh_drop_reg[s] || ev_last_reg[s]);
       end
     end
   end
@@ -440,15 +533,18 @@ module orb_tx_sa #(
   always @(posedge clk) begin : register_read
     integer k;
     if (rst) begin
-      sa_rd_in_use  <= 1'b0;
-      sa_rd_next_pn <= 64'd0;
+      sa_rd_in_use    <= 1'b0;
+      sa_rd_exhausted <= 1'b0;
+      sa_rd_next_pn   <= 64'd0;
     end else begin
-      sa_rd_in_use  <= 1'b0;
-      sa_rd_next_pn <= 64'd0;
+      sa_rd_in_use    <= 1'b0;
+      sa_rd_exhausted <= 1'b0;
+      sa_rd_next_pn   <= 64'd0;
       for (k = 0; k < NUM_SA; k = k + 1) begin
         if (sa_rd_addr == k[`ORB_SA_W-1:0]) begin
-          sa_rd_in_use  <= in_use_reg[k];
-          sa_rd_next_pn <= next_pn_reg[k][63:0];
+          sa_rd_in_use    <= in_use_reg[k];
+          sa_rd_exhausted <= exhausted_reg[k];
+          sa_rd_next_pn   <= next_pn_reg[k*64+:64];
         end
       end
     end

@@ -44,6 +44,7 @@ module tb_etx_tx_sa;
   logic [8:0] sa_rd_addr;
   logic sa_rd_in_use;
   logic [63:0] sa_rd_next_pn;
+  logic sa_rd_exhausted;
   logic [MAX_SOF-1:0] pn_evt_thr;
   logic [MAX_SOF-1:0] pn_evt_exh;
   logic [MAX_SOF*9-1:0] pn_evt_sa;
@@ -83,6 +84,7 @@ module tb_etx_tx_sa;
       .sa_rd_addr   (sa_rd_addr),
       .sa_rd_in_use (sa_rd_in_use),
       .sa_rd_next_pn(sa_rd_next_pn),
+      .sa_rd_exhausted(sa_rd_exhausted),
       .cfg_pn_thr32 (THR32),
       .cfg_pn_thr64 (THR64),
       .pn_evt_thr   (pn_evt_thr),
@@ -103,7 +105,8 @@ module tb_etx_tx_sa;
   bit     [       63:0] m_sci          [NUM_SECY];
   bit     [        1:0] m_an           [NUM_SECY];
   bit                   m_in_use       [  NUM_SA];
-  bit     [       64:0] m_next_pn      [  NUM_SA];
+  bit     [       63:0] m_next_pn      [  NUM_SA];
+  bit                   m_exhausted    [  NUM_SA];
 
   bit     [ DESC_W-1:0] exp_desc       [       $];
   bit     [MAX_SOF-1:0] exp_start      [       $];
@@ -119,6 +122,7 @@ module tb_etx_tx_sa;
   int                   n_thr = 0;
   int                   n_held = 0;
   int                   n_exh_pair = 0;
+  int                   n_exh_read = 0;
   longint               cycle = 0;
 
   function automatic int unsigned hash_name(string name);
@@ -195,8 +199,9 @@ module tb_etx_tx_sa;
       `ORB_TOK_TXSC_AN: m_an[index] = t[16+:2];
       `ORB_TOK_SA_INVAL: m_in_use[index] = 1'b0;
       `ORB_TOK_SA_VALID: begin
-        m_in_use[index]  = 1'b1;
-        m_next_pn[index] = {1'b0, t[16+:64]};
+        m_in_use[index]    = 1'b1;
+        m_next_pn[index]   = t[16+:64];
+        m_exhausted[index] = 1'b0;
       end
       default: ;
     endcase
@@ -207,9 +212,9 @@ module tb_etx_tx_sa;
     bit [DESC_W-1:0] d = '0;
     int sa = 4 * secy + int'(m_an[secy]);
     bit xpn = m_suite[secy][1];
-    bit [64:0] pn = m_next_pn[sa];
+    bit [63:0] pn = m_next_pn[sa];
     bit [63:0] last = xpn ? {64{1'b1}} : 64'hFFFF_FFFF;
-    bit exhausted = xpn ? pn[64] : (pn > 65'hFFFF_FFFF);
+    bit exhausted = m_exhausted[sa] || (!xpn && pn > 64'hFFFF_FFFF);
     d[`ORB_D_SECY] = eapol ? 6'd0 : 6'(secy);
     d[`ORB_D_SC] = {1'b0, d[`ORB_D_SECY]};
     d[`ORB_D_EAPOL] = eapol;
@@ -245,7 +250,8 @@ module tb_etx_tx_sa;
         if (pn[63:0] == last) n_exh++;
         else n_thr++;
       end
-      m_next_pn[sa] = pn + 1;
+      if (pn == last) m_exhausted[sa] = 1'b1;
+      else m_next_pn[sa] = pn + 1;
       n_alloc++;
     end
     return d;
@@ -318,6 +324,31 @@ module tb_etx_tx_sa;
     in_secy <= secy;
   endtask
 
+  // Directed beats: a token, or one protected frame of a SecY in slot 0
+  bit dir_pending = 1'b0;
+  bit [`ORB_TOK_W-1:0] dir_tok;
+  bit dir_frame;
+  int dir_secy;
+  task automatic drive_directed();
+    bit [MAX_SOF-1:0] start = '0;
+    bit [MAX_SOF*2-1:0] action = '0;
+    bit [MAX_SOF*6-1:0] secy = '0;
+    model_token(dir_tok);
+    if (dir_frame) begin
+      start[0] = 1'b1;
+      action[1:0] = `ORB_ACT_PROTECT;
+      secy[5:0] = 6'(dir_secy);
+      exp_desc.push_back(visible(model_frame(1'b0, `ORB_ACT_PROTECT, dir_secy)));
+    end
+    exp_start.push_back(start);
+    in_valid <= 1'b1;
+    in_tok <= dir_tok;
+    in_start <= start;
+    in_eapol <= '0;
+    in_action <= action;
+    in_secy <= secy;
+  endtask
+
   always @(posedge clk) begin
     if (rst) begin
       in_valid <= 1'b0;
@@ -325,7 +356,10 @@ module tb_etx_tx_sa;
       in_start <= '0;
     end else if (adv) begin
       if (started) drive_next();
-      else begin
+      else if (dir_pending) begin
+        drive_directed();
+        dir_pending <= 1'b0;
+      end else begin
         in_valid <= 1'b0;
         in_tok   <= '0;
         in_start <= '0;
@@ -376,6 +410,84 @@ module tb_etx_tx_sa;
     end
   end
 
+  task automatic directed(bit [`ORB_TOK_W-1:0] t, bit frame, int secy);
+    dir_tok = t;
+    dir_frame = frame;
+    dir_secy = secy;
+    dir_pending <= 1'b1;
+    @(posedge clk);
+    while (dir_pending) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic read_sa(int sa, output bit in_use, output bit exh, output bit [63:0] pn);
+    sa_rd_addr <= 9'(sa);
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    in_use = sa_rd_in_use;
+    exh = sa_rd_exhausted;
+    pn = sa_rd_next_pn;
+  endtask
+
+  // Run one SA of a SecY up to its last PN, reading its state after every frame
+  task automatic exhaust_sa(int secy, bit [1:0] suite);
+    bit [`ORB_TOK_W-1:0] t;
+    bit [63:0] last = suite[1] ? {64{1'b1}} : 64'hFFFF_FFFF;
+    bit in_use;
+    bit exh;
+    bit [63:0] pn;
+    int sa = 4 * secy + 1;
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_SECY;
+    t[`ORB_T_INDEX] = 9'(secy);
+    t[16+`ORB_P_PROTECT] = 1'b1;
+    t[16+10+:2] = suite;
+    directed(t, 1'b0, 0);
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_TXSC_AN;
+    t[`ORB_T_INDEX] = 9'(secy);
+    t[16+:2] = 2'd1;
+    directed(t, 1'b0, 0);
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_SA_VALID;
+    t[`ORB_T_INDEX] = 9'(sa);
+    t[16+:64] = last - 2;
+    directed(t, 1'b0, 0);
+    for (int n = 0; n < 5; n++) begin
+      bit [63:0] exp_pn = (n < 2) ? last - 2 + 64'(n) : last;
+      read_sa(sa, in_use, exh, pn);
+      if (!in_use || exh !== (n >= 3) || pn !== exp_pn || exh !== m_exhausted[sa] ||
+          pn !== m_next_pn[sa])
+        fail($sformatf(
+             "suite %0d SA %0d after %0d frames reads in_use %0d exhausted %0d nextPN %h, expected 1 %0d %h",
+             suite,
+             sa,
+             n,
+             in_use,
+             exh,
+             pn,
+             n >= 3,
+             exp_pn
+             ));
+      directed('0, 1'b1, secy);
+    end
+    $display("etx tx_sa: suite %0d SA %0d exhausted, nextPN reads %h", suite, sa, pn);
+    // A new install clears the exhausted state
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_SA_VALID;
+    t[`ORB_T_INDEX] = 9'(sa);
+    t[16+:64] = 64'd7;
+    directed(t, 1'b0, 0);
+    read_sa(sa, in_use, exh, pn);
+    if (!in_use || exh || pn !== 64'd7) fail($sformatf("suite %0d SA %0d reinstall reads %0d %0d %h",
+                                                     suite, sa, in_use, exh, pn));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "tx_sa_default";
     void'($urandom(hash_name(seed_name)));
@@ -411,22 +523,33 @@ module tb_etx_tx_sa;
       @(posedge clk);
       @(posedge clk);
       #1;
-      if (sa_rd_in_use !== m_in_use[sa] || (m_in_use[sa] && sa_rd_next_pn !== m_next_pn[sa][63:0])) begin
+      if (sa_rd_in_use !== m_in_use[sa] || sa_rd_exhausted !== m_exhausted[sa] ||
+          (m_in_use[sa] && sa_rd_next_pn !== m_next_pn[sa])) begin
         fail($sformatf(
-             "SA %0d reads in_use %0d nextPN %h, expected %0d %h",
+             "SA %0d reads in_use %0d exhausted %0d nextPN %h, expected %0d %0d %h",
              sa,
              sa_rd_in_use,
+             sa_rd_exhausted,
              sa_rd_next_pn,
              m_in_use[sa],
-             m_next_pn[sa][63:0]
+             m_exhausted[sa],
+             m_next_pn[sa]
              ));
       end
+      if (m_exhausted[sa]) n_exh_read++;
     end
+
+    // Exhaust one SA of each PN width and read it back after every frame
+    exhaust_sa(NUM_SECY - 1, 2'd0);
+    exhaust_sa(NUM_SECY - 2, 2'd3);
+    if (exp_desc.size() != 0 || exp_sel.size() != 0 || exp_evt.size() != 0)
+      fail("left over after the exhaustion runs");
     $display(
         "etx tx_sa: %0d PNs, %0d same-SA pairs, %0d exhaustion events, %0d not in use, %0d threshold",
         n_alloc, n_same_sa, n_exh, n_nosa, n_thr);
     $display("etx tx_sa: %0d beats where slot 0 took the last PN and slot 1 of its SA was dropped",
              n_exh_pair);
+    $display("etx tx_sa: %0d SAs read back exhausted after the random run", n_exh_read);
     if (n_alloc < 1000 || (MAX_SOF > 1 && (n_same_sa < 100 || n_exh_pair < 5)) || n_exh < 20 || n_thr < 20)
       fail("too few cases of some kind");
     if (errors == 0) $display("PASS");
