@@ -34,9 +34,11 @@ module orb_etx_classifier #(
 
   localparam integer HDR_W = 128;
   localparam integer BEAT_W = `ORB_SEG_W * NUM_SEG + NUM_SEG * (4 + `ORB_EMPTY_W);
+  localparam integer RULE_W = `ORB_RULE_REC_W;
+  localparam integer PICK_W = 2 + `ORB_SECY_W;
 
   // Rule table and port default
-  reg [`ORB_RULE_REC_W-1:0] rule_reg[0:NUM_RULE-1];
+  reg [NUM_RULE*RULE_W-1:0] rule_table_reg;
   reg [1:0] default_action_reg;
   reg [`ORB_SECY_W-1:0] default_secy_reg;
 
@@ -47,35 +49,42 @@ module orb_etx_classifier #(
   reg [MAX_SOF-1:0] hdr_slot_reg;
   reg [MAX_SOF*HDR_W-1:0] hdr_field_reg;
 
-  // Match stage
+  // Match stage, with the actions of the table version that was compared
   reg match_valid_reg;
   reg [BEAT_W-1:0] match_beat_reg;
   reg [`ORB_TOK_W-1:0] match_tok_reg;
   reg [MAX_SOF-1:0] match_slot_reg;
   reg [MAX_SOF-1:0] match_eapol_reg;
   reg [MAX_SOF*NUM_RULE-1:0] match_hit_reg;
+  reg [PICK_W*NUM_RULE-1:0] match_pick_reg;
+  reg [PICK_W-1:0] match_default_reg;
 
   reg [MAX_SOF*HDR_W-1:0] slot_field;
   reg [MAX_SOF-1:0] slot_found;
-  reg [`ORB_RULE_REC_W-1:0] rule_now[0:NUM_RULE-1];
   reg [MAX_SOF*NUM_RULE-1:0] hit_now;
   reg [MAX_SOF-1:0] eapol_now;
+  reg [PICK_W*NUM_RULE-1:0] pick_now;
   reg [MAX_SOF*2-1:0] pick_action;
   reg [MAX_SOF*`ORB_SECY_W-1:0] pick_secy;
+  reg [NUM_RULE-1:0] hit_row;
+  reg [NUM_RULE-1:0] hit_seen;
+  reg [NUM_RULE-1:0] hit_first;
+  reg [NUM_RULE-1:0] pick_column;
+  reg [PICK_W-1:0] pick_value;
   reg [7:0] bytes[0:15];
   reg [15:0] etype;
-  // The DEI bit of the tag and the action fields of a rule copy are not compared
+  // The DEI bit of the tag and the action fields of a rule are not compared
   /* verilator lint_off UNUSEDSIGNAL */
   reg [15:0] vlan;
   reg has_tag;
   reg [47:0] da;
   reg [47:0] sa;
-  reg [`ORB_RULE_REC_W-1:0] rule;
+  reg [RULE_W-1:0] rule;
+  reg [RULE_W-1:0] rule_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg hit;
 
-  wire hdr_tok_rule = hdr_tok_reg[`ORB_T_VALID] && (hdr_tok_reg[`ORB_T_OP] == `ORB_TOK_RULE);
-  wire hdr_tok_port = hdr_tok_reg[`ORB_T_VALID] && (hdr_tok_reg[`ORB_T_OP] == `ORB_TOK_PORT);
+  wire in_tok_rule = in_valid && in_tok[`ORB_T_VALID] && (in_tok[`ORB_T_OP] == `ORB_TOK_RULE);
+  wire in_tok_port = in_valid && in_tok[`ORB_T_VALID] && (in_tok[`ORB_T_OP] == `ORB_TOK_PORT);
 
   // Pick the first segment of each start slot
   always @(*) begin : slot_pick
@@ -112,13 +121,23 @@ module orb_etx_classifier #(
     end
   end
 
-  // Apply a rule token to the header stage compare ahead of the table write
-  always @(*) begin : rule_forward
+  // Write the tables as the token enters the header stage, so that its own beat sees it
+  always @(posedge clk) begin : table_write
     integer r;
-    for (r = 0; r < NUM_RULE; r = r + 1) begin
-      rule_now[r] = rule_reg[r];
-      if (hdr_tok_rule && hdr_tok_reg[`ORB_T_INDEX] == r[`ORB_SA_W-1:0]) begin
-        rule_now[r] = hdr_tok_reg[16+:`ORB_RULE_REC_W];
+    if (rst) begin
+      for (r = 0; r < NUM_RULE; r = r + 1) begin
+        rule_table_reg[r*RULE_W+`ORB_R_VALID] <= 1'b0;
+      end
+      default_action_reg <= `ORB_ACT_BYPASS;
+      default_secy_reg   <= {`ORB_SECY_W{1'b0}};
+    end else if (adv) begin
+      for (r = 0; r < NUM_RULE; r = r + 1) begin
+        if (in_tok_rule && in_tok[`ORB_T_INDEX] == r[`ORB_SA_W-1:0])
+          rule_table_reg[r*RULE_W+:RULE_W] <= in_tok[16+:RULE_W];
+      end
+      if (in_tok_port) begin
+        default_action_reg <= in_tok[16+:2];
+        default_secy_reg   <= in_tok[16+2+:`ORB_SECY_W];
       end
     end
   end
@@ -141,7 +160,7 @@ module orb_etx_classifier #(
       has_tag = (etype == `ORB_ETYPE_CTAG) || (etype == `ORB_ETYPE_STAG);
       eapol_now[slot] = hdr_slot_reg[slot] && (etype == `ORB_ETYPE_EAPOL);
       for (r = 0; r < NUM_RULE; r = r + 1) begin
-        rule = rule_now[r];
+        rule = rule_table_reg[r*RULE_W+:RULE_W];
         hit_now[slot*NUM_RULE+r] = hdr_slot_reg[slot] && rule[`ORB_R_VALID] &&
             (((da ^ rule[`ORB_R_DA]) & rule[`ORB_R_DA_MASK]) == 48'd0) &&
             (((sa ^ rule[`ORB_R_SA]) & rule[`ORB_R_SA_MASK]) == 48'd0) &&
@@ -151,6 +170,15 @@ module orb_etx_classifier #(
              ((((vlan[11:0] ^ rule[`ORB_R_VID]) & rule[`ORB_R_VID_MASK]) == 12'd0) &&
               (((vlan[15:13] ^ rule[`ORB_R_PCP]) & rule[`ORB_R_PCP_MASK]) == 3'd0)));
       end
+    end
+  end
+
+  // Snapshot the action and SecY of every rule with the compare
+  always @(*) begin : pick_snapshot
+    integer r;
+    for (r = 0; r < NUM_RULE; r = r + 1) begin
+      rule_entry = rule_table_reg[r*RULE_W+:RULE_W];
+      pick_now[r*PICK_W+:PICK_W] = {rule_entry[`ORB_R_SECY], rule_entry[`ORB_R_ACTION]};
     end
   end
 
@@ -168,54 +196,39 @@ module orb_etx_classifier #(
 
   always @(posedge clk) begin
     if (adv) begin
-      match_beat_reg  <= hdr_beat_reg;
-      match_eapol_reg <= eapol_now;
-      match_hit_reg   <= hit_now;
+      match_beat_reg    <= hdr_beat_reg;
+      match_eapol_reg   <= eapol_now;
+      match_hit_reg     <= hit_now;
+      match_pick_reg    <= pick_now;
+      match_default_reg <= {default_secy_reg, default_action_reg};
     end
   end
 
-  // Write the tables as the token leaves the header stage
-  always @(posedge clk) begin : table_write
-    integer r;
-    if (rst) begin
-      for (r = 0; r < NUM_RULE; r = r + 1) begin
-        rule_reg[r][`ORB_R_VALID] <= 1'b0;
-      end
-      default_action_reg <= `ORB_ACT_BYPASS;
-      default_secy_reg   <= {`ORB_SECY_W{1'b0}};
-    end else if (adv) begin
-      for (r = 0; r < NUM_RULE; r = r + 1) begin
-        if (hdr_tok_rule && hdr_tok_reg[`ORB_T_INDEX] == r[`ORB_SA_W-1:0])
-          rule_reg[r] <= rule_now[r];
-      end
-      if (hdr_tok_port) begin
-        default_action_reg <= hdr_tok_reg[16+:2];
-        default_secy_reg   <= hdr_tok_reg[16+2+:`ORB_SECY_W];
-      end
-    end
-  end
-
-  // Lowest matching rule, EAPOL first, port default last
+  // Lowest matching rule through a prefix OR and a one-hot select, EAPOL first, port default last
   always @(*) begin : rule_select
     integer slot;
+    integer step;
     integer r;
+    integer b;
     pick_action = {MAX_SOF * 2{1'b0}};
     pick_secy   = {MAX_SOF * `ORB_SECY_W{1'b0}};
     for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin
-      hit = 1'b0;
-      pick_action[slot*2+:2] = default_action_reg;
-      pick_secy[slot*`ORB_SECY_W+:`ORB_SECY_W] = default_secy_reg;
-      for (r = 0; r < NUM_RULE; r = r + 1) begin
-        if (!hit && match_hit_reg[slot*NUM_RULE+r]) begin
-          hit = 1'b1;
-          pick_action[slot*2+:2] = rule_reg[r][`ORB_R_ACTION];
-          pick_secy[slot*`ORB_SECY_W+:`ORB_SECY_W] = rule_reg[r][`ORB_R_SECY];
+      hit_row  = match_hit_reg[slot*NUM_RULE+:NUM_RULE];
+      hit_seen = hit_row;
+      for (step = 1; step < NUM_RULE; step = step * 2) begin
+        hit_seen = hit_seen | (hit_seen << step);
+      end
+      hit_first = hit_row & ~(hit_seen << 1);
+      for (b = 0; b < PICK_W; b = b + 1) begin
+        for (r = 0; r < NUM_RULE; r = r + 1) begin
+          pick_column[r] = match_pick_reg[r*PICK_W+b];
         end
+        pick_value[b] = |(hit_first & pick_column);
       end
-      if (match_eapol_reg[slot]) begin
-        pick_action[slot*2+:2] = `ORB_ACT_BYPASS;
-        pick_secy[slot*`ORB_SECY_W+:`ORB_SECY_W] = {`ORB_SECY_W{1'b0}};
-      end
+      if (hit_row == {NUM_RULE{1'b0}}) pick_value = match_default_reg;
+      if (match_eapol_reg[slot]) pick_value = {{`ORB_SECY_W{1'b0}}, `ORB_ACT_BYPASS};
+      pick_action[slot*2+:2] = pick_value[1:0];
+      pick_secy[slot*`ORB_SECY_W+:`ORB_SECY_W] = pick_value[2+:`ORB_SECY_W];
     end
   end
 
