@@ -47,11 +47,13 @@ module orb_etx #(
     input  wire [           `ORB_SA_W-1:0] sa_rd_addr,
     output wire                            sa_rd_in_use,
     output wire [                    63:0] sa_rd_next_pn,
+    output wire                            sa_rd_exhausted,
     input  wire [                    31:0] cfg_pn_thr32,
     input  wire [                    63:0] cfg_pn_thr64,
     output wire [             MAX_SOF-1:0] pn_evt_thr,
     output wire [             MAX_SOF-1:0] pn_evt_exh,
-    output wire [   MAX_SOF*`ORB_SA_W-1:0] pn_evt_sa
+    output wire [   MAX_SOF*`ORB_SA_W-1:0] pn_evt_sa,
+    output wire                            cut_evt
 );
 
   localparam integer DATA_W = `ORB_SEG_W * NUM_SEG;
@@ -140,7 +142,8 @@ module orb_etx #(
       .out_empty  (in_empty),
       .out_err    (in_err),
       .out_live   (in_live),
-      .out_tok    (in_tok)
+      .out_tok    (in_tok),
+      .cut_evt    (cut_evt)
   );
 
   orb_etx_classifier #(
@@ -178,41 +181,42 @@ module orb_etx #(
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY)
   ) u_tx_sa (
-      .clk          (clk),
-      .rst          (rst),
-      .adv          (front_adv),
-      .in_valid     (cls_valid),
-      .in_data      (cls_data),
-      .in_sop       (cls_sop),
-      .in_eop       (cls_eop),
-      .in_empty     (cls_empty),
-      .in_err       (cls_err),
-      .in_live      (cls_live),
-      .in_tok       (cls_tok),
-      .in_start     (cls_start),
-      .in_eapol     (cls_eapol),
-      .in_action    (cls_action),
-      .in_secy      (cls_secy),
-      .out_valid    (sa_valid),
-      .out_data     (sa_data),
-      .out_sop      (sa_sop),
-      .out_eop      (sa_eop),
-      .out_empty    (sa_empty),
-      .out_err      (sa_err),
-      .out_live     (sa_live),
-      .out_desc     (sa_desc),
-      .sel_valid    (sel_valid),
-      .sel_sa       (sel_sa),
-      .tok_ack_valid(tok_ack_valid),
-      .tok_ack_src  (tok_ack_src),
-      .sa_rd_addr   (sa_rd_addr),
-      .sa_rd_in_use (sa_rd_in_use),
-      .sa_rd_next_pn(sa_rd_next_pn),
-      .cfg_pn_thr32 (cfg_pn_thr32),
-      .cfg_pn_thr64 (cfg_pn_thr64),
-      .pn_evt_thr   (pn_evt_thr),
-      .pn_evt_exh   (pn_evt_exh),
-      .pn_evt_sa    (pn_evt_sa)
+      .clk            (clk),
+      .rst            (rst),
+      .adv            (front_adv),
+      .in_valid       (cls_valid),
+      .in_data        (cls_data),
+      .in_sop         (cls_sop),
+      .in_eop         (cls_eop),
+      .in_empty       (cls_empty),
+      .in_err         (cls_err),
+      .in_live        (cls_live),
+      .in_tok         (cls_tok),
+      .in_start       (cls_start),
+      .in_eapol       (cls_eapol),
+      .in_action      (cls_action),
+      .in_secy        (cls_secy),
+      .out_valid      (sa_valid),
+      .out_data       (sa_data),
+      .out_sop        (sa_sop),
+      .out_eop        (sa_eop),
+      .out_empty      (sa_empty),
+      .out_err        (sa_err),
+      .out_live       (sa_live),
+      .out_desc       (sa_desc),
+      .sel_valid      (sel_valid),
+      .sel_sa         (sel_sa),
+      .tok_ack_valid  (tok_ack_valid),
+      .tok_ack_src    (tok_ack_src),
+      .sa_rd_addr     (sa_rd_addr),
+      .sa_rd_in_use   (sa_rd_in_use),
+      .sa_rd_next_pn  (sa_rd_next_pn),
+      .sa_rd_exhausted(sa_rd_exhausted),
+      .cfg_pn_thr32   (cfg_pn_thr32),
+      .cfg_pn_thr64   (cfg_pn_thr64),
+      .pn_evt_thr     (pn_evt_thr),
+      .pn_evt_exh     (pn_evt_exh),
+      .pn_evt_sa      (pn_evt_sa)
   );
 
   orb_etx_framer #(

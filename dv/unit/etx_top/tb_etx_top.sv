@@ -53,6 +53,8 @@ module tb_etx_top;
   logic [8:0] sa_rd_addr = '0;
   logic sa_rd_in_use;
   logic [63:0] sa_rd_next_pn;
+  logic sa_rd_exhausted;
+  logic cut_evt;
   logic [MAX_SOF-1:0] pn_evt_thr;
   logic [MAX_SOF-1:0] pn_evt_exh;
   logic [MAX_SOF*9-1:0] pn_evt_sa;
@@ -102,11 +104,13 @@ module tb_etx_top;
       .sa_rd_addr   (sa_rd_addr),
       .sa_rd_in_use (sa_rd_in_use),
       .sa_rd_next_pn(sa_rd_next_pn),
+      .sa_rd_exhausted(sa_rd_exhausted),
       .cfg_pn_thr32 (32'hFFFF_FFFF),
       .cfg_pn_thr64 (64'hFFFF_FFFF_FFFF_FFFF),
       .pn_evt_thr   (pn_evt_thr),
       .pn_evt_exh   (pn_evt_exh),
-      .pn_evt_sa    (pn_evt_sa)
+      .pn_evt_sa    (pn_evt_sa),
+      .cut_evt      (cut_evt)
   );
 
   always #5 clk = ~clk;
@@ -127,13 +131,28 @@ module tb_etx_top;
   bit [`ORB_KEY_W-1:0] key_mem  [  NUM_SA];
   bit [`ORB_HPW_W-1:0] hpw_mem  [  NUM_SA];
   bit [          47:0] da_pool  [       7];
+  bit [  `ORB_TOK_W-1:0] secy_tok [NUM_USED];
+  bit [  `ORB_TOK_W-1:0] rule_tok [       6];
 
   typedef byte unsigned bytes_t[];
   bytes_t expect_q[$];
   bit expect_err_q[$];
+  // Byte left undefined by a cut (-1 for none), and whether the ICV depends on it
+  int expect_skip_q[$];
+  bit expect_skip_icv_q[$];
   string seed_name;
   bit debug;
   bit runts;
+  bit cuts;
+  bit idle_tokens;
+  bit hold_ready = 1'b0;
+  int cut_count = 0;
+  int cut_frames_out = 0;
+  int cut_events = 0;
+  int acks = 0;
+  int last_ack_src;
+  longint last_ack_cycle = -1;
+  longint accept_cycle;
   int errors = 0;
   int frames_out = 0;
   int secured = 0;
@@ -188,6 +207,7 @@ module tb_etx_top;
       #1;
     end
     @(posedge clk);
+    accept_cycle = cycle;
     @(negedge clk);
     tok_valid = 1'b0;
   endtask
@@ -265,6 +285,7 @@ module tb_etx_top;
       t[16+8+:2] = m_offset[y];
       t[16+10+:2] = m_suite[y];
       t[16+44+:64] = m_sci[y];
+      secy_tok[y] = t;
       send_token(t);
       t = '0;
       t[`ORB_T_VALID] = 1'b1;
@@ -294,6 +315,7 @@ module tb_etx_top;
       t[`ORB_T_OP] = `ORB_TOK_RULE;
       t[`ORB_T_INDEX] = 9'(r);
       t[16+:`ORB_RULE_REC_W] = rule;
+      rule_tok[r] = t;
       send_token(t);
     end
   endtask
@@ -348,8 +370,11 @@ module tb_etx_top;
     int beat_gap;
   } plan_t;
 
-  task automatic send_frames(int count);
+  task automatic send_frames(int count, int force_y = -1);
     byte unsigned plain[];
+    byte unsigned whole[];
+    int keep;
+    bit cut_now;
     int seg = 0;
     int starts = 0;
     int ends = 0;
@@ -370,6 +395,10 @@ module tb_etx_top;
       plain = new[len];
       foreach (plain[i]) plain[i] = 8'($urandom);
       y = $urandom % 7;
+      if (force_y >= 0) begin
+        y = force_y;
+        kind = 1;
+      end
       for (int i = 0; i < 6; i++) plain[i] = da_pool[y][47-8*i-:8];
       err = ($urandom % 20) == 0;
       if (kind == 0) begin
@@ -378,20 +407,37 @@ module tb_etx_top;
       end else if (plain[12] == 8'h88 && plain[13] == 8'h8E) begin
         plain[13] = 8'h00;
       end
+      // A cut frame is sent up to a segment boundary and ends with one undefined byte
+      keep = (len + 15) / 16;
+      cut_now = 1'b0;
+      if (cuts && keep >= 2 && n < count - 1 && $urandom % 6 == 0) begin
+        keep = 1 + int'($urandom % (keep - 1));
+        cut_now = 1'b1;
+        cut_count++;
+        whole = new[16 * keep + 1];
+        foreach (whole[i]) whole[i] = i < 16 * keep ? plain[i] : 8'h00;
+        err = 1'b1;
+      end else begin
+        whole = plain;
+      end
       if (kind == 0 || y == 4) begin
-        expect_q.push_back(plain);
+        expect_q.push_back(whole);
         expect_err_q.push_back(err);
+        expect_skip_q.push_back(cut_now ? 16 * keep : -1);
+        expect_skip_icv_q.push_back(1'b0);
         passed++;
       end else if (y == 5) begin
         dropped++;
       end else begin
-        expect_q.push_back(secure(plain, y < 4 ? y : 0));
+        expect_q.push_back(secure(whole, y < 4 ? y : 0));
         expect_err_q.push_back(err);
+        expect_skip_q.push_back(cut_now ? 16 * keep + (m_sci_on[y<4?y:0] ? 16 : 8) : -1);
+        expect_skip_icv_q.push_back(cut_now);
         secured++;
       end
-      if (debug) $display("in %0d len %0d da %0d kind %0d", n, len, y, kind);
+      if (debug) $display("in %0d len %0d da %0d kind %0d keep %0d", n, len, y, kind, keep);
       // Put the frame on the bus, a beat at a time
-      for (int k = 0; k < (len + 15) / 16; k++) begin
+      for (int k = 0; k < keep; k++) begin
         if (seg == NUM_SEG) begin
           send_beat(b_data, b_sop, b_eop, b_empty, b_err);
           b_sop = '0;
@@ -421,7 +467,13 @@ module tb_etx_top;
   bit cur_err;
   always @(posedge clk) begin
     cycle++;
-    m_ready <= ($urandom % 5) != 0;
+    m_ready <= hold_ready || ($urandom % 5) != 0;
+    if (!rst && cut_evt) cut_events++;
+    if (!rst && tok_ack_valid) begin
+      acks++;
+      last_ack_cycle = cycle;
+      last_ack_src = int'(tok_ack_src);
+    end
     for (int s = 0; s < MAX_SOF; s++) begin
       if (sel_valid[s]) sel_count++;
       if (ret_valid[s]) ret_count++;
@@ -443,21 +495,28 @@ module tb_etx_top;
           if (m_eop[k]) begin
             byte unsigned e[];
             bit e_err;
+            int e_skip;
+            bit e_skip_icv;
             cur_open = 1'b0;
             if (expect_q.size() == 0) fail("frame with none expected");
             else begin
               e = expect_q.pop_front();
               e_err = expect_err_q.pop_front();
+              e_skip = expect_skip_q.pop_front();
+              e_skip_icv = expect_skip_icv_q.pop_front();
+              if (e_skip >= 0) cut_frames_out++;
               if (cur.size() != e.size())
                 fail($sformatf(
                      "frame %0d length %0d, expected %0d", frames_out, cur.size(), e.size()));
               else begin
                 for (int i = 0; i < e.size(); i++) begin
+                  if (i == e_skip || (e_skip_icv && i >= e.size() - 16)) continue;
                   if (cur[i] != e[i]) begin
                     fail($sformatf(
-                         "frame %0d (%0d bytes) byte %0d is %02x, expected %02x",
+                         "frame %0d (%0d bytes, undefined byte %0d) byte %0d is %02x, expected %02x",
                          frames_out,
                          e.size(),
+                         e_skip,
                          i,
                          cur[i],
                          e[i]
@@ -487,13 +546,70 @@ module tb_etx_top;
     end
   end
 
+  // A token on an idle link is applied and acknowledged within a few tens of cycles
+  localparam int IDLE_ACK_LIMIT = 40;
+  localparam int LATENCY_LIMIT = 96;
+
+  task automatic idle_token(bit [`ORB_TOK_W-1:0] t, bit src, string what);
+    int acks_before = acks;
+    int waited = 0;
+    t[`ORB_T_ACK] = 1'b1;
+    t[`ORB_T_SRC] = src;
+    send_token(t);
+    while (acks == acks_before && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (acks == acks_before) fail($sformatf("%s token not acknowledged on an idle link", what));
+    else if (last_ack_cycle - accept_cycle > IDLE_ACK_LIMIT)
+      fail($sformatf("%s token acknowledged %0d cycles after it was taken, limit %0d", what,
+                     last_ack_cycle - accept_cycle, IDLE_ACK_LIMIT));
+    else if (last_ack_src != int'(src)) fail($sformatf("%s token acknowledged for source %0d", what, last_ack_src));
+    else
+      $display("etx top: %s token acknowledged %0d cycles after it was taken on an idle link", what,
+               last_ack_cycle - accept_cycle);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic idle_tokens_run();
+    bit [`ORB_TOK_W-1:0] t;
+    int sa_sel;
+    int out_before;
+    sa_sel = int'(m_an[0]);
+    repeat (60) @(posedge clk);
+    out_before = frames_out;
+    sa_rd_addr = 9'(sa_sel);
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_SA_INVAL;
+    t[`ORB_T_INDEX] = 9'(sa_sel);
+    idle_token(t, 1'b1, "not-valid");
+    if (sa_rd_in_use !== 1'b0) fail("SA still in use after its not-valid token");
+    t = '0;
+    t[`ORB_T_VALID] = 1'b1;
+    t[`ORB_T_OP] = `ORB_TOK_SA_VALID;
+    t[`ORB_T_INDEX] = 9'(sa_sel);
+    t[16+:64] = m_next_pn[0];
+    idle_token(t, 1'b1, "valid");
+    if (sa_rd_in_use !== 1'b1 || sa_rd_exhausted !== 1'b0 || sa_rd_next_pn !== m_next_pn[0])
+      fail($sformatf("SA %0d reads %0d %0d %h after its valid token, expected 1 0 %h", sa_sel,
+                     sa_rd_in_use, sa_rd_exhausted, sa_rd_next_pn, m_next_pn[0]));
+    idle_token(secy_tok[0], 1'b0, "SecY commit");
+    idle_token(rule_tok[0], 1'b0, "rule commit");
+    if (frames_out != out_before || m_valid) fail("output moved during the idle token run");
+    if (first_in_cycle >= 0) fail("a frame was sent during the idle token run");
+  endtask
+
   initial begin
     int count;
     longint limit;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "etx_top_default";
     if (!$value$plusargs("frames=%d", count)) count = 400;
     debug = $test$plusargs("debug");
-    runts = $test$plusargs("runts");
+    // +cuts cuts frames of any length, +cut_runts cuts frames under 49 bytes
+    runts = $test$plusargs("runts") || $test$plusargs("cut_runts");
+    cuts = $test$plusargs("cuts") || $test$plusargs("cut_runts");
+    idle_tokens = $test$plusargs("idle_tokens");
     void'($urandom(hash_name(seed_name)));
     $display("etx top: NUM_SEG=%0d MAX_SOF=%0d seed %s", NUM_SEG, MAX_SOF, seed_name);
     tok_valid = 1'b0;
@@ -503,6 +619,17 @@ module tb_etx_top;
     repeat (3) @(posedge clk);
     init_busy <= 1'b0;
     configure();
+    if (idle_tokens) begin
+      idle_tokens_run();
+      // Time the first frame with the output always ready
+      hold_ready = 1'b1;
+      send_frames(1, 0);
+      while (first_out_cycle < 0 && cycle < first_in_cycle + 1000) @(posedge clk);
+      if (first_out_cycle < 0 || first_out_cycle - first_in_cycle > LATENCY_LIMIT)
+        fail($sformatf("first-segment latency %0d cycles, limit %0d", first_out_cycle - first_in_cycle,
+                       LATENCY_LIMIT));
+      hold_ready = 1'b0;
+    end
     send_frames(count);
     limit = cycle + 20000;
     while (cycle < limit && expect_q.size() != 0) @(posedge clk);
@@ -518,9 +645,14 @@ module tb_etx_top;
           "%0d selections and %0d retirements for %0d secured frames", sel_count, ret_count, secured
           ));
     end
+    if (cut_events != cut_count)
+      fail($sformatf("%0d cut events for %0d frames cut", cut_events, cut_count));
+    if (cuts && cut_count < 10) fail($sformatf("only %0d frames cut", cut_count));
     $display(
         "etx top: %0d frames out (%0d secured, %0d passed), %0d dropped, first-in to first-out %0d cycles",
         frames_out, secured, passed, dropped, first_out_cycle - first_in_cycle);
+    if (cuts) $display("etx top: %0d frames cut, %0d of them out with err, %0d cut events", cut_count,
+                       cut_frames_out, cut_events);
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
