@@ -198,6 +198,56 @@ frame that the input stage ends because a ``sop`` arrived inside it (at most
 one a cycle). ``orb_regs`` takes these as ``etx_sa_rd_exhausted`` and
 ``etx_cut_evt``.
 
+Egress front
+------------
+
+The front of egress is ``orb_etx_input``, ``orb_etx_classifier`` and
+``orb_tx_sa``. All three hold under ``front_adv``, the framer's front enable,
+and pass the beat with its sideband, ``live`` (the segments of the beat that
+belong to this cycle) and the token it carries.
+
+``orb_etx_input`` takes every beat and token into a register that has no
+enable, marks the live segments and the starts that cut an open frame, numbers
+the sub-beats of each beat and writes the result into an 8-entry queue.
+``s_etx_ready`` and ``tok_ready`` come from one registered credit, which is
+high while the queue and the stages ahead of it can still take two entries. A
+beat accepted in cycle ``t`` is on the stage output in cycle ``t + 5`` when
+``front_adv`` stays high.
+
+A queue entry leaves as one or more sub-beats, each with at most ``MAX_SOF``
+starts and ``MAX_SOF`` ends. A sub-beat ends before a start only, so no frame
+is split inside a beat. A token rides on the first sub-beat of the first
+entry after it, or alone on a bubble (``out_valid`` with no live segment), so
+it never waits for a frame.
+
+When a ``sop`` arrives inside an open frame, its segment is sent twice. It
+first closes the open frame at the end of one sub-beat, with ``eop``, ``err``
+and ``empty`` 15 set and ``sop`` clear, so the one byte left is the new
+frame's first byte. It then starts the new frame in the next sub-beat. The
+cut frame therefore ends in the segment position right after its last
+segment, as the framer's SL window expects. ``cut_evt`` pulses in the cycle
+after that sub-beat advances.
+
+``orb_etx_classifier`` has a header, a match and a pick stage. A ``RULE`` or
+``PORT`` token is written into the table as it enters the header stage, so
+the frames of its own beat see it. The match stage keeps the action and SecY
+of every rule and the port default with the hit vector, so a later write
+cannot reach a frame that has already been compared. The lowest hit is found
+with a prefix OR and read through a one-hot select.
+
+``orb_tx_sa`` reads the policy, then the SA state, then allocates. The state
+read takes the table only. The allocation stage forwards the writes of the
+beat directly ahead (the only writes that the read missed) and its own token,
+and adds 0, 1 and 2 to that base in parallel, so two starts of one SA never
+wait for a chain of adders. Transmit SA tokens are applied and acknowledged in
+the allocation stage, ahead of the frames of their beat.
+
+Each transmit SA holds ``nextPN`` (64 bits), an in-use bit and an exhausted
+bit. An allocation of the last PN (2^32-1, or 2^64-1 with XPN) sets the
+exhausted bit and leaves ``nextPN`` at that PN. ``SA_VALID`` clears the bit
+and loads ``nextPN``. ``sa_rd_exhausted`` and ``sa_rd_next_pn`` read these two
+fields.
+
 GCM core
 --------
 
