@@ -143,6 +143,9 @@ module tb_etx_top;
   string seed_name;
   bit debug;
   bit runts;
+  int sat_len = -1;
+  longint seg_used = 0;
+  longint last_out_cycle = -1;
   bit cuts;
   bit idle_tokens;
   bit hold_ready = 1'b0;
@@ -228,8 +231,11 @@ module tb_etx_top;
     end
     @(posedge clk);
     if (first_in_cycle < 0) first_in_cycle = cycle;
-    @(negedge clk);
-    s_valid = 1'b0;
+    // Under saturation the next beat follows at once
+    if (sat_len < 0) begin
+      @(negedge clk);
+      s_valid = 1'b0;
+    end
   endtask
 
   // Program the port, four SecYs and their SAs, and the rules
@@ -392,6 +398,8 @@ module tb_etx_top;
       len  = ($urandom % 6 == 0) ? int'($urandom % 46 + 14) : int'($urandom % 260 + 60);
       if ($urandom % 40 == 0) len = 1518;
       if (runts) len = int'($urandom % 35) + 14;
+      if (sat_len > 0) len = sat_len;
+      else if (sat_len == 0) len = ($urandom % 20 == 0) ? 9216 : int'($urandom % 1455) + 64;
       plain = new[len];
       foreach (plain[i]) plain[i] = 8'($urandom);
       y = $urandom % 7;
@@ -399,8 +407,12 @@ module tb_etx_top;
         y = force_y;
         kind = 1;
       end
+      if (sat_len >= 0) begin
+        y = $urandom % 4;
+        kind = 1;
+      end
       for (int i = 0; i < 6; i++) plain[i] = da_pool[y][47-8*i-:8];
-      err = ($urandom % 20) == 0;
+      err = sat_len < 0 && ($urandom % 20) == 0;
       if (kind == 0) begin
         plain[12] = 8'h88;
         plain[13] = 8'h8E;
@@ -445,7 +457,7 @@ module tb_etx_top;
           b_err = '0;
           b_empty = '0;
           seg = 0;
-          if ($urandom % 4 == 0) repeat ($urandom % 3) @(posedge clk);
+          if (sat_len < 0 && $urandom % 4 == 0) repeat ($urandom % 3) @(posedge clk);
         end
         for (int i = 0; i < 16; i++)
         b_data[128*seg+8*i+:8] = (16 * k + i < len) ? plain[16*k+i] : 8'h00;
@@ -459,6 +471,10 @@ module tb_etx_top;
       end
     end
     if (seg != 0) send_beat(b_data, b_sop, b_eop, b_empty, b_err);
+    if (sat_len >= 0) begin
+      @(negedge clk);
+      s_valid = 1'b0;
+    end
   endtask
 
   // Output monitor
@@ -482,6 +498,7 @@ module tb_etx_top;
     end
     if (!rst && m_valid && m_ready) begin
       if (first_out_cycle < 0) first_out_cycle = cycle;
+      last_out_cycle = cycle;
       for (int k = 0; k < NUM_SEG; k++) begin
         if (m_sop[k]) begin
           if (cur_open) fail("start inside an open frame");
@@ -490,6 +507,7 @@ module tb_etx_top;
         end
         if (cur_open) begin
           int valid_bytes;
+          seg_used++;
           valid_bytes = m_eop[k] ? 16 - int'(m_empty[4*k+:4]) : 16;
           for (int i = 0; i < valid_bytes; i++) cur.push_back(m_data[128*k+8*i+:8]);
           if (m_eop[k]) begin
@@ -610,6 +628,9 @@ module tb_etx_top;
     runts = $test$plusargs("runts") || $test$plusargs("cut_runts");
     cuts = $test$plusargs("cuts") || $test$plusargs("cut_runts");
     idle_tokens = $test$plusargs("idle_tokens");
+    // +sat=N sends N-byte protected frames back to back with the output ready, +sat=0 a mix
+    if (!$value$plusargs("sat=%d", sat_len)) sat_len = -1;
+    if (sat_len >= 0) hold_ready = 1'b1;
     void'($urandom(hash_name(seed_name)));
     $display("etx top: NUM_SEG=%0d MAX_SOF=%0d seed %s", NUM_SEG, MAX_SOF, seed_name);
     tok_valid = 1'b0;
@@ -651,6 +672,13 @@ module tb_etx_top;
     $display(
         "etx top: %0d frames out (%0d secured, %0d passed), %0d dropped, first-in to first-out %0d cycles",
         frames_out, secured, passed, dropped, first_out_cycle - first_in_cycle);
+    if (sat_len >= 0) begin
+      real seg_use;
+      seg_use = 100.0 * real'(seg_used) / real'(NUM_SEG * (last_out_cycle - first_out_cycle + 1));
+      $display("etx top: saturated, %0d output segments in %0d cycles, %.2f%% segment use", seg_used,
+               last_out_cycle - first_out_cycle + 1, seg_use);
+      if (seg_use < 98.0) fail($sformatf("segment use %.2f%% under the 98%% target", seg_use));
+    end
     if (cuts) $display("etx top: %0d frames cut, %0d of them out with err, %0d cut events", cut_count,
                        cut_frames_out, cut_events);
     if (errors == 0) $display("PASS");
