@@ -128,7 +128,7 @@ module orb_etx_classifier #(
       for (r = 0; r < NUM_RULE; r = r + 1) begin
         rule_table_reg[r*RULE_W+`ORB_R_VALID] <= 1'b0;
       end
-      default_action_reg <= `ORB_ACT_BYPASS;
+      default_action_reg <= `ORB_ACT_PROTECT;
       default_secy_reg   <= {`ORB_SECY_W{1'b0}};
     end else if (adv) begin
       for (r = 0; r < NUM_RULE; r = r + 1) begin

@@ -83,7 +83,7 @@ module tb_etx_classifier;
   bit [11:0] m_vid[NUM_RULE], m_vid_mask[NUM_RULE];
   bit [2:0] m_pcp[NUM_RULE], m_pcp_mask[NUM_RULE];
   bit m_tag[NUM_RULE], m_tag_mask[NUM_RULE];
-  bit [1:0] m_default_action = `ORB_ACT_BYPASS;
+  bit [1:0] m_default_action = `ORB_ACT_PROTECT;
   bit [5:0] m_default_secy = 6'd0;
 
   result_t expected[$];
@@ -95,6 +95,8 @@ module tb_etx_classifier;
   int rule_hits = 0;
   int eapol_hits = 0;
   int default_hits = 0;
+  int reset_default_hits = 0;
+  bit port_seen = 1'b0;
   longint cycle = 0;
 
   bit [47:0] da_pool[4] = '{48'h0180C2000003, 48'h001122334455, 48'hFFFFFFFFFFFF, 48'h3C0000000001};
@@ -157,6 +159,7 @@ module tb_etx_classifier;
     int index;
     if (!t[`ORB_T_VALID]) return;
     if (t[`ORB_T_OP] == `ORB_TOK_PORT) begin
+      port_seen = 1'b1;
       m_default_action = t[16+:2];
       m_default_secy   = t[18+:6];
     end else if (t[`ORB_T_OP] == `ORB_TOK_RULE) begin
@@ -219,6 +222,7 @@ module tb_etx_classifier;
     action = m_default_action;
     secy   = m_default_secy;
     default_hits++;
+    if (!port_seen) reset_default_hits++;
   endfunction
 
   function automatic bit [127:0] make_header();
@@ -361,7 +365,9 @@ module tb_etx_classifier;
     repeat (10) @(posedge clk);
     $display("etx classifier: %0d starts checked, %0d rule hits, %0d EAPOL, %0d default",
              starts_checked, rule_hits, eapol_hits, default_hits);
-    if (rule_hits < 1000 || default_hits < 1000 || eapol_hits < 100)
+    $display("etx classifier: %0d starts took the reset default before the first port token",
+             reset_default_hits);
+    if (rule_hits < 1000 || default_hits < 1000 || eapol_hits < 100 || reset_default_hits < 1)
       fail("too few hits of some kind");
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
