@@ -1,6 +1,7 @@
 rtl/orb_etx_input.v
 rtl/orb_etx_classifier.v
 rtl/orb_tx_sa.v
+rtl/orb_etx_scan.v
 rtl/orb_etx_expand.v
 rtl/orb_etx_pack.v
 rtl/orb_etx_framer.v

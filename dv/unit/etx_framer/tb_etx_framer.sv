@@ -36,6 +36,7 @@ module tb_etx_framer;
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic front_adv;
+  logic front_adv_next;
   logic in_valid;
   logic [DW-1:0] in_data;
   logic [NUM_SEG-1:0] in_sop;
@@ -66,6 +67,7 @@ module tb_etx_framer;
       .clk          (clk),
       .rst          (rst),
       .front_adv    (front_adv),
+      .front_adv_next(front_adv_next),
       .in_valid     (in_valid),
       .in_data      (in_data),
       .in_sop       (in_sop),
