@@ -262,6 +262,8 @@ module tb_etx_framer;
   // Drive the input beats, holding each until the buffer takes it
   int beat_index = 0;
   int in_count = 0;
+  int in_starts = 0;
+  realtime accept_times[$];
   bit drive_on = 1'b0;
 
   task automatic present_next();
@@ -292,7 +294,16 @@ module tb_etx_framer;
       in_sop   <= '0;
       in_eop   <= '0;
     end else if (front_adv || !in_valid) begin
-      if (in_valid && front_adv) in_count++;
+      if (in_valid && front_adv) begin
+        in_count++;
+        // Note when every start that leaves the framer was accepted
+        for (int k = 0; k < NUM_SEG; k++) begin
+          if (in_sop[k] && in_live[k]) begin
+            if (!is_drop(frames[in_starts].desc)) accept_times.push_back($realtime);
+            in_starts++;
+          end
+        end
+      end
       present_next();
     end
   end
@@ -307,6 +318,8 @@ module tb_etx_framer;
   int got_frames = 0;
   int got_drops = 0;
   longint cycle = 0;
+  int lat_min = 1 << 30;
+  int lat_max = 0;
   longint meas_cycles = 0;
   longint meas_segs = 0;
   longint meas_beats_partial = 0;
@@ -392,6 +405,12 @@ module tb_etx_framer;
         for (int k = 0; k < NUM_SEG; k++) begin
           if (out_sop[k]) begin
             if (cur != null) fail("start inside an open frame");
+            if (accept_times.size() != 0) begin
+              int lat;
+              lat = int'(($realtime - accept_times.pop_front()) / 10.0);
+              if (lat < lat_min) lat_min = lat;
+              if (lat > lat_max) lat_max = lat;
+            end
             cur = new;
             cur.len = 0;
             cur.data = new[0];
@@ -544,6 +563,7 @@ module tb_etx_framer;
     end
     $display("etx framer: %0d frames out, %0d dropped, %0d input beats taken", got_frames,
              got_drops, in_count);
+    $display("etx framer: first-segment latency %0d to %0d cycles", lat_min, lat_max);
     if (measure) begin
       real use_ratio;
       use_ratio = real'(meas_segs) / (real'(meas_cycles) * NUM_SEG);
