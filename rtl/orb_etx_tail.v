@@ -9,6 +9,7 @@ module orb_etx_tail #(
     input  wire                            clk,
     input  wire                            rst,
     output reg                             adv,
+    output wire                            adv_next,
     input  wire                            in_valid,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] in_data,
     input  wire [             NUM_SEG-1:0] in_sop,
@@ -38,6 +39,10 @@ module orb_etx_tail #(
   localparam integer CNT_W = $clog2(NUM_SEG + 1);
   localparam [SKID_W:0] SKID_SIZE = SKID[SKID_W:0];
   localparam integer BEAT_W = `ORB_SEG_W * NUM_SEG + NUM_SEG * (3 + `ORB_EMPTY_W);
+  localparam integer COPIES = NUM_SEG + 1;
+
+  // Back advance, one copy per lane beside the one that leaves
+  reg [COPIES-1:0] adv_reg;
 
   // Insert stage
   reg ins_valid_reg;
@@ -54,7 +59,7 @@ module orb_etx_tail #(
   reg [127:0] carry_tag_reg;
 
   // Output skid buffer
-  reg [BEAT_W-1:0] skid_reg[0:SKID-1];
+  reg [SKID*BEAT_W-1:0] skid_reg;
   reg [SKID_W-1:0] skid_wr_reg;
   reg [SKID_W-1:0] skid_rd_reg;
   reg [SKID_W:0] skid_count_reg;
@@ -68,7 +73,8 @@ module orb_etx_tail #(
   reg [4:0] index;
   reg [CNT_W-1:0] end_count;
 
-  wire push = adv && ins_valid_reg;
+  wire adv_own = adv_reg[NUM_SEG];
+  wire push = adv_own && ins_valid_reg;
   wire pop = m_etx_valid && m_etx_ready;
   wire [SKID_W:0] skid_next = skid_count_reg + {{SKID_W{1'b0}}, push} - {{SKID_W{1'b0}}, pop};
 
@@ -107,13 +113,13 @@ module orb_etx_tail #(
   always @(posedge clk) begin
     if (rst) begin
       carry_valid_reg <= 1'b0;
-    end else if (adv && in_valid) begin
+    end else if (adv_own && in_valid) begin
       carry_valid_reg <= prev_on;
     end
   end
 
   always @(posedge clk) begin
-    if (adv && in_valid) begin
+    if (adv_own && in_valid) begin
       carry_pos_reg <= prev_pos;
       carry_tag_reg <= prev_tag;
     end
@@ -122,7 +128,7 @@ module orb_etx_tail #(
   always @(posedge clk) begin
     if (rst) begin
       ins_valid_reg <= 1'b0;
-    end else if (adv) begin
+    end else if (adv_own) begin
       ins_valid_reg <= in_valid;
     end
   end
@@ -135,13 +141,17 @@ module orb_etx_tail #(
     end
   end
 
-  always @(posedge clk) begin
-    if (adv) begin
-      ins_data_reg  <= ins_data;
-      ins_sop_reg   <= in_sop;
-      ins_eop_reg   <= in_eop;
-      ins_empty_reg <= in_empty & eop_empty_mask;
-      ins_err_reg   <= in_err & in_eop;
+  always @(posedge clk) begin : insert_lanes
+    integer k;
+    for (k = 0; k < NUM_SEG; k = k + 1) begin
+      if (adv_reg[k]) begin
+        ins_data_reg[`ORB_SEG_W*k+:`ORB_SEG_W] <= ins_data[`ORB_SEG_W*k+:`ORB_SEG_W];
+        ins_sop_reg[k] <= in_sop[k];
+        ins_eop_reg[k] <= in_eop[k];
+        ins_empty_reg[`ORB_EMPTY_W*k+:`ORB_EMPTY_W] <=
+            in_empty[`ORB_EMPTY_W*k+:`ORB_EMPTY_W] & eop_empty_mask[`ORB_EMPTY_W*k+:`ORB_EMPTY_W];
+        ins_err_reg[k] <= in_err[k] & in_eop[k];
+      end
     end
   end
 
@@ -162,8 +172,8 @@ module orb_etx_tail #(
       ret_valid <= {MAX_SOF{1'b0}};
     end else begin
       for (s = 0; s < MAX_SOF; s = s + 1) begin
-        rec_valid[s] <= adv && in_valid && (s[CNT_W-1:0] < end_count);
-        ret_valid[s] <= adv && in_valid && (s[CNT_W-1:0] < end_count) && in_ret[s];
+        rec_valid[s] <= adv_own && in_valid && (s[CNT_W-1:0] < end_count);
+        ret_valid[s] <= adv_own && in_valid && (s[CNT_W-1:0] < end_count) && in_ret[s];
       end
     end
   end
@@ -177,27 +187,34 @@ module orb_etx_tail #(
   end
 
   // Skid buffer and the back advance
+  assign adv_next = skid_next < SKID_SIZE;
+
   always @(posedge clk) begin
     if (rst) begin
       skid_wr_reg    <= {SKID_W{1'b0}};
       skid_rd_reg    <= {SKID_W{1'b0}};
       skid_count_reg <= {(SKID_W + 1) {1'b0}};
       adv            <= 1'b0;
+      adv_reg        <= {COPIES{1'b0}};
     end else begin
       if (push) skid_wr_reg <= skid_wr_reg + 1'b1;
       if (pop) skid_rd_reg <= skid_rd_reg + 1'b1;
       skid_count_reg <= skid_next;
-      adv <= skid_next < SKID_SIZE;
+      adv            <= adv_next;
+      adv_reg        <= {COPIES{adv_next}};
     end
   end
 
   always @(posedge clk) begin
     if (push) begin
-      skid_reg[skid_wr_reg] <= {ins_data_reg, ins_sop_reg, ins_eop_reg, ins_empty_reg, ins_err_reg};
+      skid_reg[skid_wr_reg*BEAT_W+:BEAT_W] <= {
+        ins_data_reg, ins_sop_reg, ins_eop_reg, ins_empty_reg, ins_err_reg
+      };
     end
   end
 
   assign m_etx_valid = skid_count_reg != {(SKID_W + 1) {1'b0}};
-  assign {m_etx_data, m_etx_sop, m_etx_eop, m_etx_empty, m_etx_err} = skid_reg[skid_rd_reg];
+  assign {m_etx_data, m_etx_sop, m_etx_eop, m_etx_empty, m_etx_err} =
+      skid_reg[skid_rd_reg*BEAT_W+:BEAT_W];
 
 endmodule
