@@ -244,6 +244,60 @@ unchanged and get no tag. The IV is ``SCI || PN[31:0]`` for the 32-bit suites
 and ``(SSCI || PN) XOR salt`` for XPN. ``in_data`` bytes outside C are never
 changed.
 
+Egress framer
+-------------
+
+``orb_etx_framer`` turns the beats of ``orb_tx_sa`` into the secured layout
+that ``orb_gcm_core`` takes. It inserts the SecTAG after the addresses, sets
+SL, leaves 16 bytes for the ICV after the secure data, marks ``dlast``, and
+packs the result into beats with at most ``MAX_SOF`` starts, ends and
+``dlast`` segments. ``orb_etx_tail`` later writes each tag into its 16 bytes,
+but only in a beat whose ``out_tag_valid`` is set for that frame (review R3).
+Dropped frames leave no segment and give their record on ``drop_valid``.
+
+The framer has three stages in a row:
+
+* ``orb_etx_scan`` holds the input beats (four in the large build, five in
+  the small one), decides SL from a window of four segments from each start,
+  and plans how many output segments every input segment gives.
+* ``orb_etx_expand`` moves the data into up to three output segments per
+  input segment, with the half-segment shift of the 8-byte SecTAG, and builds
+  the records.
+* ``orb_etx_pack`` writes those segments into a ring (32 entries in the large
+  build, 8 in the small one) and reads the longest prefix that ends at a beat
+  or frame end within the limits.
+
+With the ring empty, the first segment of a frame is valid at the framer
+output five cycles after the cycle in which it was accepted. A start whose
+four-segment window reaches into the next beat also waits for that beat.
+
+Hold domains
+~~~~~~~~~~~~
+
+Every stage holds under an enable that is a register. Each unit that needs the
+enable with a large fanout registers its own copies from the next-cycle value.
+
+=========== ================== ====================== ========================================
+Domain      Enable             Next-cycle value       Rule
+=========== ================== ====================== ========================================
+Front       ``front_adv``      ``front_adv_next``     Buffer count plus this cycle's write is
+                                                      below the depth. This cycle's read is
+                                                      left out, so the value comes from
+                                                      registers through one adder.
+Middle      internal           ``mid_adv_next``       Ring level after this cycle's write and
+                                                      read, plus the segments that the next
+                                                      cycle writes, fits in the ring.
+Back        ``back_adv``       ``adv_next`` of the    Skid count after this cycle's push and
+                               tail                   pop is below four.
+=========== ================== ====================== ========================================
+
+The front domain runs from ``orb_etx_input`` to the framer's buffer. The
+buffer entry at the write pointer is loaded on every front advance, and the
+pointer moves only for a beat with a live segment. The middle domain covers
+the scan register, the expand register and the ring write, which all advance
+together and carry bubbles as beats without ``valid``. The back domain runs
+from the packer read through ``orb_gcm_core`` to the tail.
+
 Egress and ingress parser outputs
 ---------------------------------
 
