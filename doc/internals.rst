@@ -257,6 +257,12 @@ that holds its ``dlast`` segment. For an XPN frame ``PN[63:32]`` is zero and
 the validator recovers it. ``sel_*`` and the acknowledgement come from the
 parser.
 
+The parser copies the SecTAG's E bit into ``CONF`` and its C bit into
+``CHANGED``. Its own decisions use C alone: with C set, an unknown SCI gives
+``NO_SCI`` and an SA not in use gives ``NOT_USING_SA`` under any
+validateFrames, and ``GCM_EN`` is set under Disabled. E only selects
+decryption in the GCM datapath and the octet counter.
+
 Ingress input stage to parser
 -----------------------------
 
@@ -273,5 +279,9 @@ token one stage before it builds descriptors, pulses ``tok_ack_valid`` in the
 first cycle the token is on ``p_tok``, and pulses ``sel_valid`` once per
 ``GCM_EN`` frame in the first cycle its descriptor is on ``p_*``. A token
 waits in the input stage until every beat accepted with or before it has
-left that stage. ``IN_ERR`` in the descriptor is zero because ``err``
+left that stage. Only the beats of a frame that is still open are held back
+for the lookahead, so with no frame open a token accepted in cycle ``t`` is
+on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
+``adv`` is high. A token that follows part of an open frame leaves after the
+held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.

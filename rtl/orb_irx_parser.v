@@ -377,7 +377,8 @@ module orb_irx_parser #(
       desc = {`ORB_DESC_W{1'b0}};
       desc[`ORB_D_OUTCOME] = outcome;
       desc[`ORB_D_GCM_EN] = gcm_en;
-      desc[`ORB_D_CONF] = f[F_E] && f[F_C];
+      desc[`ORB_D_CONF] = f[F_E];
+      desc[`ORB_D_CHANGED] = f[F_C];
       desc[`ORB_D_OFFSET] = pol[P_OFFSET+:2];
       desc[`ORB_D_TAG_LONG] = f[F_SC];
       desc[`ORB_D_SUITE] = pol[P_SUITE+:2];

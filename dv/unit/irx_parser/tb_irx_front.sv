@@ -186,6 +186,10 @@ module tb_irx_front;
   int resets_wanted = 0;
   bit garbage_after_reset = 1;
   bit sl_pairs = 0;
+  bit idle_tokens = 0;
+  int idle_rounds = 40;
+  // Cycles from acceptance to the output for a token on an idle pipeline
+  int idle_limit = 24;
 
   function automatic int unsigned hash_name(string name);
     int unsigned h = 32'h811c9dc5;
@@ -223,6 +227,9 @@ module tb_irx_front;
     bit is_tok;
     logic [TOK_W-1:0] tok;
     frame_t frame;
+    // Frame segments accepted up to the token, and when it was accepted
+    int segs_before;
+    int accepted_at;
   endclass
 
   bit [5:0] m_port_secy;
@@ -369,7 +376,8 @@ module tb_irx_front;
     d[`ORB_D_EAPOL] = outcome == `ORB_IRX_EAPOL;
     mk[`ORB_D_EAPOL] = 1;
     if (f.is_tagged && !too_short) begin
-      d[`ORB_D_CONF] = e && c;
+      d[`ORB_D_CONF] = e;
+      d[`ORB_D_CHANGED] = c;
       d[`ORB_D_TAG_LONG] = sc;
       d[`ORB_D_ES] = es;
       d[`ORB_D_SCB] = scb;
@@ -378,6 +386,7 @@ module tb_irx_front;
       d[`ORB_D_PN] = {32'd0, pn};
       d[`ORB_D_SL] = sl[5:0];
       mk[`ORB_D_CONF] = 1;
+      mk[`ORB_D_CHANGED] = 1;
       mk[`ORB_D_TAG_LONG] = 1;
       mk[`ORB_D_ES] = 1;
       mk[`ORB_D_SCB] = 1;
@@ -437,7 +446,7 @@ module tb_irx_front;
     if (sc) es = 0;
     tag = sc ? 16 : 8;
     c   = chance(60);
-    e   = c ? chance(90) : chance(10);
+    e   = chance(50);
 
     // Secure data length and SL
     if (chance(pct_short)) begin
@@ -534,6 +543,7 @@ module tb_irx_front;
   bit q_eop[$];
   bit [3:0] q_empty[$];
   bit q_err[$];
+  bit q_used[$];
   frame_t q_frame[$];
   int frames_queued = 0;
 
@@ -543,6 +553,7 @@ module tb_irx_front;
     q_eop.push_back(0);
     q_empty.push_back(0);
     q_err.push_back(0);
+    q_used.push_back(0);
     q_frame.push_back(null);
   endfunction
 
@@ -572,6 +583,7 @@ module tb_irx_front;
       q_eop.push_back(!cut && s == segs - 1);
       q_empty.push_back((!cut && s == segs - 1) ? 4'(16 * segs - f.bytes.size()) : 4'd0);
       q_err.push_back(!cut && s == segs - 1 && f.err);
+      q_used.push_back(1);
       q_frame.push_back(s == 0 ? f : null);
     end
     frames_queued++;
@@ -580,7 +592,7 @@ module tb_irx_front;
   // Keep the queue ahead of the driver
   function automatic void refill();
     frame_t f;
-    while (q_data.size() < 3 * NUM_SEG && frames_queued < frames_wanted) begin
+    while (q_data.size() < 3 * NUM_SEG && frames_queued < frames_wanted && !directed) begin
       f = make_frame();
       if (sl_pairs && chance(30)) begin
         // A tag with SL against the length, then a good short frame
@@ -716,6 +728,14 @@ module tb_irx_front;
 
   // Accepted order of frames and tokens
   event_t expect_q[$];
+  int segs_in = 0;
+  int segs_out = 0;
+  int tokens_out = 0;
+  int last_tok_latency = -1;
+  int worst_idle_latency = 0;
+  bit directed = 0;
+  int beat_budget = -1;
+  int ec_count[4][16];
   int frames_in = 0;
   int frames_out = 0;
   int errors = 0;
@@ -747,6 +767,8 @@ module tb_irx_front;
     model_apply(t);
     ev.is_tok = 1;
     ev.tok = t;
+    ev.segs_before = segs_in;
+    ev.accepted_at = cycle;
     expect_q.push_back(ev);
     if (t[`ORB_T_ACK]) acks_expected++;
     tokens_sent++;
@@ -757,11 +779,15 @@ module tb_irx_front;
   bit setup_done = 0;
   logic [NUM_SEG-1:0] beat_has_frame;
   frame_t beat_frames[NUM_SEG];
+  int beat_used;
 
   task automatic load_beat();
     s_valid <= 1'b1;
+    beat_used = 0;
+    if (beat_budget > 0) beat_budget--;
     for (int k = 0; k < NUM_SEG; k++) begin
       if (q_data.size() == 0) queue_idle();
+      beat_used += int'(q_used.pop_front());
       s_data[128*k+:128] <= q_data.pop_front();
       s_sop[k] <= q_sop.pop_front();
       s_eop[k] <= q_eop.pop_front();
@@ -783,6 +809,7 @@ module tb_irx_front;
       if (s_valid && s_ready) begin
         for (int k = 0; k < NUM_SEG; k++)
         if (beat_frames[k] != null) push_frame_event(beat_frames[k]);
+        segs_in += beat_used;
         s_valid <= 1'b0;
       end
       if (tok_valid && tok_ready) begin
@@ -793,14 +820,15 @@ module tb_irx_front;
       if (driving) begin
         refill();
         if (tok_q.size() == 0) setup_done = 1;
-        if ((!s_valid || s_ready) && !chance(pct_gap) && q_data.size() != 0 && setup_done)
+        if ((!s_valid || s_ready) && !chance(pct_gap) && q_data.size() != 0 && setup_done
+            && beat_budget != 0)
           load_beat();
         if ((!tok_valid || tok_ready) && tok_q.size() != 0 && chance(60)) begin
           tok_valid <= 1'b1;
           tok <= tok_q.pop_front();
         end else if ((!tok_valid || tok_ready) && tok_q.size() == 0 && chance(
                 pct_tok
-            ) && frames_queued < frames_wanted) begin
+            ) && frames_queued < frames_wanted && !directed) begin
           tok_valid <= 1'b1;
           tok <= random_token();
         end
@@ -898,8 +926,17 @@ module tb_irx_front;
           if (expect_q.size() == 0 || !expect_q[0].is_tok) fail("token out of order");
           else begin
             if (expect_q[0].tok !== o_tok) fail("token changed on its way");
+            // A token leaves after every segment accepted before it
+            if (segs_out < expect_q[0].segs_before)
+              fail($sformatf(
+                   "token left after %0d segments, ahead of %0d accepted before it",
+                   segs_out,
+                   expect_q[0].segs_before
+                   ));
+            last_tok_latency = cycle - expect_q[0].accepted_at;
             void'(expect_q.pop_front());
           end
+          tokens_out++;
           last_progress = cycle;
         end
         if (o_valid) begin
@@ -942,6 +979,13 @@ module tb_irx_front;
                   logic [DESC_W-1:0] d;
                   d = p_desc[DESC_W*start_slot+:DESC_W];
                   outcome_count[cur.desc[3:0]]++;
+                  if (cur.is_tagged && cur.mask[`ORB_D_CHANGED] === 1'b1) begin
+                    int ec;
+                    int oc;
+                    ec = 2 * int'(cur.desc[`ORB_D_CONF]) + int'(cur.desc[`ORB_D_CHANGED]);
+                    oc = int'(cur.desc[`ORB_D_OUTCOME]);
+                    ec_count[ec][oc] = ec_count[ec][oc] + 1;
+                  end
                   if ((d & cur.mask) !== (cur.desc & cur.mask))
                     fail($sformatf(
                          "frame %0d descriptor %h, expected %h under mask %h",
@@ -964,6 +1008,7 @@ module tb_irx_front;
                 end_slot++;
               end
               for (int b = 0; b < take; b++) got.push_back(o_data[128*k+8*b+:8]);
+              segs_out++;
               if (o_eop[k]) begin
                 got_err = o_err[k];
                 check_frame_end();
@@ -975,6 +1020,84 @@ module tb_irx_front;
     end
   end
 
+  // Wait until every queued frame and token has left
+  task automatic wait_drained();
+    int start;
+    start = cycle;
+    while ((q_data.size() != 0 || s_valid || tok_q.size() != 0 || tok_valid
+            || expect_q.size() != 0 || !setup_done) && cycle - start < STALL_LIMIT)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Send one token and wait for it at the output
+  task automatic send_and_wait(logic [TOK_W-1:0] t, int limit, string what);
+    int seen;
+    int start;
+    seen = tokens_out;
+    tok_q.push_back(t);
+    while (tok_q.size() != 0 || tok_valid) @(posedge clk);
+    start = cycle;
+    while (tokens_out == seen && cycle - start < limit + 200) @(posedge clk);
+    if (tokens_out == seen) fail($sformatf("%s: token still inside after %0d cycles", what, cycle - start));
+    else if (last_tok_latency > limit)
+      fail($sformatf("%s: token took %0d cycles, limit %0d", what, last_tok_latency, limit));
+  endtask
+
+  // Tokens on an idle link, alone and behind a frame left open
+  task automatic run_idle_tokens();
+    int saved_stall;
+    int saved_gap;
+    int held_segs;
+    int seen;
+    frame_t f;
+    logic [TOK_W-1:0] t;
+    saved_stall = pct_stall;
+    saved_gap = pct_gap;
+    directed = 1;
+    pct_stall = 0;
+    pct_gap = 0;
+    wait_drained();
+    $display("cycle %0d: idle link, %0d rounds", cycle, idle_rounds);
+    for (int r = 0; r < idle_rounds; r++) begin
+      t = random_token();
+      t[`ORB_T_ACK] = 1'b1;
+      send_and_wait(t, idle_limit, "idle link");
+      if (last_tok_latency > worst_idle_latency) worst_idle_latency = last_tok_latency;
+
+      // A frame that stops after a few beats, then a token
+      do begin
+        f = make_tagged(2, 16 * NUM_SEG * 4);
+      end while (f.bytes.size() <= 16 * NUM_SEG * 2);
+      f.id = next_id++;
+      queue_frame(f, 0);
+      beat_budget = rnd(1, (f.bytes.size() + 16 * NUM_SEG - 1) / (16 * NUM_SEG) - 1);
+      while (beat_budget != 0 || s_valid) @(posedge clk);
+      repeat (rnd(0, 10)) @(posedge clk);
+      held_segs = segs_in;
+      seen = tokens_out;
+      t = random_token();
+      t[`ORB_T_ACK] = 1'b1;
+      tok_q.push_back(t);
+      repeat (60) @(posedge clk);
+      if (segs_out >= held_segs)
+        fail($sformatf("open frame %0d: no beat held after 60 idle cycles", f.id));
+      if (tokens_out != seen) fail("token passed a beat of an open frame");
+
+      // Send the rest of the frame, and the token follows it
+      beat_budget = -1;
+      wait_drained();
+      if (tokens_out == seen) fail("token behind an open frame never left");
+      else if (r == 0)
+        $display("cycle %0d: token behind an open frame left %0d cycles after acceptance",
+                 cycle, last_tok_latency);
+    end
+    $display("cycle %0d: idle link tokens took at most %0d cycles", cycle, worst_idle_latency);
+    pct_stall = saved_stall;
+    pct_gap = saved_gap;
+    directed = 0;
+  endtask
+
   // Sequence
   task automatic do_reset();
     rst <= 1'b1;
@@ -985,9 +1108,13 @@ module tb_irx_front;
     q_eop = {};
     q_empty = {};
     q_err = {};
+    q_used = {};
     q_frame = {};
     tok_q = {};
     expect_q = {};
+    segs_in = 0;
+    segs_out = 0;
+    beat_budget = -1;
     cur = null;
     model_reset();
     acks_expected = 0;
@@ -1037,6 +1164,11 @@ module tb_irx_front;
         resets_wanted = 4;
         pct_trunc = 8;
       end
+      "idle_tokens": begin
+        idle_tokens = 1;
+        frames_wanted = 3000;
+        pct_tok = 10;
+      end
       "long_frames": begin
         max_len = 2000;
         frames_wanted = 2000;
@@ -1051,6 +1183,7 @@ module tb_irx_front;
     do_reset();
     queue_three_ends();
     queue_three_ends();
+    if (idle_tokens) run_idle_tokens();
     for (int r = 0; r < resets_wanted; r++) begin
       int target;
       target = frames_out + frames_wanted / (resets_wanted + 1);
@@ -1081,6 +1214,20 @@ module tb_irx_front;
     if (CHECK_PARSER)
       for (int o = 0; o < 16; o++)
       if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
+    // Every E and C combination must reach the outcomes that C decides
+    if (CHECK_PARSER && frames_out >= 1000)
+      for (int ec = 0; ec < 4; ec++) begin
+        int sci_miss;
+        int sa_off;
+        int pending;
+        sci_miss = ec_count[ec][`ORB_IRX_NO_SCI] + ec_count[ec][`ORB_IRX_UNKNOWN_SCI];
+        sa_off = ec_count[ec][`ORB_IRX_NOT_USING_SA] + ec_count[ec][`ORB_IRX_UNUSED_SA];
+        pending = ec_count[ec][`ORB_IRX_PENDING];
+        $display("E=%0d C=%0d: %0d pending, %0d unknown SCI, %0d SA not in use", ec[1], ec[0],
+                 pending, sci_miss, sa_off);
+        if (pending == 0 || sci_miss == 0 || sa_off == 0)
+          fail($sformatf("E=%0d C=%0d not seen with every outcome", ec[1], ec[0]));
+      end
     if (errors == 0 && frames_out > 0) begin
       $display("PASS");
       $finish;
