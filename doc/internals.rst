@@ -251,7 +251,7 @@ Egress and ingress parser outputs
 ``p_empty``, ``p_err``, ``p_dlast``, ``p_dlast_pos``, ``p_desc``
 (``MAX_SOF*ORB_DESC_W``), ``p_icv`` (``MAX_SOF*128``, by end slot, bus byte
 order) and ``p_tok`` (``ORB_TOK_W``, already applied by the parser, passed on
-for the validator), and takes ``adv`` from the validator. The input stage has
+for the validator), and takes ``adv_next`` of the front (below). The input stage has
 settled each frame's tail (review R11), so the ICV of a frame is on the beat
 that holds its ``dlast`` segment. For an XPN frame ``PN[63:32]`` is zero and
 the validator recovers it. ``sel_*`` and the acknowledgement come from the
@@ -285,3 +285,24 @@ on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
 ``adv`` is high. A token that follows part of an open frame leaves after the
 held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
+
+Ingress front hold domain
+-------------------------
+
+The input stage and the parser run under their own hold enable, so that the
+validator's ``adv`` reaches neither of them. ``orb_irx_front_buf`` sits
+between the parser and the validator with two entries. It shows the
+validator its oldest entry, or the parser's new beat directly when it holds
+none, and the validator takes what is shown in every cycle in which ``adv``
+is high. A parser beat or token is new in the cycle after the front advanced.
+Bubbles of the parser are not stored.
+
+The buffer drives ``front_adv_next`` from its fill count, its own copy of the
+front enable and ``adv``, all registers. The front advances in the next cycle
+only when no entry would be held after this cycle, or one entry while the
+front holds now, because an advance in this cycle still brings a beat in the
+next. Under a steady output the buffer stays empty and adds no cycle. The
+input stage registers two copies of ``front_adv_next`` (ring and output) and
+the parser five (two stage groups, SC CAM, tables and output), each kept
+apart in synthesis.
+

@@ -1,3 +1,4 @@
 rtl/orb_irx_input.v
 rtl/orb_irx_sc_cam.v
 rtl/orb_irx_parser.v
+rtl/orb_irx_front_buf.v

@@ -57,6 +57,7 @@ module orb_irx #(
   localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1;
 
   wire adv;
+  wire front_adv_next;
 
   // Input stage
   wire i_valid;
@@ -78,7 +79,7 @@ module orb_irx #(
   ) u_input (
       .clk        (clk),
       .rst        (rst),
-      .adv        (adv),
+      .adv_next   (front_adv_next),
       .init_busy  (init_busy),
       .s_irx_valid(s_irx_valid),
       .s_irx_ready(s_irx_ready),
@@ -105,17 +106,17 @@ module orb_irx #(
   );
 
   // Parser and SC lookup
-  wire p_valid;
-  wire [`ORB_SEG_W*NUM_SEG-1:0] p_data;
-  wire [NUM_SEG-1:0] p_sop;
-  wire [NUM_SEG-1:0] p_eop;
-  wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_empty;
-  wire [NUM_SEG-1:0] p_err;
-  wire [NUM_SEG-1:0] p_dlast;
-  wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_dlast_pos;
-  wire [`ORB_DESC_W*MAX_SOF-1:0] p_desc;
-  wire [`ORB_SEG_W*MAX_SOF-1:0] p_icv;
-  wire [`ORB_TOK_W-1:0] p_tok;
+  wire f_valid;
+  wire [`ORB_SEG_W*NUM_SEG-1:0] f_data;
+  wire [NUM_SEG-1:0] f_sop;
+  wire [NUM_SEG-1:0] f_eop;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] f_empty;
+  wire [NUM_SEG-1:0] f_err;
+  wire [NUM_SEG-1:0] f_dlast;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] f_dlast_pos;
+  wire [`ORB_DESC_W*MAX_SOF-1:0] f_desc;
+  wire [`ORB_SEG_W*MAX_SOF-1:0] f_icv;
+  wire [`ORB_TOK_W-1:0] f_tok;
 
   orb_irx_parser #(
       .NUM_SEG (NUM_SEG),
@@ -125,7 +126,7 @@ module orb_irx #(
   ) u_parser (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next     (front_adv_next),
       .i_valid      (i_valid),
       .i_data       (i_data),
       .i_next       (i_next),
@@ -138,21 +139,66 @@ module orb_irx #(
       .i_icv        (i_icv),
       .i_len_bad    (i_len_bad),
       .i_tok        (i_tok),
-      .p_valid      (p_valid),
-      .p_data       (p_data),
-      .p_sop        (p_sop),
-      .p_eop        (p_eop),
-      .p_empty      (p_empty),
-      .p_err        (p_err),
-      .p_dlast      (p_dlast),
-      .p_dlast_pos  (p_dlast_pos),
-      .p_desc       (p_desc),
-      .p_icv        (p_icv),
-      .p_tok        (p_tok),
+      .p_valid      (f_valid),
+      .p_data       (f_data),
+      .p_sop        (f_sop),
+      .p_eop        (f_eop),
+      .p_empty      (f_empty),
+      .p_err        (f_err),
+      .p_dlast      (f_dlast),
+      .p_dlast_pos  (f_dlast_pos),
+      .p_desc       (f_desc),
+      .p_icv        (f_icv),
+      .p_tok        (f_tok),
       .tok_ack_valid(tok_ack_valid),
       .tok_ack_src  (tok_ack_src),
       .sel_valid    (sel_valid),
       .sel_sa       (sel_sa)
+  );
+
+  // Skid buffer between the front and the validator's hold domain
+  wire p_valid;
+  wire [`ORB_SEG_W*NUM_SEG-1:0] p_data;
+  wire [NUM_SEG-1:0] p_sop;
+  wire [NUM_SEG-1:0] p_eop;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_empty;
+  wire [NUM_SEG-1:0] p_err;
+  wire [NUM_SEG-1:0] p_dlast;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_dlast_pos;
+  wire [`ORB_DESC_W*MAX_SOF-1:0] p_desc;
+  wire [`ORB_SEG_W*MAX_SOF-1:0] p_icv;
+  wire [`ORB_TOK_W-1:0] p_tok;
+
+  orb_irx_front_buf #(
+      .NUM_SEG(NUM_SEG),
+      .MAX_SOF(MAX_SOF)
+  ) u_front_buf (
+      .clk           (clk),
+      .rst           (rst),
+      .adv           (adv),
+      .front_adv_next(front_adv_next),
+      .f_valid       (f_valid),
+      .f_data        (f_data),
+      .f_sop         (f_sop),
+      .f_eop         (f_eop),
+      .f_empty       (f_empty),
+      .f_err         (f_err),
+      .f_dlast       (f_dlast),
+      .f_dlast_pos   (f_dlast_pos),
+      .f_desc        (f_desc),
+      .f_icv         (f_icv),
+      .f_tok         (f_tok),
+      .p_valid       (p_valid),
+      .p_data        (p_data),
+      .p_sop         (p_sop),
+      .p_eop         (p_eop),
+      .p_empty       (p_empty),
+      .p_err         (p_err),
+      .p_dlast       (p_dlast),
+      .p_dlast_pos   (p_dlast_pos),
+      .p_desc        (p_desc),
+      .p_icv         (p_icv),
+      .p_tok         (p_tok)
   );
 
   // SA in use, kept from the parser's own tokens for the register read

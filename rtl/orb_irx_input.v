@@ -8,7 +8,7 @@ module orb_irx_input #(
 ) (
     input wire clk,
     input wire rst,
-    input wire adv,
+    input wire adv_next,
     input wire init_busy,
 
     input  wire                            s_irx_valid,
@@ -54,6 +54,22 @@ module orb_irx_input #(
   localparam [CNT_W-1:0] FULL_CNT = DEPTH[CNT_W-1:0];
   localparam [CNT_W-1:0] LIMIT_CNT = SLOTS[CNT_W-1:0];
   localparam [SLOT_W:0] RING = SLOTS[SLOT_W:0];
+
+  // Hold enable copies, one for the ring and its control and one for the
+  // output registers. Keep both so that synthesis does not merge them.
+  (* keep *)reg  adv_reg;
+  (* keep *)reg  adv_out_reg;
+  wire adv = adv_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      adv_reg <= 1'b0;
+      adv_out_reg <= 1'b0;
+    end else begin
+      adv_reg <= adv_next;
+      adv_out_reg <= adv_next;
+    end
+  end
 
   // Held beats in a ring, read from the head slot onwards
   reg [SLOTS*BEAT_W-1:0] slot_data_reg;
@@ -449,7 +465,7 @@ module orb_irx_input #(
       out_eop_reg   <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
       out_tok_reg   <= {`ORB_TOK_W{1'b0}};
-    end else if (adv) begin
+    end else if (adv_out_reg) begin
       out_valid_reg <= releasable && |(win_use[NUM_SEG-1:0] & part);
       out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
@@ -459,7 +475,7 @@ module orb_irx_input #(
   end
 
   always @(posedge clk) begin
-    if (adv) begin
+    if (adv_out_reg) begin
       out_data_reg <= win_data[BEAT_W-1:0];
       out_next_reg <= win_data[BEAT_W+:SEG_W];
       out_empty_reg <= win_empty[4*NUM_SEG-1:0];

@@ -10,7 +10,7 @@ module orb_irx_parser #(
 ) (
     input wire clk,
     input wire rst,
-    input wire adv,
+    input wire adv_next,
 
     input wire                            i_valid,
     input wire [  `ORB_SEG_W*NUM_SEG-1:0] i_data,
@@ -91,6 +91,31 @@ module orb_irx_parser #(
   localparam P_SUITE = 5;
   localparam P_WINDOW = 7;
   localparam POL_W = 39;
+
+  // Hold enable copies, one per group of stages. Keep them so that
+  // synthesis does not merge them.
+  (* keep *)reg  adv_early_reg;
+  (* keep *)reg  adv_late_reg;
+  (* keep *)reg  adv_cam_reg;
+  (* keep *)reg  adv_table_reg;
+  (* keep *)reg  adv_out_reg;
+  wire adv = adv_out_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      adv_early_reg <= 1'b0;
+      adv_late_reg  <= 1'b0;
+      adv_cam_reg   <= 1'b0;
+      adv_table_reg <= 1'b0;
+      adv_out_reg   <= 1'b0;
+    end else begin
+      adv_early_reg <= adv_next;
+      adv_late_reg  <= adv_next;
+      adv_cam_reg   <= adv_next;
+      adv_table_reg <= adv_next;
+      adv_out_reg   <= adv_next;
+    end
+  end
 
   // Pipeline registers
   reg [BUNDLE_W-1:0] beat1_reg;
@@ -233,17 +258,19 @@ module orb_irx_parser #(
 
   // Advance the beat and its fields
   always @(posedge clk) begin
-    if (adv) begin
+    if (adv_early_reg) begin
       beat1_reg <= beat0;
       beat2_reg <= beat1_reg;
-      beat3_reg <= beat2_reg;
-      beat4_reg <= beat3_reg;
       field1_reg <= field0;
       field2_reg <= field1_reg;
-      field3_reg <= field2_reg;
-      field4_reg <= field3_reg;
       def_secy1_reg <= def_secy0;
       def_secy2_reg <= def_secy1_reg;
+    end
+    if (adv_late_reg) begin
+      beat3_reg <= beat2_reg;
+      beat4_reg <= beat3_reg;
+      field3_reg <= field2_reg;
+      field4_reg <= field3_reg;
       def_secy3_reg <= def_secy2_reg;
       def_secy4_reg <= def_secy3_reg;
     end
@@ -278,7 +305,7 @@ module orb_irx_parser #(
   ) sc_cam (
       .clk       (clk),
       .rst       (rst),
-      .adv       (adv),
+      .adv       (adv_cam_reg),
       .wr_valid  ((tok0_rxsc_on || tok0_rxsc_off) && tok0_index[8:SC_W] == {(9 - SC_W) {1'b0}}),
       .wr_index  (tok0_index[SC_W-1:0]),
       .wr_entry  (tok0_rxsc_on ? tok0_data[`ORB_RXSC_W-1:0] : {`ORB_RXSC_W{1'b0}}),
@@ -297,7 +324,7 @@ module orb_irx_parser #(
       port_sci_reg <= 64'd0;
       policy_reg <= {POL_W * NUM_SECY{1'b0}};
       sa_in_use_reg <= {NUM_SA{1'b0}};
-    end else if (adv) begin
+    end else if (adv_table_reg) begin
       if (tok0_port) begin
         port_secy_reg <= tok0_data[`ORB_PT_IRX_SECY];
         port_sci_reg  <= tok0_data[`ORB_PT_IMPLICIT_SCI];

@@ -5,6 +5,7 @@ BUILD ?= large
 SEED ?= mixed_traffic
 FRAMES ?=
 OBJ := $(ROOT)/build/irx_front/parser_$(BUILD)
+TB := tb_irx_front
 
 ifeq ($(BUILD),small)
 PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32
@@ -17,8 +18,8 @@ SHELL := /bin/bash
 VERILATOR ?= verilator
 # The testbench and checkers use wide packed arithmetic on purpose, so width
 # warnings stay off outside lint.
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
-	--top-module tb_irx_front -Mdir $(OBJ) -o tb_irx_front \
+VFLAGS = --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
+	--top-module $(TB) -Mdir $(OBJ) -o $(TB) \
 	+incdir+$(ROOT)/rtl +define+WITH_PARSER $(PARAMS) -CFLAGS -O2
 
 SOURCES := $(ROOT)/rtl/orb_irx_input.v \
@@ -28,17 +29,25 @@ SOURCES := $(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/dv/checkers/orb_irx_parser_checker.sv \
 	$(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
 
+# The front skid buffer has its own testbench
+ifeq ($(UNIT),buf)
+OBJ := $(ROOT)/build/irx_front/front_buf_$(BUILD)
+TB := tb_irx_front_buf
+SOURCES := $(ROOT)/rtl/orb_irx_front_buf.v \
+	$(ROOT)/dv/unit/irx_parser/tb_irx_front_buf.sv
+endif
+
 .PHONY: run build clean
 
 run: build
-	@echo "running tb_irx_front ($(BUILD) build, parser) with SEED=$(SEED)"
-	timeout 600 $(OBJ)/tb_irx_front +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
+	@echo "running $(TB) ($(BUILD) build) with SEED=$(SEED)"
+	timeout 600 $(OBJ)/$(TB) +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
 	@grep -qx PASS $(OBJ)/run_$(SEED).log
 
-build: $(OBJ)/tb_irx_front
+build: $(OBJ)/$(TB)
 
-$(OBJ)/tb_irx_front: $(SOURCES)
-	@echo "building tb_irx_front ($(BUILD) build, parser) in $(OBJ)"
+$(OBJ)/$(TB): $(SOURCES)
+	@echo "building $(TB) ($(BUILD) build) in $(OBJ)"
 	@mkdir -p $(OBJ)
 	$(VERILATOR) $(VFLAGS) $(SOURCES)
 

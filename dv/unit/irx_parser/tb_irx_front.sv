@@ -16,6 +16,8 @@ module tb_irx_front;
 
   bit clk;
   bit rst;
+  // The units register their own copies of the hold enable from adv_next
+  bit adv_next;
   bit adv;
   bit adv_prev;
   bit init_busy;
@@ -50,7 +52,7 @@ module tb_irx_front;
   ) input_stage (
       .clk        (clk),
       .rst        (rst),
-      .adv        (adv),
+      .adv_next   (adv_next),
       .init_busy  (init_busy),
       .s_irx_valid(s_valid),
       .s_irx_ready(s_ready),
@@ -102,7 +104,7 @@ module tb_irx_front;
   ) parser (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next     (adv_next),
       .i_valid      (i_valid),
       .i_data       (i_data),
       .i_next       (i_next),
@@ -800,7 +802,8 @@ module tb_irx_front;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     adv_prev <= adv;
-    adv <= !chance(pct_stall);
+    adv <= rst ? 1'b0 : adv_next;
+    adv_next <= !chance(pct_stall);
     if (rst) begin
       s_valid   <= 1'b0;
       tok_valid <= 1'b0;
