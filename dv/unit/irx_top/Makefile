@@ -14,7 +14,9 @@ else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128
 endif
 
-OBJ     := $(ROOT)/build/irx/irx_top_$(BUILD)
+# Lists that run in parallel build in their own folders
+OBJ_DIR ?= irx
+OBJ     := $(ROOT)/build/$(OBJ_DIR)/irx_top_$(BUILD)
 RTL     := $(shell cat $(ROOT)/rtl/irx_front.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/irx.f | sed 's|^rtl/|$(ROOT)/rtl/|')
 SOURCES := $(RTL) \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \

@@ -290,19 +290,111 @@ module tb_irx_top;
   endtask
 
   // Send a configuration token
-  task automatic send_token(logic [3:0] op, int index, logic [`ORB_TOK_DATA_W-1:0] data);
+  longint tok_taken_at;
+  task automatic send_token(logic [3:0] op, int index, logic [`ORB_TOK_DATA_W-1:0] data,
+                            bit ack = 1'b0);
     @(negedge clk);
     tok = '0;
     tok[`ORB_T_VALID] = 1'b1;
     tok[`ORB_T_OP] = op;
+    tok[`ORB_T_ACK] = ack;
+    tok[`ORB_T_SRC] = `ORB_TOK_SRC_KEYS;
     tok[`ORB_T_INDEX] = `ORB_SA_W'(index);
     tok[`ORB_T_DATA] = data;
     tok_valid = 1'b1;
 
     // Ready is stable between edges, the next rising edge takes the token
     while (!tok_ready) @(negedge clk);
+    tok_taken_at = cycle;
     @(negedge clk);
     tok_valid = 1'b0;
+  endtask
+
+  // Acknowledgements seen, for the idle-link checks
+  int acks_seen = 0;
+  longint last_ack_at = 0;
+  always @(posedge clk)
+    if (!rst && tok_ack_valid) begin
+      acks_seen++;
+      last_ack_at = cycle;
+    end
+
+  // Read the SA state until it shows the wanted values or the limit passes
+  localparam int STATE_LIMIT = 100;
+  localparam int ACK_LIMIT = 40;
+  int worst_state_wait = 0;
+  int worst_ack_wait = 0;
+  task automatic expect_state(string what, int sa, bit in_use, longint unsigned next_pn,
+                              longint unsigned lowest_pn);
+    longint waited;
+    bit ok;
+    ok = 1'b0;
+    @(negedge clk);
+    sa_rd_addr = `ORB_SA_W'(sa);
+    while (!ok && cycle - tok_taken_at <= STATE_LIMIT) begin
+      @(negedge clk);
+      ok = sa_rd_in_use == in_use && sa_rd_next_pn == next_pn && sa_rd_lowest_pn == lowest_pn;
+    end
+    waited = cycle - tok_taken_at;
+    if (!ok)
+      fail($sformatf(
+           "%s: SA %0d reads in use %0b, next %h, lowest %h after %0d cycles, expected %0b %h %h",
+           what,
+           sa,
+           sa_rd_in_use,
+           sa_rd_next_pn,
+           sa_rd_lowest_pn,
+           waited,
+           in_use,
+           next_pn,
+           lowest_pn
+           ));
+    else if (int'(waited) > worst_state_wait) worst_state_wait = int'(waited);
+  endtask
+
+  task automatic expect_ack(string what);
+    int acks_before;
+    acks_before = acks_seen;
+    while (acks_seen == acks_before && cycle - tok_taken_at <= ACK_LIMIT) @(negedge clk);
+    if (acks_seen == acks_before) fail($sformatf("%s: no acknowledgement in %0d cycles", what, ACK_LIMIT));
+    else if (int'(last_ack_at - tok_taken_at) > worst_ack_wait)
+      worst_ack_wait = int'(last_ack_at - tok_taken_at);
+  endtask
+
+  // Commits and installs on an idle link, ending with the original state
+  task automatic idle_checks();
+    logic [`ORB_TOK_DATA_W-1:0] d;
+    longint unsigned first;
+    longint unsigned other;
+    for (int sa = 20; sa < 20 + 4 * NUM_SC_USED; sa++) begin
+      first = sa_first_pn[sa];
+      other = first + 64'h0000_0001_0000_0100 + 64'($urandom % 1000);
+      expect_state("configured", sa, 1'b1, first, first);
+
+      // Install with another PN, then the original one
+      send_token(`ORB_TOK_SA_INVAL, sa, '0, 1'b1);
+      expect_ack("not-valid token");
+      expect_state("not valid", sa, 1'b0, first, first);
+      d = '0;
+      d[63:0] = other;
+      send_token(`ORB_TOK_SA_VALID, sa, d, 1'b1);
+      expect_ack("valid token");
+      expect_state("installed", sa, 1'b1, other, other);
+
+      // Commit a lowest PN above it
+      d[63:0] = other + 64'd7;
+      send_token(`ORB_TOK_LOWPN, sa, d);
+      expect_state("lowest PN commit", sa, 1'b1, other, other + 64'd7);
+
+      send_token(`ORB_TOK_SA_INVAL, sa, '0, 1'b1);
+      expect_ack("not-valid token");
+      d[63:0] = first;
+      send_token(`ORB_TOK_SA_VALID, sa, d, 1'b1);
+      expect_ack("valid token");
+      expect_state("reinstalled", sa, 1'b1, first, first);
+    end
+    $display("idle link: state read after at most %0d cycles, acknowledgement after %0d",
+             worst_state_wait, worst_ack_wait);
   endtask
 
   task automatic configure();
@@ -512,6 +604,7 @@ module tb_irx_top;
     repeat (300) @(posedge clk);
     init_busy <= 1'b0;
     configure();
+    if (scen == "idle") idle_checks();
     repeat (10) @(posedge clk);
     @(negedge clk);
     sending = 1'b1;
