@@ -62,6 +62,7 @@ module orb_etx #(
 
   wire                           front_adv;
   wire                           back_adv;
+  wire                           back_adv_next;
 
   // Input stage outputs
   wire                           in_valid;
@@ -226,6 +227,9 @@ module orb_etx #(
       .clk          (clk),
       .rst          (rst),
       .front_adv    (front_adv),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .front_adv_next(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_valid     (sa_valid),
       .in_data      (sa_data),
       .in_sop       (sa_sop),
@@ -258,7 +262,7 @@ module orb_etx #(
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
-      .adv          (back_adv),
+      .adv_next         (back_adv_next),
       .in_valid     (fr_valid),
       .in_data      (fr_data),
       .in_sop       (fr_sop),
@@ -286,6 +290,7 @@ module orb_etx #(
       .clk         (clk),
       .rst         (rst),
       .adv         (back_adv),
+      .adv_next    (back_adv_next),
       .in_valid    (gcm_valid),
       .in_data     (gcm_data),
       .in_sop      (gcm_user[0+:NUM_SEG]),

@@ -57,6 +57,7 @@ module orb_irx #(
   localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1;
 
   wire adv;
+  wire adv_next;
   wire front_adv_next;
 
   // Input stage
@@ -245,6 +246,7 @@ module orb_irx #(
       .clk            (clk),
       .rst            (rst),
       .adv            (adv),
+      .adv_next       (adv_next),
       .p_valid        (p_valid),
       .p_data         (p_data),
       .p_sop          (p_sop),
@@ -293,7 +295,7 @@ module orb_irx #(
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
-      .adv          (adv),
+      .adv_next         (adv_next),
       .in_valid     (g_in_valid),
       .in_data      (g_in_data),
       .in_sop       (g_in_sop),

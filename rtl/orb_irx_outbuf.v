@@ -8,6 +8,7 @@ module orb_irx_outbuf #(
     input  wire                            clk,
     input  wire                            rst,
     output reg                             adv,
+    output wire                            adv_next,
     input  wire                            in_valid,
     input  wire [         128*NUM_SEG-1:0] in_data,
     input  wire [             NUM_SEG-1:0] in_sop,
@@ -37,6 +38,7 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [2:0] count_next = count + {2'd0, push} - {2'd0, pop};
   assign overflow = push && !pop && (count == DEPTH);
+  assign adv_next = count_next <= 3'd2;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -48,7 +50,7 @@ module orb_irx_outbuf #(
       if (push) wr_ptr <= wr_ptr + 2'd1;
       if (pop) rd_ptr <= rd_ptr + 2'd1;
       count <= count_next;
-      adv   <= count_next <= 3'd2;
+      adv   <= adv_next;
     end
   end
 
