@@ -104,8 +104,9 @@ the selection stage pulse ``tok_ack_valid`` with ``tok_ack_src`` equal to the
 token's ``SRC`` in the cycle it applies the token. Each source has at most one
 acknowledged token in flight per direction.
 
-The validator applies ``LOWPN`` at its pre-check and parks it at the final
-stage while a frame of the same SA is open there (design review R8).
+The validator applies ``LOWPN`` at its pre-check and parks it at the
+evaluate stage while a frame of the same SA is open there (design review R8).
+See `Ingress replay stages`_.
 
 Key store ports
 ---------------
@@ -159,7 +160,12 @@ The install engine sends ``SA_INVAL`` with ``ACK`` set, waits for the
 acknowledgement, then for an in-flight count of zero, writes every memory
 copy and sends ``SA_VALID`` with ``inst_pn`` as data. ``inst_ready`` is given
 in the cycle the ``SA_INVAL`` token is accepted, so that the install
-command's write response follows the commit rule.
+command's write response follows the commit rule. The engine copies
+``inst_slot``, ``inst_k256``, ``inst_key``, ``inst_salt``, ``inst_ssci`` and
+``inst_pn`` when it takes the command, so the staging registers can change
+while the install waits for its drain. The key store itself never waits for
+a frame. The acknowledgement arrives when the selection stage applies the
+token, and the in-flight counts fall as frames retire.
 
 Statistics records
 ------------------
@@ -198,6 +204,56 @@ frame that the input stage ends because a ``sop`` arrived inside it (at most
 one a cycle). ``orb_regs`` takes these as ``etx_sa_rd_exhausted`` and
 ``etx_cut_evt``.
 
+Egress front
+------------
+
+The front of egress is ``orb_etx_input``, ``orb_etx_classifier`` and
+``orb_tx_sa``. All three hold under ``front_adv``, the framer's front enable,
+and pass the beat with its sideband, ``live`` (the segments of the beat that
+belong to this cycle) and the token it carries.
+
+``orb_etx_input`` takes every beat and token into a register that has no
+enable, marks the live segments and the starts that cut an open frame, numbers
+the sub-beats of each beat and writes the result into an 8-entry queue.
+``s_etx_ready`` and ``tok_ready`` come from one registered credit, which is
+high while the queue and the stages ahead of it can still take two entries. A
+beat accepted in cycle ``t`` is on the stage output in cycle ``t + 5`` when
+``front_adv`` stays high.
+
+A queue entry leaves as one or more sub-beats, each with at most ``MAX_SOF``
+starts and ``MAX_SOF`` ends. A sub-beat ends before a start only, so no frame
+is split inside a beat. A token rides on the first sub-beat of the first
+entry after it, or alone on a bubble (``out_valid`` with no live segment), so
+it never waits for a frame.
+
+When a ``sop`` arrives inside an open frame, its segment is sent twice. It
+first closes the open frame at the end of one sub-beat, with ``eop``, ``err``
+and ``empty`` 15 set and ``sop`` clear, so the one byte left is the new
+frame's first byte. It then starts the new frame in the next sub-beat. The
+cut frame therefore ends in the segment position right after its last
+segment, as the framer's SL window expects. ``cut_evt`` pulses in the cycle
+after that sub-beat advances.
+
+``orb_etx_classifier`` has a header, a match and a pick stage. A ``RULE`` or
+``PORT`` token is written into the table as it enters the header stage, so
+the frames of its own beat see it. The match stage keeps the action and SecY
+of every rule and the port default with the hit vector, so a later write
+cannot reach a frame that has already been compared. The lowest hit is found
+with a prefix OR and read through a one-hot select.
+
+``orb_tx_sa`` reads the policy, then the SA state, then allocates. The state
+read takes the table only. The allocation stage forwards the writes of the
+beat directly ahead (the only writes that the read missed) and its own token,
+and adds 0, 1 and 2 to that base in parallel, so two starts of one SA never
+wait for a chain of adders. Transmit SA tokens are applied and acknowledged in
+the allocation stage, ahead of the frames of their beat.
+
+Each transmit SA holds ``nextPN`` (64 bits), an in-use bit and an exhausted
+bit. An allocation of the last PN (2^32-1, or 2^64-1 with XPN) sets the
+exhausted bit and leaves ``nextPN`` at that PN. ``SA_VALID`` clears the bit
+and loads ``nextPN``. ``sa_rd_exhausted`` and ``sa_rd_next_pn`` read these two
+fields.
+
 GCM core
 --------
 
@@ -210,6 +266,20 @@ hold domain (the validator on ingress, the framer and the tail on egress)
 drives ``adv_next`` from registers through a few gates and keeps its own
 ``adv`` register, and every other unit of the domain that needs a large
 fanout takes ``adv_next`` in the same way.
+
+The copies have no reset and load ``adv_next`` in every cycle, reset
+included, so the enable of a cycle is always the ``adv_next`` of the cycle
+before. An owner that resets its own ``adv`` register must hold ``adv_next``
+at that register's reset value while ``rst`` is high. Inside the core, the
+keystream farm, GHASH, the multipliers, every delay stage and every AES round
+register their own copies in the same way.
+
+Reset clears every control bit in flight in the core: the valid bits, the
+``sop``, ``dlast`` and tag marks, the descriptor fields and ``in_user``. No
+beat, tag or user bit that entered before a reset leaves after it, and a beat
+can enter in the first cycle after reset ends. Data, keys, H powers, tags as
+computed and the AES lanes are not reset, because the reset control bits mask
+them.
 
 ================ ======================== ====================================
 Signal           Width                    Meaning
@@ -243,6 +313,60 @@ other frames. GHASH runs on ciphertext, which is ``out_data`` when
 unchanged and get no tag. The IV is ``SCI || PN[31:0]`` for the 32-bit suites
 and ``(SSCI || PN) XOR salt`` for XPN. ``in_data`` bytes outside C are never
 changed.
+
+Egress framer
+-------------
+
+``orb_etx_framer`` turns the beats of ``orb_tx_sa`` into the secured layout
+that ``orb_gcm_core`` takes. It inserts the SecTAG after the addresses, sets
+SL, leaves 16 bytes for the ICV after the secure data, marks ``dlast``, and
+packs the result into beats with at most ``MAX_SOF`` starts, ends and
+``dlast`` segments. ``orb_etx_tail`` later writes each tag into its 16 bytes,
+but only in a beat whose ``out_tag_valid`` is set for that frame (review R3).
+Dropped frames leave no segment and give their record on ``drop_valid``.
+
+The framer has three stages in a row:
+
+* ``orb_etx_scan`` holds the input beats (four in the large build, five in
+  the small one), decides SL from a window of four segments from each start,
+  and plans how many output segments every input segment gives.
+* ``orb_etx_expand`` moves the data into up to three output segments per
+  input segment, with the half-segment shift of the 8-byte SecTAG, and builds
+  the records.
+* ``orb_etx_pack`` writes those segments into a ring (32 entries in the large
+  build, 8 in the small one) and reads the longest prefix that ends at a beat
+  or frame end within the limits.
+
+With the ring empty, the first segment of a frame is valid at the framer
+output five cycles after the cycle in which it was accepted. A start whose
+four-segment window reaches into the next beat also waits for that beat.
+
+Hold domains
+~~~~~~~~~~~~
+
+Every stage holds under an enable that is a register. Each unit that needs the
+enable with a large fanout registers its own copies from the next-cycle value.
+
+=========== ================== ====================== ========================================
+Domain      Enable             Next-cycle value       Rule
+=========== ================== ====================== ========================================
+Front       ``front_adv``      ``front_adv_next``     Buffer count plus this cycle's write is
+                                                      below the depth. This cycle's read is
+                                                      left out, so the value comes from
+                                                      registers through one adder.
+Middle      internal           ``mid_adv_next``       Ring level after this cycle's write and
+                                                      read, plus the segments that the next
+                                                      cycle writes, fits in the ring.
+Back        ``back_adv``       ``adv_next`` of the    Skid count after this cycle's push and
+                               tail                   pop is below four.
+=========== ================== ====================== ========================================
+
+The front domain runs from ``orb_etx_input`` to the framer's buffer. The
+buffer entry at the write pointer is loaded on every front advance, and the
+pointer moves only for a beat with a live segment. The middle domain covers
+the scan register, the expand register and the ring write, which all advance
+together and carry bubbles as beats without ``valid``. The back domain runs
+from the packer read through ``orb_gcm_core`` to the tail.
 
 Egress and ingress parser outputs
 ---------------------------------
@@ -285,6 +409,51 @@ on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
 ``adv`` is high. A token that follows part of an open frame leaves after the
 held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
+
+Ingress replay stages
+---------------------
+
+The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in flops
+and checks replay twice. The pre-check, before the GCM core, recovers the
+XPN upper half and marks a frame late against its view of ``lowestPN``.
+After the core, the frames that end in a beat (one per lane, at most
+``MAX_SOF``) pass three stages.
+
+============= ===============================================================
+Stage         Work
+============= ===============================================================
+Read          Reads the state of each lane's SA, with the write of the
+              write-back stage bypassed. Notes whether the SA is the one of a
+              lane or token in the evaluate stage. Computes ``PN + 1``
+              (saturating) and the upper PN half less one.
+Evaluate      Takes the state from the write-back stage when that holds a
+              write of the same SA, and the read otherwise. Applies the token
+              of the beat, or parks it. Confirms the recovery of the PN,
+              gives each frame its outcome and computes the new state.
+Write-back    Writes the table at the next advance, the token first and
+              then the lanes in order.
+============= ===============================================================
+
+A frame's outcome is known one cycle after the read stage, so the beat
+waits one extra cycle before the records and the strip stage. The second
+lane is judged against every state it can start from (its own read, or
+what lane zero keeps, updates or parks) in parallel with lane zero, and
+lane zero's result only selects among them. The new ``lowestPN`` is taken
+as the largest of the old value, ``nextPN`` less the window and ``PN + 1``
+less the window, by compares that all start in the same cycle.
+
+The pre-check takes the newest of these views of an SA's ``lowestPN``:
+
+#. the token riding the incoming beat,
+#. the youngest token queued between the pre-check and the read stage,
+#. the token in the evaluate stage,
+#. the parked token,
+#. the write-back stage,
+#. the table.
+
+The token mark that rides the GCM core's sideband is reset in the core and
+in the register that takes the core's output, so a token can enter in the
+first cycle after reset.
 
 Ingress front hold domain
 -------------------------
