@@ -55,20 +55,22 @@ module orb_irx_input #(
   localparam [CNT_W-1:0] LIMIT_CNT = SLOTS[CNT_W-1:0];
   localparam [SLOT_W:0] RING = SLOTS[SLOT_W:0];
 
-  // Hold enable copies, one for the ring and its control and one for the
-  // output registers. Keep both so that synthesis does not merge them.
-  (* keep *)reg  adv_reg;
-  (* keep *)reg  adv_out_reg;
+  // Copy the hold enable for the ring and for the output registers. The keep
+  // attribute stops synthesis from merging the copies back into one.
+  reg  adv_reg;
+  reg  adv_out_reg;
   wire adv = adv_reg;
 
+  (* keep *)
   always @(posedge clk) begin
-    if (rst) begin
-      adv_reg <= 1'b0;
-      adv_out_reg <= 1'b0;
-    end else begin
-      adv_reg <= adv_next;
-      adv_out_reg <= adv_next;
-    end
+    if (rst) adv_reg <= 1'b0;
+    else adv_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv_out_reg <= 1'b0;
+    else adv_out_reg <= adv_next;
   end
 
   // Held beats in a ring, read from the head slot onwards

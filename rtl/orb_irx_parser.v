@@ -92,29 +92,43 @@ module orb_irx_parser #(
   localparam P_WINDOW = 7;
   localparam POL_W = 39;
 
-  // Hold enable copies, one per group of stages. Keep them so that
-  // synthesis does not merge them.
-  (* keep *)reg  adv_early_reg;
-  (* keep *)reg  adv_late_reg;
-  (* keep *)reg  adv_cam_reg;
-  (* keep *)reg  adv_table_reg;
-  (* keep *)reg  adv_out_reg;
+  // Copy the hold enable for each group of stages, the SC CAM, the tables and
+  // the outputs. The keep attribute stops synthesis from merging the copies.
+  reg  adv_early_reg;
+  reg  adv_late_reg;
+  reg  adv_cam_reg;
+  reg  adv_table_reg;
+  reg  adv_out_reg;
   wire adv = adv_out_reg;
 
+  (* keep *)
   always @(posedge clk) begin
-    if (rst) begin
-      adv_early_reg <= 1'b0;
-      adv_late_reg  <= 1'b0;
-      adv_cam_reg   <= 1'b0;
-      adv_table_reg <= 1'b0;
-      adv_out_reg   <= 1'b0;
-    end else begin
-      adv_early_reg <= adv_next;
-      adv_late_reg  <= adv_next;
-      adv_cam_reg   <= adv_next;
-      adv_table_reg <= adv_next;
-      adv_out_reg   <= adv_next;
-    end
+    if (rst) adv_early_reg <= 1'b0;
+    else adv_early_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv_late_reg <= 1'b0;
+    else adv_late_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv_cam_reg <= 1'b0;
+    else adv_cam_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv_table_reg <= 1'b0;
+    else adv_table_reg <= adv_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv_out_reg <= 1'b0;
+    else adv_out_reg <= adv_next;
   end
 
   // Pipeline registers
