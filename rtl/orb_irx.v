@@ -295,7 +295,7 @@ module orb_irx #(
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
-      .adv_next         (adv_next),
+      .adv_next     (adv_next),
       .in_valid     (g_in_valid),
       .in_data      (g_in_data),
       .in_sop       (g_in_sop),
