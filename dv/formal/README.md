@@ -31,9 +31,9 @@ after it select rows.
 
 ### Results
 
-`make formal` on the merged design, two runs at a time, took 315 s of wall
-clock (about 190 s for the eight proofs alone) and ended `14 passed, 2
-failed`.
+Before the rewrites of `orb_tx_sa`, `orb_irx_replay` and `orb_etx_input`
+were merged, `make formal` took 315 s of wall clock with two runs at a time
+and ended `14 passed, 2 failed`. Every planted fault was caught.
 
 | Proof | Result | Time |
 |---|---|---|
@@ -46,9 +46,16 @@ failed`.
 | `irx_replay_lanes2` | PASS | 23 s |
 | `irx_replay_lanes1` | PASS | 6 s |
 
-The two read failures are the behaviour listed under known issues in
-`README.md`, which the SA state rules of `doc/interface.rst` no longer allow.
-Every planted fault below was caught.
+On the merged design, `make formal` took 163 s (99 s for the proofs) and
+ended `5 passed, 11 failed`. The key store proofs and their faults pass. The
+`tx_sa` proofs fail on their induction invariants, which still name the old
+allocation stage, while the bounded tasks (`issue32_bmc` to `read64_bmc`,
+depth 12, rules only) pass on the new unit. The `irx_replay` proofs fail on
+the park invariant, because the new unit parks a token one stage after the
+ports, so the harness's event timing has to follow the new read, evaluate
+and write-back stages. The planted faults of both units name lines that the
+rewrites removed. Until the harnesses and fault rows follow the new units,
+those results are open.
 
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
 for it. Each proof watches one SA or slot chosen freely by the solver and
