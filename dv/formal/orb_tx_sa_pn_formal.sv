@@ -29,6 +29,7 @@ module orb_tx_sa_pn_formal #(
 );
 
   localparam integer NUM_SA = 4 * NUM_SECY;
+  localparam integer POL_W = 73;
   localparam [63:0] LAST_PN = XPN ? {64{1'b1}} : {32'd0, {32{1'b1}}};
 
   // Watched SA, arbitrary and constant
@@ -197,41 +198,84 @@ module orb_tx_sa_pn_formal #(
     end
   end
 
-  // Strengthen the induction with the unit's own SA state. The PN of the
-  // watched SA is held in next_pn_reg and copied into al_pn_reg for every lane
-  // of the allocation stage, so both are tied to the last PN issued.
-  wire [64:0] state_pn = dut.next_pn_reg[watch];
+  // Strengthen the induction with the unit's own SA state. The table row of
+  // the watched SA is read into the allocation stage and brought up to date
+  // there by the writes of the beat ahead, so that forwarded value is tied to
+  // the table, and the table to the last PN issued.
+  wire [63:0] state_pn = dut.next_pn_reg[watch*64+:64];
   wire state_in_use = dut.in_use_reg[watch];
-  wire [`ORB_SA_W-1:0] rd_tok_sa = dut.rd_tok_reg[`ORB_T_INDEX];
-  wire [`ORB_SA_W-1:0] pol_tok_sa = dut.pol_tok_reg[`ORB_T_INDEX];
-  wire rd_install = dut.rd_tok_reg[`ORB_T_VALID] && dut.rd_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID &&
-      rd_tok_sa == watch;
-  wire pol_install = dut.pol_tok_reg[`ORB_T_VALID] && dut.pol_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID &&
-      pol_tok_sa == watch;
-  reg al_pn_ok;
-  reg al_in_use;
+  wire state_exhausted = dut.exhausted_reg[watch];
+  wire [`ORB_SECY_W-1:0] watch_secy = watch[2+:`ORB_SECY_W];
+
+  // Install tokens of the watched SA still in the pipeline
+  wire pol_install = dut.pol_tok_reg[`ORB_T_VALID] &&
+      dut.pol_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID && dut.pol_tok_reg[`ORB_T_INDEX] == watch;
+  wire rd_install = dut.rd_tok_reg[`ORB_T_VALID] &&
+      dut.rd_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID && dut.rd_tok_reg[`ORB_T_INDEX] == watch;
+  wire al_install = dut.al_valid_reg && dut.al_tok_reg[`ORB_T_VALID] &&
+      dut.al_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID && dut.al_tok_reg[`ORB_T_INDEX] == watch;
+  wire pending = pol_install || rd_install || al_install;
+  wire [63:0] pol_pn = dut.pol_tok_reg[16+:64];
+  wire [63:0] rd_pn = dut.rd_tok_reg[16+:64];
+  wire [63:0] al_pn = dut.al_tok_reg[16+:64];
+
+  // Allocation stage lanes of the watched SA, before the own token
+  reg fwd_ok;
+  reg pol_ok;
+  reg [63:0] fwd_pn;
+  reg fwd_in_use;
+  reg fwd_exhausted;
   integer al_lane;
+  integer fw_lane;
   always @(*) begin
-    al_pn_ok  = 1'b1;
-    al_in_use = 1'b0;
+    fwd_ok = 1'b1;
+    pol_ok = 1'b1;
     for (al_lane = 0; al_lane < MAX_SOF; al_lane = al_lane + 1) begin
+      fwd_pn = dut.al_pn_reg[al_lane*64+:64];
+      fwd_in_use = dut.al_in_use_reg[al_lane];
+      fwd_exhausted = dut.al_exhausted_reg[al_lane];
+      if (dut.fw_tok_reg && dut.fw_tok_sa_reg == watch) begin
+        fwd_in_use = dut.fw_tok_setpn_reg;
+        if (dut.fw_tok_setpn_reg) begin
+          fwd_exhausted = 1'b0;
+          fwd_pn = dut.fw_tok_pn_reg;
+        end
+      end
+      for (fw_lane = 0; fw_lane < MAX_SOF; fw_lane = fw_lane + 1) begin
+        if (dut.fw_alloc_reg[fw_lane] && dut.fw_sa_reg[fw_lane*`ORB_SA_W+:`ORB_SA_W] == watch) begin
+          fwd_exhausted = dut.fw_exhausted_reg[fw_lane];
+          fwd_pn = dut.fw_pn_reg[fw_lane*64+:64];
+        end
+      end
       if (dut.al_valid_reg && dut.al_sa[al_lane*`ORB_SA_W+:`ORB_SA_W] == watch &&
-          dut.al_pn_reg[al_lane*65+:65] != state_pn)
-        al_pn_ok = 1'b0;
-      if (dut.al_valid_reg && dut.al_sa[al_lane*`ORB_SA_W+:`ORB_SA_W] == watch &&
-          dut.al_in_use_reg[al_lane])
-        al_in_use = 1'b1;
+          (fwd_pn != state_pn || fwd_in_use != state_in_use || fwd_exhausted != state_exhausted))
+        fwd_ok = 1'b0;
+      if (dut.al_valid_reg && dut.al_secy_reg[al_lane*`ORB_SECY_W+:`ORB_SECY_W] == watch_secy &&
+          dut.al_pol_reg[al_lane*POL_W] && dut.al_pol_reg[al_lane*POL_W+8] != XPN[0])
+        pol_ok = 1'b0;
+      if (dut.rd_valid_reg && dut.rd_secy_reg[al_lane*`ORB_SECY_W+:`ORB_SECY_W] == watch_secy &&
+          dut.rd_pol_reg[al_lane*POL_W] && dut.rd_pol_reg[al_lane*POL_W+8] != XPN[0])
+        pol_ok = 1'b0;
     end
+    if (dut.policy_reg[watch_secy*POL_W] && dut.policy_reg[watch_secy*POL_W+8] != XPN[0])
+      pol_ok = 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst && INVARIANTS) begin
-      assert (al_pn_ok);
-      assert (!chain_have || state_pn > {1'b0, chain_pn});
+      assert (fwd_ok);
+      assert (pol_ok);
+      assert (state_pn <= LAST_PN);
       assert (!chain_have || installed_reg);
-      assert (!(chain_have || state_in_use || al_in_use) || !(rd_install || pol_install));
-      assert (installed_reg || !(state_in_use || al_in_use || rd_install || pol_install));
-      assert (!(rd_install && pol_install));
+      assert (!chain_have || state_pn > chain_pn || (state_exhausted && state_pn == chain_pn));
+      assert (!state_exhausted || state_pn == LAST_PN);
+      assert (installed_reg || !(state_in_use || state_exhausted || pending || state_pn != 64'd0));
+      assert (!pending || !(chain_have || state_in_use || state_exhausted || state_pn != 64'd0));
+      assert (pol_install + rd_install + al_install <= 1);
+      assert (!pol_install || (pol_pn != 64'd0 && pol_pn <= LAST_PN));
+      assert (!rd_install || (rd_pn != 64'd0 && rd_pn <= LAST_PN));
+      assert (!al_install || (al_pn != 64'd0 && al_pn <= LAST_PN));
+      if (READ && read_primed_reg) assert (sa_rd_next_pn <= state_pn);
     end
   end
 
