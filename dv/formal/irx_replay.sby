@@ -1,8 +1,8 @@
 [tasks]
-lanes2 prove model2
-lanes1 prove model1
-lanes2_bmc bmc model2
-lanes1_bmc bmc model1
+lanes2 prove
+lanes1 prove
+lanes2_bmc bmc
+lanes1_bmc bmc
 
 [options]
 prove: mode prove
@@ -14,8 +14,10 @@ bmc: depth 10
 smtbmc bitwuzla
 
 [script]
-model2: read_slang -I . -G MAX_SOF=2 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
-model1: read_slang -I . -G MAX_SOF=1 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
+lanes2: read_slang -I . -G MAX_SOF=2 -G INVARIANTS=1 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
+lanes1: read_slang -I . -G MAX_SOF=1 -G INVARIANTS=1 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
+lanes2_bmc: read_slang -I . -G MAX_SOF=2 -G INVARIANTS=0 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
+lanes1_bmc: read_slang -I . -G MAX_SOF=1 -G INVARIANTS=0 orb_irx_replay.v orb_irx_replay_formal.sv --top orb_irx_replay_formal
 prep -top orb_irx_replay_formal
 
 [files]

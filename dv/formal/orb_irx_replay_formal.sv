@@ -3,8 +3,9 @@
 `include "orb_macsec_defs.vh"
 
 module orb_irx_replay_formal #(
-    parameter integer NUM_RXSA = 4,
-    parameter integer MAX_SOF  = 2
+    parameter integer NUM_RXSA   = 4,
+    parameter integer MAX_SOF    = 2,
+    parameter integer INVARIANTS = 1
 ) (
     input wire                         clk,
     input wire                         adv,
@@ -29,6 +30,8 @@ module orb_irx_replay_formal #(
     input wire [       MAX_SOF*32-1:0] lane_window,
     input wire [MAX_SOF*`ORB_SA_W-1:0] pre_sa
 );
+
+  localparam integer IDX_W = (NUM_RXSA > 1) ? $clog2(NUM_RXSA) : 1;
 
   // Reset in the first cycle
   reg rst = 1'b1;
@@ -138,9 +141,52 @@ module orb_irx_replay_formal #(
         frame_ok = 1'b1;
     end
   end
-  wire commit = (tok_valid && tok_sa == watch) || (close && park_valid && park_sa == watch);
+  wire tok_watch = tok_valid && tok_sa == watch;
 
-  // Line the events up with the read port, which trails the state by a cycle
+  // Carry the events of a beat through the evaluate and write-back stages,
+  // where the token parks or is released against the frame closing there
+  reg eval_frame_reg;
+  reg eval_tok_reg;
+  reg eval_close_reg;
+  reg eval_keep_reg;
+  reg eval_open_replay_reg;
+  reg [`ORB_SA_W-1:0] eval_open_sa_reg;
+  reg wb_frame_reg;
+  reg wb_commit_reg;
+  wire release_watch = eval_close_reg && park_valid && park_sa == watch;
+  always @(posedge clk) begin
+    if (rst) begin
+      eval_frame_reg <= 1'b0;
+      eval_tok_reg   <= 1'b0;
+      eval_close_reg <= 1'b0;
+      eval_keep_reg  <= 1'b0;
+      wb_frame_reg   <= 1'b0;
+      wb_commit_reg  <= 1'b0;
+    end else if (adv) begin
+      eval_frame_reg <= frame_ok;
+      eval_tok_reg   <= tok_watch;
+      eval_close_reg <= close;
+      eval_keep_reg  <= keep_reg;
+      wb_frame_reg   <= eval_frame_reg;
+      wb_commit_reg  <= eval_tok_reg || release_watch;
+    end
+  end
+
+  reg advanced_reg;
+  always @(posedge clk) begin
+    if (rst) advanced_reg <= 1'b0;
+    else if (adv) advanced_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      eval_open_replay_reg <= open_replay;
+      eval_open_sa_reg     <= open_sa;
+    end
+  end
+
+  // Line the table writes up with the read port, which trails the table by a
+  // cycle
   reg frame_d1_reg;
   reg frame_d2_reg;
   reg commit_d1_reg;
@@ -154,8 +200,8 @@ module orb_irx_replay_formal #(
     end else if (primed_reg != 2'd3) begin
       primed_reg <= primed_reg + 2'd1;
     end
-    frame_d1_reg  <= adv && frame_ok;
-    commit_d1_reg <= adv && commit;
+    frame_d1_reg  <= adv && wb_frame_reg;
+    commit_d1_reg <= adv && wb_commit_reg;
     frame_d2_reg  <= frame_d1_reg;
     commit_d2_reg <= commit_d1_reg;
     low_prev_reg  <= sa_rd_lowest_pn;
@@ -172,11 +218,87 @@ module orb_irx_replay_formal #(
     end
   end
 
-  // A parked token belongs to the frame still open
+  // A parked token belongs to the frame still open at the evaluate stage
   always @(posedge clk) begin
     if (!rst && park_valid) begin
-      assert (keep_reg);
-      assert (park_sa == keep_sa_reg);
+      assert (eval_keep_reg);
+      assert (eval_open_replay_reg);
+      assert (park_sa == eval_open_sa_reg);
+    end
+  end
+
+  // Strengthen the induction with the unit's own stages. Every SA in flight
+  // is within the table, the frame closing at the evaluate stage is the open
+  // one, and the state a lane of the watched SA starts from is the table row
+  // with the pending write-back applied.
+  wire [63:0] table_low = dut.low_mem[watch[IDX_W-1:0]];
+  wire [63:0] table_next = dut.next_mem[watch[IDX_W-1:0]];
+  reg [63:0] after_low;
+  reg [63:0] after_next;
+  reg stage_ok;
+  reg eval_frame;
+  integer wb_lane;
+  integer st_lane;
+  always @(*) begin
+    after_low  = table_low;
+    after_next = table_next;
+    if (dut.wb_tok_reg && dut.wb_tok_sa_reg == watch) begin
+      after_low = dut.wb_tok_pn_reg;
+      if (dut.wb_tok_set_next_reg) after_next = dut.wb_tok_pn_reg;
+    end
+    for (wb_lane = 0; wb_lane < MAX_SOF; wb_lane = wb_lane + 1) begin
+      if (dut.wb_write_reg[wb_lane] && dut.wb_sa_reg[wb_lane*`ORB_SA_W+:`ORB_SA_W] == watch) begin
+        after_low  = dut.wb_state_reg[wb_lane*128+64+:64];
+        after_next = dut.wb_state_reg[wb_lane*128+:64];
+      end
+    end
+    stage_ok = 1'b1;
+    eval_frame = 1'b0;
+    for (st_lane = 0; st_lane < MAX_SOF; st_lane = st_lane + 1) begin
+      if (dut.eval_valid[st_lane] && dut.eval_replay[st_lane] && dut.eval_check[st_lane] &&
+          dut.eval_icv_ok[st_lane] && !dut.eval_in_err[st_lane] && !dut.eval_late[st_lane] &&
+          dut.eval_sa[st_lane*`ORB_SA_W+:`ORB_SA_W] == watch)
+        eval_frame = 1'b1;
+    end
+    if (eval_frame != eval_frame_reg) stage_ok = 1'b0;
+    if (!advanced_reg && (park_valid || dut.eval_tok_reg || dut.eval_valid != {MAX_SOF{1'b0}} ||
+                          dut.wb_tok_reg || dut.wb_write_reg != {MAX_SOF{1'b0}}))
+      stage_ok = 1'b0;
+    if (dut.wb_tok_reg && dut.wb_tok_sa_reg >= NUM_RXSA) stage_ok = 1'b0;
+    if (dut.eval_tok_reg && dut.eval_tok_sa_reg >= NUM_RXSA) stage_ok = 1'b0;
+    if (park_valid && park_sa >= NUM_RXSA) stage_ok = 1'b0;
+    if (eval_tok_reg != (dut.eval_tok_reg && dut.eval_tok_sa_reg == watch)) stage_ok = 1'b0;
+    if (dut.eval_valid[0] && dut.eval_open != eval_close_reg) stage_ok = 1'b0;
+    if (eval_close_reg && !(dut.eval_valid[0] && dut.eval_open)) stage_ok = 1'b0;
+    if (eval_close_reg && dut.eval_sa[0+:`ORB_SA_W] != eval_open_sa_reg) stage_ok = 1'b0;
+    if (eval_close_reg && dut.eval_replay[0] != eval_open_replay_reg) stage_ok = 1'b0;
+    if (advanced_reg && (keep_reg == eval_close_reg || keep_sa_reg != eval_open_sa_reg ||
+                         keep_replay_reg != eval_open_replay_reg))
+      stage_ok = 1'b0;
+    if (advanced_reg &&
+        (dut.eval_open_sa != eval_open_sa_reg || dut.eval_open_replay != eval_open_replay_reg))
+      stage_ok = 1'b0;
+    for (st_lane = 0; st_lane < MAX_SOF; st_lane = st_lane + 1) begin
+      if (dut.wb_write_reg[st_lane] && dut.wb_sa_reg[st_lane*`ORB_SA_W+:`ORB_SA_W] >= NUM_RXSA)
+        stage_ok = 1'b0;
+      if (dut.eval_valid[st_lane] && dut.eval_sa[st_lane*`ORB_SA_W+:`ORB_SA_W] >= NUM_RXSA)
+        stage_ok = 1'b0;
+      if (dut.eval_valid[st_lane] && dut.eval_sa[st_lane*`ORB_SA_W+:`ORB_SA_W] == watch &&
+          dut.base_state[st_lane*128+:128] != {after_low, after_next})
+        stage_ok = 1'b0;
+    end
+  end
+
+  // A pending write-back of the watched SA only moves it for a good frame or
+  // a commit, and only a commit lowers it
+  wire wb_same = after_low == table_low && after_next == table_next;
+  wire wb_rises = after_low >= table_low && after_next >= table_next;
+
+  always @(posedge clk) begin
+    if (!rst && INVARIANTS) begin
+      assert (stage_ok);
+      assert (wb_same || wb_frame_reg || wb_commit_reg);
+      assert (wb_rises || wb_commit_reg);
     end
   end
 
