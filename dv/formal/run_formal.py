@@ -114,20 +114,24 @@ def main():
     os.makedirs(WORK, exist_ok=True)
     start = time.time()
     results = []
+    proof_jobs = []
+    fault_jobs = []
+    # Queue the faults behind the proofs so that no worker waits on the slowest proof
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
         if what in ("proofs", "all"):
-            jobs = [pool.submit(run_proof, row) for name, row in proofs.items() if not only or name in only]
-            results += [job.result() for job in jobs]
-            print(f"formal: proofs took {time.time() - start:.0f} s wall clock", flush=True)
+            proof_jobs = [pool.submit(run_proof, row) for name, row in proofs.items() if not only or name in only]
         if what in ("faults", "all"):
-            middle = time.time()
-            jobs = [
+            fault_jobs = [
                 pool.submit(run_fault, index, row, proofs)
                 for index, row in enumerate(faults)
                 if not only or row[0] in only
             ]
-            results += [job.result() for job in jobs]
-            print(f"formal: planted faults took {time.time() - middle:.0f} s wall clock", flush=True)
+        if proof_jobs:
+            results += [job.result() for job in proof_jobs]
+            print(f"formal: proofs done after {time.time() - start:.0f} s wall clock", flush=True)
+        if fault_jobs:
+            results += [job.result() for job in fault_jobs]
+            print(f"formal: planted faults done after {time.time() - start:.0f} s wall clock", flush=True)
     passed = sum(1 for ok, _ in results if ok)
     failed = len(results) - passed
     for _, line in results:

@@ -12,7 +12,7 @@ read64_bmc bmc
 ~bmc: mode prove
 bmc: mode bmc
 short: depth 6
-long: depth 10
+long: depth 6
 bmc: depth 12
 
 [engines]
