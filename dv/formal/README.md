@@ -22,40 +22,36 @@ after it select rows.
 |---|---|---|---|
 | `tx_sa_issue_pn32` | `orb_tx_sa`, `NUM_SEG` 1, `MAX_SOF` 2, `NUM_SECY` 1 | k-induction, depth 6 | Every PN issued to an SA rises strictly, also between the two starts of one beat, and stays at or below 2^32-1 for a 32-bit suite |
 | `tx_sa_issue_pn64` | as above, XPN SecY | k-induction, depth 6 | As above for XPN, so the PN never wraps past 2^64-1 |
-| `tx_sa_read_pn32` | as above | k-induction, depth 10 | `nextPN` as read never falls and never passes 2^32-1 |
-| `tx_sa_read_pn64` | as above, XPN SecY | k-induction, depth 10 | `nextPN` as read never falls, so it never wraps |
+| `tx_sa_read_pn32` | as above | k-induction, depth 6 | `nextPN` as read never falls and never passes 2^32-1 |
+| `tx_sa_read_pn64` | as above, XPN SecY | k-induction, depth 6 | `nextPN` as read never falls, so it never wraps |
 | `key_store_write` | `orb_key_store` with its install engines, `MAX_SOF` 2, 4 transmit and 8 receive slots, `INFLIGHT_W` 3 | k-induction, depth 8 | No key, salt, SSCI or H power of a slot is written while a frame counted on that slot is in flight, both directions |
 | `key_store_response` | as above | k-induction, depth 14 | A held install offers its `SA_VALID` token at most 12 cycles after its slot has drained and its H powers are ready, and completes in the cycle the token is taken |
-| `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a cycle with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
+| `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a beat with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
 | `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
 
 ### Results
 
-Before the rewrites of `orb_tx_sa`, `orb_irx_replay` and `orb_etx_input`
-were merged, `make formal` took 315 s of wall clock with two runs at a time
-and ended `14 passed, 2 failed`. Every planted fault was caught.
+On the merged design, with the redesigned `orb_tx_sa` and `orb_irx_replay`,
+`make formal` took 208 s of wall clock with two runs at a time and ended
+`16 passed, 0 failed`. Every proof closed by induction, and every planted
+fault was caught.
 
 | Proof | Result | Time |
 |---|---|---|
-| `tx_sa_issue_pn32` | PASS | 33 s |
-| `tx_sa_issue_pn64` | PASS | 31 s |
-| `tx_sa_read_pn32` | FAIL, `nextPN` reads 2^32 after PN 2^32-1 is used | 62 s |
-| `tx_sa_read_pn64` | FAIL, `nextPN` reads 0 after PN 2^64-1 is used | 104 s |
-| `key_store_write` | PASS | 40 s |
-| `key_store_response` | PASS | 72 s |
-| `irx_replay_lanes2` | PASS | 23 s |
-| `irx_replay_lanes1` | PASS | 6 s |
+| `tx_sa_issue_pn32` | PASS | 5 s |
+| `tx_sa_issue_pn64` | PASS | 9 s |
+| `tx_sa_read_pn32` | PASS | 12 s |
+| `tx_sa_read_pn64` | PASS | 10 s |
+| `key_store_write` | PASS | 13 s |
+| `key_store_response` | PASS | 40 s |
+| `irx_replay_lanes2` | PASS | 200 s |
+| `irx_replay_lanes1` | PASS | 17 s |
 
-On the merged design, `make formal` took 163 s (99 s for the proofs) and
-ended `5 passed, 11 failed`. The key store proofs and their faults pass. The
-`tx_sa` proofs fail on their induction invariants, which still name the old
-allocation stage, while the bounded tasks (`issue32_bmc` to `read64_bmc`,
-depth 12, rules only) pass on the new unit. The `irx_replay` proofs fail on
-the park invariant, because the new unit parks a token one stage after the
-ports, so the harness's event timing has to follow the new read, evaluate
-and write-back stages. The planted faults of both units name lines that the
-rewrites removed. Until the harnesses and fault rows follow the new units,
-those results are open.
+The two `tx_sa_read` proofs failed on the unit before its redesign, where
+`nextPN` read 2^32 after PN 2^32-1 was used (2^64 wrapped to 0 for XPN). The
+new unit keeps `nextPN` at the last PN and sets its own exhausted flag.
+`irx_replay_lanes2` takes most of the time, and it is listed first in
+`proofs.tsv` so that the other runs share the second worker.
 
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
 for it. Each proof watches one SA or slot chosen freely by the solver and
@@ -64,6 +60,13 @@ held constant, so it covers every SA of the reduced table.
 The SA state is read through the unit's own state read port
 (`sa_rd_addr` held on the watched SA), so the `tx_sa_read` and `irx_replay`
 proofs see what a register read would return, one cycle after the state.
+
+The replay harness carries the events of each beat through copies of the
+unit's evaluate and write-back stages, which advance with `adv`. A token
+parks at the evaluate stage and is released against the frame that closes
+there, so a release counts as a commit of the beat in the evaluate stage. A
+change of the table is then matched with the events of the beat that the
+write-back stage wrote.
 
 ### Environment
 
@@ -86,25 +89,31 @@ allowed.
 ### Induction invariants
 
 k-induction needs a few invariants that tie the harness to the unit's state.
-They are asserted like the rules, so a wrong one fails the proof.
+They are asserted like the rules, so a wrong one fails the proof. Both units
+read their table a stage ahead and bring the read up to date from the stage
+behind, so the main invariant of each says that a lane of the watched SA
+starts from the table row with the pending write applied. Without it, a
+stall of any length holds a stale read and no depth of induction closes.
 
 | Proof | Internal signals used |
 |---|---|
-| `tx_sa_*` | `next_pn_reg`, `in_use_reg`, `al_pn_reg`, `al_in_use_reg`, `al_valid_reg`, `al_sa`, `pol_tok_reg`, `rd_tok_reg` |
+| `tx_sa_*` | `next_pn_reg`, `in_use_reg`, `exhausted_reg`, `policy_reg`, `pol_tok_reg`, `rd_valid_reg`, `rd_tok_reg`, `rd_secy_reg`, `rd_pol_reg`, `al_valid_reg`, `al_tok_reg`, `al_secy_reg`, `al_pol_reg`, `al_sa`, `al_pn_reg`, `al_in_use_reg`, `al_exhausted_reg`, and the forwarding registers `fw_alloc_reg`, `fw_sa_reg`, `fw_pn_reg`, `fw_exhausted_reg`, `fw_tok_reg`, `fw_tok_setpn_reg`, `fw_tok_sa_reg`, `fw_tok_pn_reg` |
 | `key_store_*` | `gen_dir[*].count_reg`, `sel_valid_reg`, `sel_sa_reg`, `ret_valid_reg`, `ret_sa_reg`, `wr_en_dir`, `wr_addr_dir`, and the engine's `state_reg`, `slot_reg`, `op_reg`, `calc_done_reg` |
-| `irx_replay_*` | none |
+| `irx_replay_*` | `low_mem`, `next_mem`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
 
 When a unit is rewritten, these names are the part of a harness that you
 update. The rules themselves use only ports.
 
 ## Planted faults
 
-Every row of `faults.tsv` is a deliberate test bug. It is planted in a copy
-of the unit under `build/formal/`, never in `rtl/`, to show that its proof
-can fail. The copy runs the bounded (`_bmc`) task of the proof, which has to
-end with a counterexample from reset. The response fault only shows once key
-expansion has ended, more than 150 cycles after reset, so that row runs the
-induction task and counts a failed induction step on the fault's assertion.
+Every row of `faults.tsv` is a deliberate test bug. It is planted in a copy of
+the unit under `build/formal/`, never in `rtl/`, to show that its proof can
+fail. The copy runs the bounded (`_bmc`) task of the proof, which has to end
+with a counterexample from reset. The transmit SA and replay bounded tasks
+leave the induction invariants out, so their counterexample is on a rule. The
+response fault only shows once key expansion has ended, more than 150 cycles
+after reset, so that row runs the induction task and counts a failed induction
+step on the fault's assertion.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
@@ -123,7 +132,8 @@ more than once after a redesign, the row fails and has to be redrawn.
 ## Concurrent assertions
 
 Each rule is also written as concurrent SVA in a checker bound to its unit,
-for simulation:
+for simulation. The checkers are kept with the other bound checkers in
+`dv/checkers/`:
 
 | Checker | Unit | Test it runs in |
 |---|---|---|
