@@ -25,24 +25,55 @@ module orb_irx_replay_update_sva #(
     input logic [                 63:0] next_mem   [NUM_RXSA]
 );
 
-  // Events of this cycle per SA: a good frame, or a commit applied now or
-  // released from the park
+  // Events of a beat per SA at the ports: a good frame or a commit token
   logic [NUM_RXSA-1:0] good_frame;
-  logic [NUM_RXSA-1:0] commit;
+  logic [NUM_RXSA-1:0] tok_commit;
   always_comb begin
     good_frame = '0;
-    commit = '0;
-    if (adv) begin
-      for (int lane = 0; lane < MAX_SOF; lane++) begin
-        if (lane_valid[lane] && lane_replay[lane] && lane_check[lane] && lane_icv_ok[lane] &&
-            !lane_in_err[lane] && !lane_late[lane] &&
-            lane_sa[lane*`ORB_SA_W+:`ORB_SA_W] < NUM_RXSA)
-          good_frame[lane_sa[lane*`ORB_SA_W+:`ORB_SA_W]] = 1'b1;
-      end
-      if (tok_valid && tok_sa < NUM_RXSA) commit[tok_sa] = 1'b1;
-      if (lane_valid[0] && lane_open[0] && park_valid && park_sa < NUM_RXSA) commit[park_sa] = 1'b1;
+    tok_commit = '0;
+    for (int lane = 0; lane < MAX_SOF; lane++) begin
+      if (lane_valid[lane] && lane_replay[lane] && lane_check[lane] && lane_icv_ok[lane] &&
+          !lane_in_err[lane] && !lane_late[lane] &&
+          lane_sa[lane*`ORB_SA_W+:`ORB_SA_W] < NUM_RXSA)
+        good_frame[lane_sa[lane*`ORB_SA_W+:`ORB_SA_W]] = 1'b1;
+    end
+    if (tok_valid && tok_sa < NUM_RXSA) tok_commit[tok_sa] = 1'b1;
+  end
+
+  // Carry the events to the write-back stage. A parked token is released
+  // against the frame that closes at the evaluate stage.
+  logic [NUM_RXSA-1:0] eval_good;
+  logic [NUM_RXSA-1:0] eval_commit;
+  logic eval_close;
+  logic [NUM_RXSA-1:0] release_commit;
+  logic [NUM_RXSA-1:0] wb_good;
+  logic [NUM_RXSA-1:0] wb_commit;
+  always_comb begin
+    release_commit = '0;
+    if (eval_close && park_valid && park_sa < NUM_RXSA) release_commit[park_sa] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eval_good   <= '0;
+      eval_commit <= '0;
+      eval_close  <= 1'b0;
+      wb_good     <= '0;
+      wb_commit   <= '0;
+    end else if (adv) begin
+      eval_good   <= good_frame;
+      eval_commit <= tok_commit;
+      eval_close  <= lane_valid[0] && lane_open[0];
+      wb_good     <= eval_good;
+      wb_commit   <= eval_commit | release_commit;
     end
   end
+
+  // The table is written at an advance from the write-back stage
+  logic [NUM_RXSA-1:0] good_write;
+  logic [NUM_RXSA-1:0] commit_write;
+  assign good_write   = adv ? wb_good : '0;
+  assign commit_write = adv ? wb_commit : '0;
 
   // Compare every SA with its value a cycle ago
   logic [63:0] low_prev[NUM_RXSA];
@@ -55,8 +86,8 @@ module orb_irx_replay_update_sva #(
 
   always_ff @(posedge clk) begin
     primed <= !rst;
-    good_prev <= good_frame;
-    commit_prev <= commit;
+    good_prev <= good_write;
+    commit_prev <= commit_write;
     for (int s = 0; s < NUM_RXSA; s++) begin
       low_prev[s]  <= low_mem[s];
       next_prev[s] <= next_mem[s];

@@ -11,10 +11,10 @@ module orb_tx_sa_pn_sva #(
     input logic                         adv,
     input logic [          MAX_SOF-1:0] alloc,
     input logic [MAX_SOF*`ORB_SA_W-1:0] al_sa,
-    input logic [       MAX_SOF*65-1:0] pn_use,
+    input logic [       MAX_SOF*64-1:0] pn_use,
     input logic [       MAX_SOF*73-1:0] al_pol_reg,
-    input logic                         rd_tok_setpn,
-    input logic [        `ORB_SA_W-1:0] rd_tok_sa,
+    input logic                         al_tok_setpn,
+    input logic [        `ORB_SA_W-1:0] al_tok_sa,
     input logic [        `ORB_SA_W-1:0] sa_rd_addr,
     input logic [                 63:0] sa_rd_next_pn
 );
@@ -30,13 +30,14 @@ module orb_tx_sa_pn_sva #(
     if (rst) begin
       have_last <= '0;
     end else if (adv) begin
+      // Clear on an install before the allocations of its own beat
+      if (al_tok_setpn && al_tok_sa < NUM_SA) have_last[al_tok_sa] <= 1'b0;
       for (int s = 0; s < MAX_SOF; s++) begin
         if (alloc[s]) begin
-          last_pn[al_sa[s*`ORB_SA_W+:`ORB_SA_W]]   <= pn_use[s*65+:64];
+          last_pn[al_sa[s*`ORB_SA_W+:`ORB_SA_W]]   <= pn_use[s*64+:64];
           have_last[al_sa[s*`ORB_SA_W+:`ORB_SA_W]] <= 1'b1;
         end
       end
-      if (rd_tok_setpn && rd_tok_sa < NUM_SA) have_last[rd_tok_sa] <= 1'b0;
     end
   end
 
@@ -55,7 +56,7 @@ module orb_tx_sa_pn_sva #(
     end else begin
       if (read_age != 2'd3) read_age <= read_age + 2'd1;
       install_d1 <= '0;
-      if (adv && rd_tok_setpn && rd_tok_sa < NUM_SA) install_d1[rd_tok_sa] <= 1'b1;
+      if (adv && al_tok_setpn && al_tok_sa < NUM_SA) install_d1[al_tok_sa] <= 1'b1;
       install_d2 <= install_d1;
     end
     read_prev <= sa_rd_next_pn;
@@ -65,12 +66,14 @@ module orb_tx_sa_pn_sva #(
 
   for (genvar s = 0; s < MAX_SOF; s++) begin : gen_lane
     wire [`ORB_SA_W-1:0] sa = al_sa[s*`ORB_SA_W+:`ORB_SA_W];
-    wire [63:0] pn = pn_use[s*65+:64];
+    wire [63:0] pn = pn_use[s*64+:64];
     wire xpn = al_pol_reg[s*73+8];
+    // An install in the same beat restarts the SA ahead of this allocation
+    wire fresh = al_tok_setpn && al_tok_sa == sa;
 
     a_pn_rises :
     assert property (@(posedge clk) disable iff (rst)
-        adv && alloc[s] && have_last[sa] |-> pn > last_pn[sa])
+        adv && alloc[s] && have_last[sa] && !fresh |-> pn > last_pn[sa])
     else $error("%m: SA %0d issued PN %0h after %0h", sa, pn, last_pn[sa]);
 
     a_pn_in_range :
@@ -80,7 +83,7 @@ module orb_tx_sa_pn_sva #(
 
     if (s > 0) begin : gen_chain
       wire [`ORB_SA_W-1:0] sa_before = al_sa[(s-1)*`ORB_SA_W+:`ORB_SA_W];
-      wire [63:0] pn_before = pn_use[(s-1)*65+:64];
+      wire [63:0] pn_before = pn_use[(s-1)*64+:64];
 
       a_pn_rises_in_beat :
       assert property (@(posedge clk) disable iff (rst)
@@ -109,8 +112,8 @@ bind orb_tx_sa orb_tx_sa_pn_sva #(
     .al_sa        (al_sa),
     .pn_use       (pn_use),
     .al_pol_reg   (al_pol_reg),
-    .rd_tok_setpn (rd_tok_setpn),
-    .rd_tok_sa    (rd_tok_sa),
+    .al_tok_setpn (al_tok_setpn),
+    .al_tok_sa    (al_tok_sa),
     .sa_rd_addr   (sa_rd_addr),
     .sa_rd_next_pn(sa_rd_next_pn)
 );
