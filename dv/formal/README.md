@@ -143,3 +143,8 @@ for simulation. The checkers are kept with the other bound checkers in
 
 `run_sva.sh` builds those three tests with the checker added to their
 sources, in their own directories under `build/formal/sva/`, and runs them.
+
+On the merged design, `run_sva.sh` ends `3 passed, 0 failed`. The replay
+checker follows the evaluate and write-back stages in the same way as the
+proof, and it stops `irx_validator_mixed_l` when the input-error fault of
+`faults.tsv` is planted in a copy of the unit.
