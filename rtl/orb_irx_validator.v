@@ -217,8 +217,17 @@ module orb_irx_validator #(
     end
   end
 
+  // Tags and ICVs as they leave the core, observed by the ingress top
+  // testbench trace only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MAX_SOF*128-1:0] a_tag;
+  reg [MAX_SOF*128-1:0] a_icv;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (adv) begin
+      a_tag       <= g_out_tag;
+      a_icv       <= g_out_user[U_ICV+:MAX_SOF*128];
       a_data      <= g_out_data;
       a_user      <= g_out_user[U_ICV-1:0];
       a_strip     <= g_out_user[U_STRIP+:MAX_SOF];
