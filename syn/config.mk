@@ -14,6 +14,9 @@ export SDC_FILE = $(ORB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The replay tables are flops by design and hold up to 32,768 bits each
+export SYNTH_MEMORY_MAX_BITS ?= 65536
+
 # Map adders in yosys
 export ADDER_MAP_FILE =
 
