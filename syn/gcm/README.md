@@ -75,3 +75,37 @@ build).
 
 `adv_next` itself drives 227 copies in the small build and 340 in the large
 one.
+
+## Measured results
+
+The small-build core was synthesized whole with
+`NUM_CORES=2 FILELISTS="rtl/aes.f rtl/gcm.f" scripts/run_synth.sh orb_gcm_core small`
+and timed at the slow corner before placement, with an ideal clock. The
+flow's synthesis step took 80 minutes on a shared machine.
+
+| Block | Build | Cells | Flip-flops | Area (um^2) | Worst setup slack | Logic levels | Worst hold slack |
+|---|---|---|---|---|---|---|---|
+| `orb_gcm_core` | Small | 497,349 | 46,715 | 66,251 | +1,409.7 ps | 22 | +32.6 ps |
+
+The worst setup path runs from the key-length bit of round 12 of the second
+key pipe through the word select and the S-box of round 13 to its word
+register, arriving at 1,071 ps. All 227 enable copies are present in the
+netlist.
+
+The flip-flops divide as follows, counted by instance name in the netlist.
+
+| Part | Flip-flops |
+|---|---|
+| AES key pipes (2) | 15,288 |
+| AES data pipes (2) | 7,536 |
+| Farm glue | 1,993 |
+| Farm sideband delay | 1,247 |
+| GHASH multipliers | 2,602 |
+| GHASH delay lines | 2,594 |
+| GHASH alignment and accumulator | 3,319 |
+| Core delay lines | 11,909 |
+| Enable copies | 227 |
+
+The 560 S-boxes account for about 202,000 cells at 361 cells each, as
+synthesized alone. The logic of the other parts was not measured
+separately.
