@@ -186,8 +186,9 @@ module orb_etx_tail #(
     end
   end
 
-  // Skid buffer and the back advance
-  assign adv_next = skid_next < SKID_SIZE;
+  // Skid buffer and the back advance. The GCM core's enable copies load
+  // adv_next in reset too, so it must match the reset value of adv there.
+  assign adv_next = !rst && (skid_next < SKID_SIZE);
 
   always @(posedge clk) begin
     if (rst) begin

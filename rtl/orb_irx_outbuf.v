@@ -38,7 +38,10 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [2:0] count_next = count + {2'd0, push} - {2'd0, pop};
   assign overflow = push && !pop && (count == DEPTH);
-  assign adv_next = count_next <= 3'd2;
+
+  // Hold adv_next at the reset value of adv, because the GCM core's enable
+  // copies load it in reset too
+  assign adv_next = !rst && (count_next <= 3'd2);
 
   always @(posedge clk) begin
     if (rst) begin
