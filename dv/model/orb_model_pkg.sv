@@ -19,6 +19,7 @@ package orb_model_pkg;
     longint end_cycle;
     int start_seg;
     int id;
+    bit cut;
 
     function orb_frame copy();
       orb_frame other = new();
@@ -28,6 +29,7 @@ package orb_model_pkg;
       other.end_cycle = end_cycle;
       other.start_seg = start_seg;
       other.id = id;
+      other.cut = cut;
       return other;
     endfunction
 
@@ -138,6 +140,8 @@ package orb_model_pkg;
     int sa;
     bit [63:0] pn;
     bytes_t data;
+    bit xpn_wrap;
+    int undefined[$];
     string note;
   endclass
 
@@ -196,6 +200,14 @@ package orb_model_pkg;
   function automatic bytes_t protect_frame(const ref bytes_t plain, input policy_t policy,
                                            input bit [1:0] an, input sa_t sa,
                                            input bit [63:0] pn);
+    return protect_frame_ec(plain, policy, an, sa, pn, policy.conf, policy.conf);
+  endfunction
+
+  // Secure a frame with E and C given apart; E alone selects encryption after the offset
+  function automatic bytes_t protect_frame_ec(const ref bytes_t plain, input policy_t policy,
+                                              input bit [1:0] an, input sa_t sa,
+                                              input bit [63:0] pn, input bit e_bit,
+                                              input bit c_bit);
     bytes_t secured;
     bytes_t aad;
     bytes_t text;
@@ -211,8 +223,8 @@ package orb_model_pkg;
     tci[6] = policy.use_es && !policy.include_sci;
     tci[5] = policy.include_sci;
     tci[4] = policy.use_scb && !policy.include_sci;
-    tci[3] = policy.conf;
-    tci[2] = policy.conf;
+    tci[3] = e_bit;
+    tci[2] = c_bit;
     tci[1:0] = an;
     for (int i = 0; i < 12; i++) secured.push_back(plain[i]);
     put_be(secured, 64'h88E5, 2);
@@ -223,7 +235,7 @@ package orb_model_pkg;
 
     // Split the secure data into clear and encrypted parts
     aad = secured;
-    clear = policy.conf ? offset_bytes(policy.offset) : secure_len;
+    clear = e_bit ? offset_bytes(policy.offset) : secure_len;
     if (clear > secure_len) clear = secure_len;
     for (int i = 0; i < clear; i++) aad.push_back(plain[12+i]);
     for (int i = clear; i < secure_len; i++) text.push_back(plain[12+i]);
@@ -260,6 +272,8 @@ package orb_model_pkg;
     longint unsigned irx_secy_cnt[MAX_SECY][`ORB_IRX_SECY_CNT];
     longint unsigned irx_sc_cnt[MAX_RXSC][`ORB_IRX_SC_CNT];
     longint unsigned irx_sa_cnt[4*MAX_RXSC][`ORB_IRX_SA_CNT];
+
+    longint unsigned cut_frames;
 
     orb_action pending[$];
     int outcome_hits[2][16];
@@ -304,6 +318,7 @@ package orb_model_pkg;
       foreach (irx_secy_cnt[i, j]) irx_secy_cnt[i][j] = 0;
       foreach (irx_sc_cnt[i, j]) irx_sc_cnt[i][j] = 0;
       foreach (irx_sa_cnt[i, j]) irx_sa_cnt[i][j] = 0;
+      cut_frames = 0;
     endfunction
 
     // Queue a change that takes effect after its stamp
@@ -383,9 +398,10 @@ package orb_model_pkg;
       secy_index = port.etx_secy;
     endfunction
 
-    // Egress processing of one plain frame
-    function orb_result egress(orb_frame frame);
+    // Egress processing of one plain frame, or of a frame cut by a sop inside it
+    function orb_result egress(orb_frame input_frame);
       orb_result res = new();
+      orb_frame frame = input_frame;
       bit [1:0] action;
       int index;
       int slot;
@@ -393,6 +409,15 @@ package orb_model_pkg;
       bit [63:0] max_pn;
 
       apply_until(frame.start_cycle);
+
+      // A cut frame ends with one byte of undefined value and err
+      if (frame.cut) begin
+        frame = input_frame.copy();
+        frame.data.push_back(8'h00);
+        frame.err = 1;
+        cut_frames++;
+        res.undefined.push_back(frame.data.size() - 1);
+      end
       res.err = frame.err;
       res.data = frame.data;
       res.sc = -1;
@@ -447,8 +472,13 @@ package orb_model_pkg;
       if (res.pn >= (suite_xpn(policy.suite) ? thr64 : {32'h0, thr32}))
         tx_sa[slot].threshold = 1;
 
-      // Secure and count
+      // Secure and count; the undefined byte of a cut frame moves behind the SecTAG and spoils the ICV
       res.data = protect_frame(frame.data, policy, encoding_an[index], tx_sa[slot], res.pn);
+      if (frame.cut) begin
+        res.undefined.delete();
+        res.undefined.push_back(res.data.size() - 17);
+        for (int i = res.data.size() - 16; i < res.data.size(); i++) res.undefined.push_back(i);
+      end
       if (policy.conf) begin
         res.outcome = `ORB_ETX_ENCRYPTED;
         etx_sc_cnt[index][`ORB_CNT_OUT_PKTS_ENCRYPTED]++;
@@ -485,6 +515,27 @@ package orb_model_pkg;
       line = {line, " secured="};
       foreach (secured[i]) line = {line, $sformatf("%02x", secured[i])};
       $fdisplay(export_fd, "%s", line);
+    endfunction
+
+    // SA state as a snapshot reads it once the changes up to a cycle are applied
+    function void sa_snapshot(bit ingress, int slot, longint cycle, output bit [31:0] state,
+                              output bit [63:0] next_pn, output bit [63:0] lowest_pn);
+      sa_t sa;
+      apply_until(cycle);
+      state = 0;
+      next_pn = 0;
+      lowest_pn = 0;
+      if (slot >= (ingress ? 4 * num_rxsc : 4 * num_secy)) return;
+      sa = ingress ? rx_sa[slot] : tx_sa[slot];
+      state[`ORB_SA_STATE_IN_USE] = sa.in_use;
+      if (ingress) begin
+        next_pn = sa.next_pn[63:0];
+        lowest_pn = sa.lowest_pn;
+      end else begin
+        // An exhausted SA keeps reading its last PN
+        state[`ORB_SA_STATE_EXHAUSTED] = sa.exhausted;
+        next_pn = sa.exhausted ? 64'(sa.next_pn - 65'd1) : sa.next_pn[63:0];
+      end
     endfunction
 
     // Find a valid receive SC by SCI
@@ -613,6 +664,7 @@ package orb_model_pkg;
       if (suite_xpn(policy.suite)) begin
         if (pn[31:0] >= lowest[31:0]) pn[63:32] = lowest[63:32];
         else pn[63:32] = lowest[63:32] + 1;
+        res.xpn_wrap = pn[31:0] < lowest[31:0] && lowest[31:0] >= 32'hFFFF_0000;
       end
       res.pn = pn;
 
@@ -633,7 +685,7 @@ package orb_model_pkg;
 
       // Check the ICV
       for (int i = 0; i < 12 + tag_len; i++) aad.push_back(f[i]);
-      clear = c_bit ? offset_bytes(policy.offset) : secure_len;
+      clear = e_bit ? offset_bytes(policy.offset) : secure_len;
       if (clear > secure_len) clear = secure_len;
       for (int i = 0; i < clear; i++) aad.push_back(f[12+tag_len+i]);
       for (int i = clear; i < secure_len; i++) text.push_back(f[12+tag_len+i]);
@@ -644,7 +696,7 @@ package orb_model_pkg;
                      make_iv(suite_xpn(policy.suite), sci, pn, rx_sa[slot].ssci,
                              rx_sa[slot].salt), aad, text, decrypted, icv);
         for (int i = 0; i < clear; i++) plain.push_back(f[12+tag_len+i]);
-        if (c_bit) foreach (decrypted[i]) plain.push_back(decrypted[i]);
+        if (e_bit) foreach (decrypted[i]) plain.push_back(decrypted[i]);
         else foreach (text[i]) plain.push_back(text[i]);
       end
       if (status != 1) begin
