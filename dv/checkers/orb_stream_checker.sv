@@ -2,7 +2,8 @@
 
 module orb_stream_checker #(
     parameter int NUM_SEG = 8,
-    parameter bit OUTPUT_PORT = 0
+    parameter bit OUTPUT_PORT = 0,
+    parameter bit ALLOW_CUT = 0
 ) (
     input logic clk,
     input logic rst,
@@ -25,10 +26,14 @@ module orb_stream_checker #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic started;
   logic seen_sop_reg;
+  int cut_starts;
 
   // Failures are counted for the testbench, and only the first few reported
   localparam int REPORT_LIMIT = 5;
   int failures = 0;
+
+  // An input that allows it counts each sop inside an open frame as a cut instead
+  int cuts = 0;
 
   // Walk the segments of the beat in wire order
   always_comb begin
@@ -39,8 +44,12 @@ module orb_stream_checker #(
     order_ok = 1'b1;
     empty_ok = 1'b1;
     side_ok = 1'b1;
+    cut_starts = 0;
     for (int k = 0; k < NUM_SEG; k++) begin
-      if (sop[k] && open) order_ok = 1'b0;
+      if (sop[k] && open) begin
+        if (ALLOW_CUT) cut_starts++;
+        else order_ok = 1'b0;
+      end
       if (sop[k]) begin
         open = 1'b1;
         seen = 1'b1;
@@ -66,6 +75,7 @@ module orb_stream_checker #(
       if (valid && ready) begin
         open_reg <= open_after;
         if (sop != '0) seen_sop_reg <= 1'b1;
+        cuts <= cuts + cut_starts;
       end
     end
   end

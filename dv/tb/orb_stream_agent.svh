@@ -82,6 +82,7 @@ class orb_stream_source;
 
   // Cut the next beat from the frame queue
   function void build_beat();
+    bit carried = 0;
     beat_data = 0;
     beat_sop = 0;
     beat_eop = 0;
@@ -99,18 +100,22 @@ class orb_stream_source;
         beat_sop[k] = 1;
         beat_starts.push_back(current);
       end
+      carried = 1;
       count = current.data.size() - current_pos;
       if (count > 16) count = 16;
       for (int b = 0; b < count; b++) beat_data[128*k+8*b+:8] = current.data[current_pos+b];
       current_pos += count;
+      // A cut frame stops without eop, so the next sop falls inside it
       if (current_pos >= current.data.size()) begin
-        beat_eop[k] = 1;
-        beat_empty[4*k+:4] = 4'(16 - count);
-        beat_err[k] = current.err;
+        if (!current.cut) begin
+          beat_eop[k] = 1;
+          beat_empty[4*k+:4] = 4'(16 - count);
+          beat_err[k] = current.err;
+        end
         current = null;
       end
     end
-    beat_valid = (beat_sop != 0) || (beat_eop != 0) || current != null;
+    beat_valid = carried;
   endfunction
 
   function void drive();

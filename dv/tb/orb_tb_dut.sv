@@ -138,7 +138,8 @@ module orb_tb_dut #(
 
   // Bus rules on the four streams
   orb_stream_checker #(
-      .NUM_SEG(NUM_SEG)
+      .NUM_SEG  (NUM_SEG),
+      .ALLOW_CUT(1)
   ) u_s_etx_check (
       .clk(sys.clk),
       .rst(sys.rst),
@@ -198,5 +199,6 @@ module orb_tb_dut #(
   // Bus rule failures for the end of the test
   assign sys.bus_failures = u_s_etx_check.failures + u_m_etx_check.failures +
       u_s_irx_check.failures + u_m_irx_check.failures;
+  assign sys.etx_cuts = u_s_etx_check.cuts;
 
 endmodule

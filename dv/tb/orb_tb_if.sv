@@ -75,6 +75,7 @@ interface orb_sys_if (
   logic rst;
   logic irq;
   int bus_failures;
+  int etx_cuts;
 
   clocking cb @(posedge clk);
     default input #1step;
