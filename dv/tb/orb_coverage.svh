@@ -14,6 +14,11 @@ class orb_coverage;
   int stream;
   int commit_op;
   int in_flight;
+  int validate;
+  int ec;
+  int bad_icv;
+  int corner;
+  int etx_outcome;
 
   // Secured egress frames
   covergroup cg_egress;
@@ -47,6 +52,45 @@ class orb_coverage;
     cp_suite: coverpoint suite {bins value[] = {[0 : 3]};}
     cp_start: coverpoint start_seg {bins segment[] = {[0 : 7]};}
     cp_in_err: coverpoint in_err {bins clean = {0}; bins errored = {1};}
+    cp_validate: coverpoint validate {bins disabled = {0}; bins check = {1}; bins strict = {2};}
+    x_outcome_suite: cross cp_outcome, cp_suite;
+    x_outcome_validate: cross cp_outcome, cp_validate;
+  endgroup
+
+  // Egress frames by outcome
+  covergroup cg_egress_outcome;
+    cp_outcome: coverpoint etx_outcome {
+      bins integrity = {`ORB_ETX_PROTECTED};
+      bins encrypted = {`ORB_ETX_ENCRYPTED};
+      bins untagged = {`ORB_ETX_UNTAGGED};
+      bins eapol = {`ORB_ETX_EAPOL};
+      bins drop_rule = {`ORB_ETX_DROP_RULE};
+      bins drop_no_sa = {`ORB_ETX_DROP_NOSA};
+      bins drop_exhausted = {`ORB_ETX_DROP_EXHAUSTED};
+    }
+  endgroup
+
+  // Received E and C combinations in each validateFrames mode, with good and bad ICVs
+  covergroup cg_ec;
+    cp_ec: coverpoint ec {bins none = {0}; bins c_only = {1}; bins e_only = {2}; bins both = {3};}
+    cp_validate: coverpoint validate {bins disabled = {0}; bins check = {1}; bins strict = {2};}
+    cp_icv: coverpoint bad_icv {bins good = {0}; bins bad = {1};}
+    x_ec_validate_icv: cross cp_ec, cp_validate, cp_icv;
+  endgroup
+
+  // Corner cases of the requirements, each one bin
+  covergroup cg_corner;
+    cp_corner: coverpoint corner {
+      bins xpn_wrap_below_lowest = {0};
+      bins an_switch_in_one_beat = {1};
+      bins exhausted_with_frame_in_flight = {2};
+      bins offset_50_short_data = {3};
+      bins sl_under_48_ingress = {4};
+      bins cut_frame = {5};
+      bins install_output_held = {6};
+      bins install_idle_link = {7};
+      bins three_ends_in_one_beat = {8};
+    }
   endgroup
 
   covergroup cg_generated;
@@ -68,12 +112,23 @@ class orb_coverage;
     x_op_in_flight: cross cp_op, cp_in_flight;
   endgroup
 
+  // Frame starts and ends per beat by stream
+  covergroup cg_beat_stream;
+    cp_stream: coverpoint stream {bins s_etx = {0}; bins m_etx = {1}; bins s_irx = {2}; bins m_irx = {3};}
+    cp_ends: coverpoint ends {bins none = {0}; bins one = {1}; bins two = {2}; bins more = {[3 : 8]};}
+    x_stream_ends: cross cp_stream, cp_ends;
+  endgroup
+
   function new();
     cg_egress = new();
     cg_ingress = new();
     cg_generated = new();
     cg_beat = new();
     cg_commit = new();
+    cg_egress_outcome = new();
+    cg_ec = new();
+    cg_corner = new();
+    cg_beat_stream = new();
   endfunction
 
   function void egress(int suite, int protection, int tag_form, bit short_data, int start_seg);
@@ -85,7 +140,8 @@ class orb_coverage;
     cg_egress.sample();
   endfunction
 
-  function void ingress(int outcome, int suite, int start_seg, bit in_err);
+  function void ingress(int outcome, int suite, int start_seg, bit in_err, int validate);
+    this.validate = validate;
     this.outcome = outcome;
     this.suite = suite;
     this.start_seg = start_seg;
@@ -104,6 +160,25 @@ class orb_coverage;
     this.starts = starts;
     this.ends = ends;
     cg_beat.sample();
+    cg_beat_stream.sample();
+    if (stream != 1 && stream != 3 && ends >= 3) hit(8);
+  endfunction
+
+  function void egress_outcome(int outcome);
+    etx_outcome = outcome;
+    cg_egress_outcome.sample();
+  endfunction
+
+  function void ec_frame(bit e_bit, bit c_bit, int validate, bit bad_icv);
+    this.ec = {e_bit, c_bit};
+    this.validate = validate;
+    this.bad_icv = bad_icv;
+    cg_ec.sample();
+  endfunction
+
+  function void hit(int corner);
+    this.corner = corner;
+    cg_corner.sample();
   endfunction
 
   function void commit(int op);

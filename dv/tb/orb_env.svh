@@ -51,6 +51,10 @@ class orb_env extends orb_stream_hook;
   int irx_out;
   int etx_drops;
   int irx_discards;
+  int cuts_sent;
+  bit irx_log;
+  longint irx_log_in[$];
+  longint irx_log_out[$];
   int latency_max[2];
   int latency_limit_hits[2];
   longint last_progress;
@@ -96,6 +100,7 @@ class orb_env extends orb_stream_hook;
     host.cov = cov;
     errors = 0;
     dump_fd = 0;
+    feeding = 0;
     for (int i = 0; i < 64; i++) begin
       da_pool[i] = {8'h02, 8'(i), 32'($urandom)};
       sa_pool[i] = {8'h0A, 8'(i), 32'($urandom)};
@@ -129,6 +134,7 @@ class orb_env extends orb_stream_hook;
     join_none
     fork
       track_in_flight();
+      model_inputs();
     join_none
   endtask
 
@@ -150,15 +156,36 @@ class orb_env extends orb_stream_hook;
     endcase
   endfunction
 
+  // Input frames wait one cycle for the model, so that a change the host schedules in the
+  // cycle a frame is accepted is in place whichever process runs first
+  orb_frame deferred_frames[$];
+  string deferred_streams[$];
+
+  task model_inputs();
+    forever begin
+      @(sys.cb);
+      while (deferred_frames.size() > 0 && deferred_frames[0].start_cycle < sys.cb.cycle)
+        take_frame(deferred_streams.pop_front(), deferred_frames.pop_front());
+    end
+  endtask
+
   // Scoreboard entry for every stream
   virtual function void frame_event(string stream, orb_frame frame);
-    orb_result res;
     last_progress = sys.cb.cycle;
+    if (stream == "s_etx" || stream == "s_irx") begin
+      deferred_frames.push_back(frame);
+      deferred_streams.push_back(stream);
+    end else take_frame(stream, frame);
+  endfunction
+
+  function void take_frame(string stream, orb_frame frame);
+    orb_result res;
     case (stream)
       "s_etx": begin
         res = model.egress(frame);
         etx_in++;
         cover_egress(res, frame);
+        cover_egress_corners(res, frame);
         if (res.drop) etx_drops++;
         else begin
           etx_expected.push_back(res);
@@ -170,22 +197,27 @@ class orb_env extends orb_stream_hook;
       "s_irx": begin
         res = model.ingress(frame);
         irx_in++;
-        cov.ingress(res.outcome, model.secy[res.secy].suite, frame.start_seg, frame.err);
+        cov.ingress(res.outcome, model.secy[res.secy].suite, frame.start_seg, frame.err,
+                    model.secy[res.secy].validate);
+        if (res.xpn_wrap && (res.outcome == `ORB_IRX_OK || res.outcome == `ORB_IRX_DELAYED)) cov.hit(0);
+        if (res.outcome == `ORB_IRX_OK && frame.data.size() > 15 && frame.data[15] != 0) cov.hit(4);
         irx_expected.push_back(res);
         irx_in_cycle.push_back(frame.start_cycle);
         irx_in_seg.push_back(frame.start_seg);
       end
       "m_etx": begin
+        longint in_cycle;
         etx_out++;
         if (etx_expected.size() == 0) begin
           fail($sformatf("m_etx: extra frame of %0d bytes: %s", frame.data.size(), frame.hex()));
           return;
         end
         res = etx_expected.pop_front();
+        in_cycle = etx_in_cycle[0];
         note_latency(0, frame.start_cycle - etx_in_cycle.pop_front());
-        if (frame.err != res.err || frame.data != res.data)
-          fail($sformatf("m_etx frame %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
-                         etx_out - 1, res.outcome, res.sa, res.pn, res.data.size(), res.err,
+        if (frame.err != res.err || !defined_bytes_match(res, frame.data))
+          fail($sformatf("m_etx frame %0d accepted in cycle %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
+                         etx_out - 1, in_cycle, res.outcome, res.sa, res.pn, res.data.size(), res.err,
                          hex_diff(res.data, frame.data), frame.data.size(), frame.err,
                          hex_diff(frame.data, res.data)));
         if (partner != null) partner.frame_event("link", frame);
@@ -193,6 +225,7 @@ class orb_env extends orb_stream_hook;
       end
       "m_irx": begin
         int in_seg;
+        longint in_cycle;
         irx_out++;
         if (irx_expected.size() == 0) begin
           fail($sformatf("m_irx: extra frame of %0d bytes: %s", frame.data.size(), frame.hex()));
@@ -200,18 +233,23 @@ class orb_env extends orb_stream_hook;
         end
         res = irx_expected.pop_front();
         in_seg = irx_in_seg.pop_front();
+        in_cycle = irx_in_cycle[0];
+        if (irx_log) begin
+          irx_log_in.push_back(irx_in_cycle[0]);
+          irx_log_out.push_back(frame.end_cycle);
+        end
         note_latency(1, frame.start_cycle - irx_in_cycle.pop_front());
         if (res.err) irx_discards++;
         if (frame.start_seg != in_seg)
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
                          frame.start_seg, in_seg));
         if (frame.err != res.err)
-          fail($sformatf("m_irx frame %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes)",
-                         irx_out - 1, res.outcome, res.sc, res.sa, res.pn, res.err, frame.err,
+          fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes)",
+                         irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.err, frame.err,
                          frame.data.size()));
         else if (!res.err && frame.data != res.data)
-          fail($sformatf("m_irx frame %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected %0d bytes %s, seen %0d bytes %s",
-                         irx_out - 1, res.outcome, res.sc, res.sa, res.pn, res.data.size(),
+          fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected %0d bytes %s, seen %0d bytes %s",
+                         irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.data.size(),
                          hex_diff(res.data, frame.data), frame.data.size(),
                          hex_diff(frame.data, res.data)));
         if (partner != null) partner.frame_event("peer_plain", frame);
@@ -236,6 +274,21 @@ class orb_env extends orb_stream_hook;
     $fdisplay(dump_fd, "%s", line);
   endfunction
 
+  // Compare lengths and every byte whose value the model defines
+  function bit defined_bytes_match(orb_result res, const ref bytes_t seen);
+    bytes_t expected;
+    bytes_t compared;
+    if (res.undefined.size() == 0) return seen == res.data;
+    if (seen.size() != res.data.size()) return 0;
+    expected = res.data;
+    compared = seen;
+    foreach (res.undefined[i]) begin
+      expected[res.undefined[i]] = 0;
+      compared[res.undefined[i]] = 0;
+    end
+    return compared == expected;
+  endfunction
+
   // Show a frame from its first byte that differs
   function string hex_diff(const ref bytes_t shown, const ref bytes_t other);
     int first = 0;
@@ -251,6 +304,30 @@ class orb_env extends orb_stream_hook;
     if (cycles > 96) latency_limit_hits[direction]++;
   endfunction
 
+  // Egress outcomes, AN switches inside one beat, exhaustion in flight, cut frames
+  orb_result last_etx_res;
+  longint last_etx_cycle;
+
+  function void cover_egress_corners(orb_result res, orb_frame frame);
+    bit secured = res.outcome == `ORB_ETX_PROTECTED || res.outcome == `ORB_ETX_ENCRYPTED;
+    cov.egress_outcome(res.outcome);
+    if (frame.cut) begin
+      cov.hit(5);
+      cuts_sent++;
+    end
+    if (secured && last_etx_res != null && last_etx_cycle == frame.start_cycle &&
+        last_etx_res.sc == res.sc && last_etx_res.sa != res.sa)
+      cov.hit(1);
+    if (res.outcome == `ORB_ETX_DROP_EXHAUSTED)
+      foreach (etx_expected[i]) if (etx_expected[i].sa == res.sa) cov.hit(2);
+    if (secured) begin
+      policy_t policy = model.secy[res.secy];
+      if (policy.conf && policy.offset == `ORB_OFS_50 && frame.data.size() - 12 < 50) cov.hit(3);
+    end
+    last_etx_res = secured ? res : null;
+    last_etx_cycle = frame.start_cycle;
+  endfunction
+
   function void cover_egress(orb_result res, orb_frame frame);
     policy_t policy;
     if (res.outcome != `ORB_ETX_PROTECTED && res.outcome != `ORB_ETX_ENCRYPTED) return;
@@ -264,7 +341,7 @@ class orb_env extends orb_stream_hook;
   task drain(int quiet_limit = 3000);
     last_progress = sys.cb.cycle;
     while (!etx_source.idle() || !irx_source.idle() || etx_expected.size() > 0 ||
-           irx_expected.size() > 0) begin
+           irx_expected.size() > 0 || deferred_frames.size() > 0) begin
       @(sys.cb);
       if (sys.cb.cycle - last_progress > quiet_limit) begin
         fail($sformatf("no progress for %0d cycles: %0d egress and %0d ingress frames outstanding, sources idle %0d %0d",
@@ -463,6 +540,66 @@ class orb_env extends orb_stream_hook;
     return frame;
   endfunction
 
+  // Secured frame with an SCI and E and C chosen apart, optionally with a damaged ICV
+  function orb_frame make_secured_ec(int sc, bit [1:0] an, int len, bit e_bit, bit c_bit,
+                                     bit bad_icv);
+    orb_frame plain = make_plain(len, sc);
+    orb_frame frame = new();
+    policy_t policy = secy_cfg[rxsc_cfg[sc].secy];
+    int slot = 4 * sc + an;
+    bit [63:0] pn = peer_pn[slot];
+    peer_pn[slot] = pn + 1;
+    policy.include_sci = 1;
+    policy.use_es = 0;
+    policy.use_scb = 0;
+    policy.sci = rxsc_cfg[sc].sci;
+    frame.data = protect_frame_ec(plain.data, policy, an, rx_keys[slot], pn, e_bit, c_bit);
+    if (bad_icv) begin
+      int at = frame.data.size() - 1 - $urandom_range(15);
+      frame.data[at] ^= 8'h01;
+    end
+    cov.ec_frame(e_bit, c_bit, policy.validate, bad_icv);
+    return frame;
+  endfunction
+
+  // Keep both sources full with frames of a range of SecYs and SCs until told to stop
+  bit feeding;
+  int feed_first;
+  int feed_count;
+  int feed_max_len;
+  int feed_error_percent;
+
+  task start_feeding(int first, int count, int max_len, int error_percent = 0);
+    feed_first = first;
+    feed_count = count;
+    feed_max_len = max_len;
+    feed_error_percent = error_percent;
+    if (feeding) return;
+    feeding = 1;
+    fork
+      while (feeding) begin
+        while (etx_source.queue.size() < 6)
+          etx_source.push(make_plain(random_length(feed_max_len),
+                                     feed_first + $urandom_range(feed_count - 1),
+                                     $urandom_range(5) == 0, $urandom_range(60) == 0));
+        while (irx_source.queue.size() < 6) begin
+          int sc = feed_first + $urandom_range(feed_count - 1);
+          irx_kind_t kind = IRX_GOOD;
+          bit [1:0] an = tx_an[sc];
+          if ($urandom_range(99) < feed_error_percent) kind = irx_kind_t'($urandom_range(IRX_KIND_COUNT - 1));
+          if (kind == IRX_NO_SA) an = unused_an(sc);
+          irx_source.push(make_secured(sc, an, random_length(feed_max_len), kind));
+        end
+        @(sys.cb);
+      end
+    join_none
+  endtask
+
+  task stop_feeding();
+    feeding = 0;
+    @(sys.cb);
+  endtask
+
   // Pick an AN with no SA installed for the not-in-use cases
   function bit [1:0] unused_an(int sc);
     for (int an = 0; an < 4; an++) if (!rx_installed[4*sc+an]) return 2'(an);
@@ -496,6 +633,8 @@ class orb_env extends orb_stream_hook;
   task reset_engine(int cycles);
     sys.set_reset(1);
     repeat (cycles) @(sys.cb);
+    deferred_frames.delete();
+    deferred_streams.delete();
     etx_expected.delete();
     etx_in_cycle.delete();
     irx_expected.delete();

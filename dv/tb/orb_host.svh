@@ -9,10 +9,15 @@ class orb_axil_master;
   int errors;
   longint last_accept;
   longint last_response;
+  longint last_read_accept;
   bit [1:0] last_bresp;
   bit [1:0] last_rresp;
   bit expect_error;
   bit trace;
+
+  // Change that takes effect in the cycle the next write is accepted, scheduled as it is accepted
+  orb_secy_model model;
+  orb_action accept_action;
 
   function new(virtual orb_axil_if vif);
     this.vif = vif;
@@ -61,6 +66,11 @@ class orb_axil_master;
     vif.cb.awvalid <= 0;
     vif.cb.wvalid <= 0;
     accept_cycle = vif.cb.cycle;
+    if (accept_action != null) begin
+      accept_action.stamp = accept_cycle;
+      model.schedule(accept_action);
+      accept_action = null;
+    end
 
     // Wait for the response
     do begin
@@ -102,6 +112,7 @@ class orb_axil_master;
     end while (vif.cb.arready !== 1'b1);
     vif.cb.arvalid <= 0;
     start_cycle = vif.cb.cycle;
+    last_read_accept = start_cycle;
     do begin
       @(vif.cb);
       if (vif.cb.cycle - start_cycle > 64) $fatal(1, "FAIL: read of %h not answered within 64 cycles", addr);
@@ -136,6 +147,7 @@ class orb_host;
     this.sys = sys;
     this.axil = axil;
     this.model = model;
+    axil.model = model;
     errors = 0;
     install_max_cycles = 0;
     install_count = 0;
@@ -264,11 +276,12 @@ class orb_host;
     word[`ORB_RXSC_CTRL_SECY] = rxsc.secy;
     axil.write_simple(`ORB_REG_RXSC_CTRL, word);
     write64(`ORB_REG_RXSC_SCI_LO, `ORB_REG_RXSC_SCI_HI, rxsc.sci);
-    commit(`ORB_TOK_RXSC, index, accept_cycle, response_cycle);
+
+    // Frames in flight during the drain are modelled as they arrive, so the SC goes off at acceptance
     off_action.kind = ACT_RXSC_OFF;
     off_action.index = index;
-    off_action.stamp = accept_cycle;
-    model.schedule(off_action);
+    axil.accept_action = off_action;
+    commit(`ORB_TOK_RXSC, index, accept_cycle, response_cycle);
     action.kind = ACT_RXSC;
     action.index = index;
     action.rxsc = rxsc;
@@ -304,20 +317,30 @@ class orb_host;
   // Install a key into an idle slot and wait for INSTALL_DONE
   task install(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
                output int cycles);
-    bit [15:0] base = ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
-    int done_bit = ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE;
-    bit [31:0] word;
     longint accept_cycle;
-    longint response_cycle;
-    orb_action inval = new();
-    orb_action valid = new();
+    install_begin(ingress, slot, sa, pn, accept_cycle);
+    install_end(ingress, slot, sa, pn, accept_cycle, cycles);
+  endtask
 
-    // Stage key, salt, SSCI and PN
+  // Write key, salt, SSCI and initial PN to the staging registers of one direction
+  task stage_key(input bit ingress, input sa_t sa, input bit [63:0] pn);
+    bit [15:0] base = ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
     for (int i = 0; i < 8; i++) axil.write_simple(base + `ORB_INST_KEY0 + 16'(4 * i), sa.key[255-32*i-:32]);
     for (int i = 0; i < 3; i++) axil.write_simple(base + `ORB_INST_SALT0 + 16'(4 * i), sa.salt[95-32*i-:32]);
     axil.write_simple(base + `ORB_INST_SSCI, sa.ssci);
     axil.write_simple(base + `ORB_INST_PN_LO, pn[31:0]);
     axil.write_simple(base + `ORB_INST_PN_HI, pn[63:32]);
+  endtask
+
+  // Stage a key and write the install command, returning once it has its response
+  task install_begin(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
+                     output longint accept_cycle);
+    bit [15:0] base = ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
+    bit [31:0] word;
+    longint response_cycle;
+    orb_action inval = new();
+
+    stage_key(ingress, sa, pn);
 
     // Issue the command
     word = 0;
@@ -331,8 +354,13 @@ class orb_host;
     inval.index = slot;
     inval.stamp = response_cycle;
     model.schedule(inval);
+  endtask
 
-    // Wait for INSTALL_DONE on irq; frames accepted in its first cycle use the new key
+  // Wait for INSTALL_DONE of a command begun earlier; frames accepted in its first cycle use the new key
+  task install_end(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
+                   input longint accept_cycle, output int cycles);
+    int done_bit = ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE;
+    orb_action valid = new();
     wait_done(done_bit, accept_cycle, cycles);
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
@@ -382,6 +410,47 @@ class orb_host;
     model.schedule(inval);
     wait_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE, accept_cycle, cycles);
     clear_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE);
+  endtask
+
+  // Take a snapshot of one SA and compare it with the model
+  task read_sa_state(input bit ingress, input int slot, output bit [31:0] state,
+                     output bit [63:0] next_pn, output bit [63:0] lowest_pn,
+                     output longint accept_cycle);
+    bit [31:0] word = 0;
+    word[`ORB_SA_SEL_INDEX] = 9'(slot);
+    word[`ORB_SA_SEL_DIR] = ingress;
+    axil.write_simple(`ORB_REG_SA_SEL, word);
+    axil.read(`ORB_REG_SA_STATE, state);
+    accept_cycle = axil.last_read_accept;
+    axil.read(`ORB_REG_SA_NEXTPN_LO, next_pn[31:0]);
+    axil.read(`ORB_REG_SA_NEXTPN_HI, next_pn[63:32]);
+    axil.read(`ORB_REG_SA_LOWPN_LO, lowest_pn[31:0]);
+    axil.read(`ORB_REG_SA_LOWPN_HI, lowest_pn[63:32]);
+  endtask
+
+  // Compare a snapshot with the model; the PNs of an SA out of use are not defined
+  task check_sa_state(input bit ingress, input int slot, output bit match,
+                      output longint accept_cycle, input bit report = 1);
+    bit [31:0] state;
+    bit [63:0] next_pn;
+    bit [63:0] lowest_pn;
+    bit [31:0] want_state;
+    bit [63:0] want_next;
+    bit [63:0] want_lowest;
+    read_sa_state(ingress, slot, state, next_pn, lowest_pn, accept_cycle);
+    model.sa_snapshot(ingress, slot, accept_cycle, want_state, want_next, want_lowest);
+    match = state[`ORB_SA_STATE_IN_USE] == want_state[`ORB_SA_STATE_IN_USE];
+    if (want_state[`ORB_SA_STATE_IN_USE])
+      match &= state == want_state && next_pn == want_next && lowest_pn == want_lowest;
+    if (!match && report)
+      fail($sformatf("%s SA %0d snapshot: expected state %0h nextPN %0h lowestPN %0h, read state %0h nextPN %0h lowestPN %0h",
+                     choose(ingress, "receive", "transmit"), slot, want_state, want_next, want_lowest,
+                     state, next_pn, lowest_pn));
+  endtask
+
+  // Read and clear the count of cut egress frames
+  task read_cut_frames(output bit [31:0] value);
+    axil.read(`ORB_REG_ETX_CUT_FRAMES, value);
   endtask
 
   // List the counters that disagreed with the model

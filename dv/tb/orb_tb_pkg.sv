@@ -12,6 +12,11 @@ package orb_tb_pkg;
     return hash;
   endfunction
 
+  // Pick one of two strings; a conditional on literals of unequal length pads the shorter one
+  function automatic string choose(bit condition, string yes, string no);
+    return condition ? yes : no;
+  endfunction
+
 `include "orb_coverage.svh"
 `include "orb_stream_agent.svh"
 `include "orb_host.svh"
