@@ -118,6 +118,11 @@ class orb_tests;
       "lowpn": test_lowpn();
       "pair": test_pair();
       "tshark": test_tshark();
+      "tokens": test_tokens();
+      "ec_bits": test_ec_bits();
+      "exhaust": test_exhaust();
+      "cut": test_cut();
+      "review": test_review();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
@@ -127,6 +132,8 @@ class orb_tests;
     int total;
     env.drain();
     if (peer != null) peer.drain();
+    check(sys.etx_cuts == env.cuts_sent, $sformatf("s_etx carried %0d sops inside open frames, %0d were sent",
+                                                   sys.etx_cuts, env.cuts_sent));
     check(env.etx_sink.max_starts <= max_sof && env.etx_sink.max_ends <= max_sof,
           $sformatf("m_etx carried %0d starts and %0d ends in one beat (limit %0d)",
                     env.etx_sink.max_starts, env.etx_sink.max_ends, max_sof));
@@ -265,61 +272,95 @@ class orb_tests;
     end
   endtask
 
-  // Random traffic with backpressure while the configuration changes
+  // Reconfiguration events under saturated traffic in both directions
+  string event_names[7] = '{"key installs with AN switch", "lowestPN commits", "rule updates",
+                             "SecY policy commits", "receive SC changes", "port commits",
+                             "counter reads"};
+  int event_counts[7];
+
   task test_random();
     int secy_count = num_secy > 8 ? 8 : num_secy;
-    int rounds = size > 0 ? size : 6;
-    env.etx_source.gap_percent = 10;
-    env.irx_source.gap_percent = 10;
-    env.etx_source.idle_seg_percent = 5;
-    env.irx_source.idle_seg_percent = 5;
-    env.etx_sink.ready_percent = 80;
-    env.irx_sink.ready_percent = 85;
+    int target_events = size > 0 ? size : 60;
+    int check_every = 250;
+    int total = 0;
+    string text;
+    env.etx_source.idle_seg_percent = 3;
+    env.irx_source.idle_seg_percent = 3;
+    env.etx_sink.ready_percent = 90;
+    env.irx_sink.ready_percent = 90;
     env.axil.delay_percent = 30;
     for (int i = 0; i < secy_count; i++) env.setup_secy(i, env.random_policy(), 0);
     env.setup_port(0, 0);
     env.setup_rules(secy_count);
-    for (int r = 0; r < rounds; r++) begin
-      $display("%s: round %0d at cycle %0d", env.test_name, r, sys.cb.cycle);
-      traffic(secy_count, 30, 3000, 25);
-      reconfigure(secy_count, 3);
-      env.drain(6000);
-      env.check_counters(secy_count, secy_count);
+    foreach (event_counts[i]) event_counts[i] = 0;
+    $display("%s: %0d events on %0d SecYs under saturated traffic", env.test_name, target_events, secy_count);
+    env.start_feeding(0, secy_count, 3000, 20);
+    while (total < target_events) begin
+      int kind;
+      reconfigure_one(secy_count, kind);
+      event_counts[kind]++;
+      total++;
+      if (total % check_every == 0 || total == target_events) begin
+        env.stop_feeding();
+        env.drain(6000);
+        env.check_counters(secy_count, secy_count);
+        $display("%s: %0d events, %0d egress and %0d ingress frames, %0d errors at cycle %0d", env.test_name,
+                 total, env.etx_in, env.irx_in, env.total_errors() + failures, sys.cb.cycle);
+        if (total < target_events) env.start_feeding(0, secy_count, 3000, 20);
+      end
     end
+    text = "";
+    foreach (event_counts[i]) text = {text, $sformatf("%s%s %0d", choose(i == 0, "", ", "), event_names[i], event_counts[i])};
+    $display("%s: events: %s, total %0d", env.test_name, text, total);
   endtask
 
-  // One random reconfiguration event
-  task reconfigure(int secy_count, int events);
-    repeat (events) begin
-      int target = $urandom_range(secy_count - 1);
-      int pick = $urandom_range(5);
-      longint response_cycle;
-      case (pick)
-        0: begin
-          policy_t p = env.secy_cfg[target];
-          p.validate = 2'($urandom_range(2));
-          p.replay = $urandom_range(1);
-          p.window = $urandom_range(16);
-          p.conf = $urandom_range(1);
-          p.offset = 2'($urandom_range(2));
-          env.secy_cfg[target] = p;
-          env.host.set_secy(target, p);
-        end
-        1, 2: rollover(target);
-        3: begin
-          int slot = 4 * target + env.tx_an[target];
-          bit [63:0] pn = env.peer_pn[slot] + 64'($urandom_range(0, 3));
-          env.host.set_lowest_pn(slot, pn, response_cycle);
-        end
-        4: env.set_da_rule(target, target, 2'($urandom_range(2)));
-        default: begin
-          port_t port = env.port_cfg;
-          port.etx_secy = 6'($urandom_range(secy_count - 1));
-          env.port_cfg = port;
-          env.host.set_port(port);
-        end
-      endcase
-    end
+  // One random reconfiguration event, returning its kind
+  task automatic reconfigure_one(input int secy_count, output int kind);
+    int target = $urandom_range(secy_count - 1);
+    longint response_cycle;
+    kind = $urandom_range(6);
+    case (kind)
+      0: rollover(target);
+      1: begin
+        int slot = 4 * target + env.tx_an[target];
+        bit [63:0] pn = env.peer_pn[slot] + 64'($urandom_range(0, 3));
+        if (pn > 3) pn -= 64'($urandom_range(0, 2));
+        env.host.set_lowest_pn(slot, pn, response_cycle);
+      end
+      2: env.set_da_rule(target, target, 2'($urandom_range(2)));
+      3: begin
+        policy_t p = env.secy_cfg[target];
+        p.validate = 2'($urandom_range(2));
+        p.replay = $urandom_range(1);
+        p.window = $urandom_range(16);
+        p.conf = $urandom_range(1);
+        p.offset = 2'($urandom_range(2));
+        env.secy_cfg[target] = p;
+        env.host.set_secy(target, p);
+      end
+      4: begin
+        rxsc_t sc = env.rxsc_cfg[target];
+        if (!sc.valid) sc.valid = 1;
+        else if ($urandom_range(3) == 0) sc.valid = 0;
+        else sc.sci = {8'h02, 8'h5E, 32'($urandom), 16'h0001};
+        env.host.set_rxsc(target, sc);
+        env.rxsc_cfg[target] = sc;
+      end
+      5: begin
+        port_t port = env.port_cfg;
+        port.etx_secy = 6'($urandom_range(secy_count - 1));
+        env.port_cfg = port;
+        env.host.set_port(port);
+      end
+      default: begin
+        int ingress = $urandom_range(1);
+        int entity = $urandom_range(2);
+        int count = ingress ? (entity == 0 ? `ORB_IRX_SECY_CNT : entity == 1 ? `ORB_IRX_SC_CNT : `ORB_IRX_SA_CNT) :
+                              (entity == 0 ? `ORB_ETX_SECY_CNT : entity == 1 ? `ORB_ETX_SC_CNT : `ORB_ETX_SA_CNT);
+        int index = entity == 2 ? 4 * target + $urandom_range(3) : target;
+        env.host.read_partial(ingress[0], entity, index, $urandom_range(count - 1));
+      end
+    endcase
   endtask
 
   // Install the next AN on both sides, then switch transmit and peer to it
@@ -493,6 +534,42 @@ class orb_tests;
       env.check_counters(2, 2);
     end
 
+    // Reset in mid-traffic, then a commit and frames offered from the first cycle after it
+    for (int k = 0; k < 2; k++) begin
+      longint accept_cycle;
+      longint response_cycle;
+      $display("%s: commit and frames in the first cycles after reset, pass %0d", env.test_name, k);
+      env.setup_secy(0, env.random_policy(), 0);
+      env.setup_port(0, 0);
+      env.setup_rules(1);
+      traffic(1, 30, 1500, 0);
+      repeat ($urandom_range(80, 300)) @(sys.cb);
+      env.reset_engine($urandom_range(1, 4));
+      for (int i = 0; i < 10; i++) begin
+        env.etx_source.push(env.make_plain(60 + 24 * i, 0));
+        env.irx_source.push(env.make_plain(60 + 24 * i, 0));
+      end
+      p = '{default: 0};
+      p.validate = `ORB_VAL_STRICT;
+      p.protect = 1;
+      if (k == 0) begin
+        env.secy_cfg[0] = p;
+        env.host.set_secy(0, p);
+      end else begin
+        port_t port = '{default: 0};
+        port.etx_action = `ORB_ACT_DROP;
+        env.port_cfg = port;
+        env.host.set_port(port);
+      end
+      accept_cycle = env.axil.last_accept;
+      response_cycle = env.axil.last_response;
+      $display("%s: first commit after reset accepted in cycle %0d, answered in %0d", env.test_name,
+               accept_cycle, response_cycle);
+      env.drain(6000);
+      env.host.init();
+      env.check_counters(1, 1);
+    end
+
     // Traffic after the last reset
     env.setup_secy(0, env.random_policy(), 0);
     env.setup_port(0, 0);
@@ -650,6 +727,7 @@ class orb_tests;
       env.drain(6000);
       peer.drain(6000);
     end
+    $display("%s: events: key installs with AN switch %0d, total %0d", env.test_name, rounds, rounds);
     env.check_counters(secy_count, 0);
     peer.check_counters(secy_count, secy_count);
   endtask
@@ -707,5 +785,396 @@ class orb_tests;
     $fclose(env.dump_fd);
     env.dump_fd = 0;
     $display("%s: %0d egress frames written to %s", env.test_name, env.etx_out, path);
+  endtask
+  // Poll the snapshot of one SA until it agrees with the model; a read accepted 100 or more cycles after the change must agree
+  task expect_snapshot(bit ingress, int slot, longint since, string what);
+    bit match;
+    longint accept_cycle;
+    forever begin
+      env.host.check_sa_state(ingress, slot, match, accept_cycle, 0);
+      if (match) begin
+        $display("%s: %s shows in the snapshot read %0d cycles after it (limit 100)", env.test_name,
+                 what, accept_cycle - since);
+        break;
+      end
+      if (accept_cycle - since >= 100) begin
+        env.host.check_sa_state(ingress, slot, match, accept_cycle, 1);
+        check(0, $sformatf("%s not in the snapshot read %0d cycles after it", what, accept_cycle - since));
+        break;
+      end
+    end
+  endtask
+
+  // Install the next AN of a SecY in both directions, switch to it and commit a lowestPN
+  task token_round(int target, bit loaded);
+    bit [1:0] an = env.tx_an[target] + 1;
+    int slot = 4 * target + an;
+    sa_t key = env.random_key(env.secy_cfg[target].suite);
+    bit [63:0] pn = 64'($urandom_range(1, 1000));
+    string load = choose(loaded, "saturated link", "idle link");
+    longint response_cycle;
+    int cycles;
+
+    // Transmit install
+    env.tx_keys[slot] = key;
+    env.host.install(0, slot, key, pn, cycles);
+    $display("%s: %s: transmit install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+             load, cycles);
+    if (!loaded) check(cycles <= 600, $sformatf("transmit install took %0d cycles on an idle link", cycles));
+    expect_snapshot(0, slot, env.host.install_done_cycle, {load, ": transmit install"});
+
+    // Receive install
+    env.rx_keys[slot] = key;
+    env.host.install(1, slot, key, pn, cycles);
+    env.rx_installed[slot] = 1;
+    env.peer_pn[slot] = pn;
+    $display("%s: %s: receive install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+             load, cycles);
+    if (!loaded) check(cycles <= 600, $sformatf("receive install took %0d cycles on an idle link", cycles));
+    if (!loaded) env.cov.hit(7);
+    expect_snapshot(1, slot, env.host.install_done_cycle, {load, ": receive install"});
+
+    // Commits in each direction
+    env.host.set_encoding_an(target, an, response_cycle);
+    env.tx_an[target] = an;
+    env.host.set_lowest_pn(slot, pn + 3, response_cycle);
+    env.peer_pn[slot] = pn + 3;
+    expect_snapshot(1, slot, response_cycle, {load, ": lowestPN commit"});
+  endtask
+
+  // Install and commit tokens on an idle link, a saturated link and with each output held
+  task test_tokens();
+    policy_t p;
+    longint response_cycle;
+    int cycles;
+    bit done;
+    for (int i = 0; i < 2; i++) begin
+      p = env.random_policy();
+      p.window = 0;
+      env.setup_secy(i, p, 0);
+    end
+    env.setup_port(0, 0);
+    env.setup_rules(2);
+
+    // Idle link, then frames on the new SAs
+    $display("%s: install and commit on an idle link", env.test_name);
+    repeat (200) @(sys.cb);
+    token_round(0, 0);
+    for (int i = 0; i < 4; i++) begin
+      env.etx_source.push(env.make_plain(64 + 100 * i, 0));
+      env.irx_source.push(env.make_secured(0, env.tx_an[0], 64 + 100 * i, IRX_GOOD, 0));
+    end
+    env.drain();
+
+    // Saturated link in both directions on the other SecY
+    $display("%s: install and commit under saturated traffic", env.test_name);
+    env.start_feeding(1, 1, 1518);
+    repeat (300) @(sys.cb);
+    token_round(0, 1);
+    env.stop_feeding();
+    for (int i = 0; i < 4; i++) begin
+      env.etx_source.push(env.make_plain(64 + 100 * i, 0));
+      env.irx_source.push(env.make_secured(0, env.tx_an[0], 64 + 100 * i, IRX_GOOD, 0));
+    end
+    env.drain();
+    env.check_counters(2, 2);
+
+    // Egress install and commit while m_etx_ready is held low behind queued frames
+    for (int direction = 0; direction < 2; direction++) begin
+      bit [1:0] an = env.tx_an[0] + 1;
+      int slot = 4 * 0 + an;
+      sa_t key = env.random_key(env.secy_cfg[0].suite);
+      bit done_while_held;
+      $display("%s: %s install and commit with %s held low", env.test_name,
+               choose(direction == 0, "transmit", "receive"), choose(direction == 0, "m_etx_ready", "m_irx_ready"));
+      if (direction == 0) env.etx_sink.ready_percent = 0;
+      else env.irx_sink.ready_percent = 0;
+      for (int i = 0; i < 16; i++) begin
+        if (direction == 0) env.etx_source.push(env.make_plain(600, 1));
+        else env.irx_source.push(env.make_secured(1, env.tx_an[1], 600, IRX_GOOD, 0));
+      end
+      repeat (100) @(sys.cb);
+      done = 0;
+      fork
+        begin
+          if (direction == 0) begin
+            env.tx_keys[slot] = key;
+            env.host.install(0, slot, key, 1, cycles);
+            env.host.set_encoding_an(0, an, response_cycle);
+            env.tx_an[0] = an;
+          end else begin
+            env.rx_keys[slot] = key;
+            env.host.install(1, slot, key, 1, cycles);
+            env.rx_installed[slot] = 1;
+            env.peer_pn[slot] = 1;
+            env.host.set_lowest_pn(slot, 64'd2, response_cycle);
+            env.peer_pn[slot] = 2;
+            env.rx_keys[slot] = key;
+          end
+          done = 1;
+        end
+        begin
+          repeat (2000) @(sys.cb);
+          done_while_held = done;
+          env.etx_sink.ready_percent = 100;
+          env.irx_sink.ready_percent = 100;
+        end
+      join
+      env.cov.hit(6);
+      $display("%s: install took %0d cycles, %s while the output was held", env.test_name, cycles,
+               choose(done_while_held, "completed", "waited"));
+      check(done, "install or commit not complete after the output moved");
+      if (direction == 0) for (int i = 0; i < 4; i++) env.etx_source.push(env.make_plain(100 + i, 0));
+      else for (int i = 0; i < 4; i++) env.irx_source.push(env.make_secured(0, an, 100 + i, IRX_GOOD, 0));
+      env.drain();
+    end
+    env.check_counters(2, 2);
+  endtask
+
+  // Every E and C combination under each validateFrames mode, with good and bad ICVs
+  task test_ec_bits();
+    bit [1:0] modes[3] = '{`ORB_VAL_STRICT, `ORB_VAL_CHECK, `ORB_VAL_DISABLED};
+    for (int m = 0; m < 3; m++) begin
+      $display("%s: E and C bits under validateFrames %0d", env.test_name, modes[m]);
+      for (int i = 0; i < 4; i++) begin
+        policy_t p = env.random_policy();
+        p.validate = modes[m];
+        p.suite = 2'(i);
+        p.conf = 1;
+        p.offset = 2'(i % 3);
+        p.replay = 1;
+        p.window = 0;
+        env.setup_secy(i, p, 2'(m));
+      end
+      env.setup_port(0, 0);
+      for (int round = 0; round < 2; round++) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int ec = 0; ec < 4; ec++) begin
+            for (int bad = 0; bad < 2; bad++) begin
+              int len = round == 0 ? $urandom_range(60, 400) : $urandom_range(20, 59);
+              env.irx_source.push(env.make_secured_ec(i, env.tx_an[i], len, ec[1], ec[0], bad[0]));
+              env.irx_source.push(env.make_secured(i, env.tx_an[i], $urandom_range(60, 120), IRX_GOOD, 0));
+            end
+          end
+        end
+      end
+      env.drain();
+      env.check_counters(4, 4);
+    end
+  endtask
+
+  // Transmit SAs of a 32-bit and an XPN suite driven past their last PN
+  task test_exhaust();
+    bit [63:0] last_pn[2] = '{64'hFFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF};
+    bit [31:0] word;
+    bit match;
+    longint accept_cycle;
+    int cycles;
+    env.host.set_thresholds(32'hFFFF_FF00, 64'hFFFF_FFFF_FFFF_FF00);
+    for (int i = 0; i < 2; i++) begin
+      policy_t p = env.random_policy();
+      p.suite = i == 0 ? `ORB_SUITE_AES128 : `ORB_SUITE_XPN256;
+      env.setup_secy(i, p, 1, last_pn[i] - 2);
+    end
+    env.setup_port(0, 0);
+    env.setup_rules(2);
+    for (int i = 0; i < 2; i++) begin
+      env.host.check_sa_state(0, 4 * i + 1, match, accept_cycle);
+      $display("%s: %s SA installed 3 PNs before its last", env.test_name, choose(i == 0, "32-bit", "XPN"));
+    end
+
+    // Frames past the last PN in one burst, so the exhausting frame is in flight when the next arrives
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 2; i++) for (int n = 0; n < 4; n++) env.etx_source.push(env.make_plain(64 + 20 * n, i));
+      env.drain();
+      for (int i = 0; i < 2; i++) begin
+        env.host.check_sa_state(0, 4 * i + 1, match, accept_cycle);
+        check(match, $sformatf("SA %0d snapshot differs after burst %0d", 4 * i + 1, k));
+      end
+    end
+    env.host.axil.read(`ORB_REG_TX_PN_EXH_MAP, word);
+    check(word[1] && word[5], $sformatf("exhaustion bits of SAs 1 and 5 not both set (map word %h)", word));
+    env.check_counters(2, 2);
+
+    // A new install clears the exhausted state
+    for (int i = 0; i < 2; i++) begin
+      sa_t key = env.random_key(env.secy_cfg[i].suite);
+      env.tx_keys[4*i+1] = key;
+      env.host.install(0, 4 * i + 1, key, 7, cycles);
+      env.host.check_sa_state(0, 4 * i + 1, match, accept_cycle);
+      check(match, $sformatf("SA %0d snapshot differs after its reinstall", 4 * i + 1));
+      for (int n = 0; n < 3; n++) env.etx_source.push(env.make_plain(90, i));
+    end
+    env.axil.write_simple(`ORB_REG_TX_PN_EXH_MAP, 32'hFFFF_FFFF);
+    env.axil.write_simple(`ORB_REG_TX_PN_THR_MAP, 32'hFFFF_FFFF);
+    env.drain();
+    env.check_counters(2, 2);
+  endtask
+
+  // A sop inside an open frame on s_etx, for each egress outcome
+  task test_cut();
+    bit [31:0] word;
+    int cuts = 0;
+    policy_t p;
+    int rounds = size > 0 ? size : 3;
+    p = env.random_policy();
+    p.conf = 1;
+    env.setup_secy(0, p, 0);
+    p = env.random_policy();
+    p.conf = 0;
+    p.include_sci = 0;
+    env.setup_secy(1, p, 0);
+    p = env.random_policy();
+    env.secy_cfg[2] = p;
+    env.host.set_secy(2, p);
+    env.setup_port(0, 0);
+    env.setup_rules(3);
+    env.etx_source.idle_seg_percent = 10;
+    env.etx_sink.ready_percent = 80;
+    for (int r = 0; r < rounds; r++) begin
+      $display("%s: cut frames, round %0d", env.test_name, r);
+      for (int i = 0; i < 40; i++) begin
+        int target = $urandom_range(4);
+        int da = target < 3 ? target : target == 3 ? num_rule - 2 : num_rule - 1;
+        orb_frame frame = env.make_plain($urandom_range(40, 700), da, 0, $urandom_range(15) == 0);
+        if ($urandom_range(2) == 0) begin
+          int keep = 16 * $urandom_range(1, (frame.data.size() - 1) / 16);
+          while (frame.data.size() > keep) void'(frame.data.pop_back());
+          frame.cut = 1;
+          cuts++;
+        end
+        env.etx_source.push(frame);
+      end
+      env.etx_source.push(env.make_plain(100, 0));
+      env.drain();
+      env.host.read_cut_frames(word);
+      $display("%s: ETX_CUT_FRAMES reads %0d, model %0d", env.test_name, word, env.model.cut_frames);
+      check(word == 32'(env.model.cut_frames),
+            $sformatf("ETX_CUT_FRAMES reads %0d, expected %0d", word, env.model.cut_frames));
+      env.model.cut_frames = 0;
+      env.check_counters(3, 2);
+    end
+    $display("%s: %0d frames cut on s_etx", env.test_name, cuts);
+  endtask
+
+  // Review cases: restage during an install drain, receive SC commit under traffic, two lowestPN commits in one frame
+  task test_review();
+    policy_t p;
+    longint accept_cycle;
+    longint response_cycle;
+    int cycles;
+    bit match;
+    for (int i = 0; i < 2; i++) begin
+      p = env.random_policy();
+      p.suite = `ORB_SUITE_AES256;
+      p.replay = 1;
+      p.window = 0;
+      p.validate = `ORB_VAL_STRICT;
+      env.setup_secy(i, p, 0);
+    end
+    env.setup_port(0, 0);
+    env.setup_rules(2);
+
+    // S2: restage the key while an install waits for frames of its slot held at each output
+    for (int direction = 0; direction < 2; direction++) begin
+      sa_t key = env.random_key(`ORB_SUITE_AES256);
+      sa_t other = env.random_key(`ORB_SUITE_AES256);
+      bit ingress = direction == 1;
+      $display("%s: S2, %s key restaged during the install drain", env.test_name, choose(ingress, "receive", "transmit"));
+      if (ingress) env.irx_sink.ready_percent = 0;
+      else env.etx_sink.ready_percent = 0;
+      for (int i = 0; i < 12; i++) begin
+        if (ingress) env.irx_source.push(env.make_secured(0, 0, 300, IRX_GOOD, 0));
+        else env.etx_source.push(env.make_plain(300, 0));
+      end
+      repeat (60) @(sys.cb);
+
+      // The command response can itself wait for the output, so release it in parallel
+      fork
+        begin
+          env.host.install_begin(ingress, 0, key, 64'd40, accept_cycle);
+          env.host.stage_key(ingress, other, 64'd9000);
+          $display("%s: S2 restaged by cycle %0d, command accepted in %0d", env.test_name, sys.cb.cycle, accept_cycle);
+        end
+        begin
+          repeat (200) @(sys.cb);
+          env.irx_sink.ready_percent = 100;
+          env.etx_sink.ready_percent = 100;
+        end
+      join
+      env.host.install_end(ingress, 0, key, 64'd40, accept_cycle, cycles);
+      if (ingress) begin
+        env.rx_keys[0] = key;
+        env.peer_pn[0] = 40;
+        for (int i = 0; i < 6; i++) env.irx_source.push(env.make_secured(0, 0, 80 + 40 * i, IRX_GOOD, 0));
+      end else begin
+        env.tx_keys[0] = key;
+        for (int i = 0; i < 6; i++) env.etx_source.push(env.make_plain(80 + 40 * i, 0));
+      end
+      env.drain();
+      env.host.check_sa_state(ingress, 0, match, accept_cycle);
+      check(match, "snapshot after the restaged install differs");
+    end
+    env.check_counters(2, 2);
+
+    // S3: receive SC commits while that SC carries saturated traffic
+    for (int k = 0; k < 2; k++) begin
+      rxsc_t sc = env.rxsc_cfg[0];
+      longint bound;
+      int last_out;
+      $display("%s: S3, receive SC commit %0d under saturated traffic of the SC", env.test_name, k);
+      env.irx_log = 1;
+      env.irx_log_in.delete();
+      env.irx_log_out.delete();
+      env.start_feeding(0, 1, k == 0 ? 1518 : 9216);
+      repeat (400) @(sys.cb);
+      if (k == 0) sc.sci = {8'h02, 8'h77, 32'($urandom), 16'h0001};
+      else sc.secy = 6'd1;
+      env.host.set_rxsc(0, sc);
+      accept_cycle = env.axil.last_accept;
+      response_cycle = env.axil.last_response;
+      env.rxsc_cfg[0] = sc;
+      repeat (300) @(sys.cb);
+      env.stop_feeding();
+      env.drain();
+      env.irx_log = 0;
+
+      // The write response follows the delivery of the SC's frames accepted up to the write
+      bound = accept_cycle;
+      foreach (env.irx_log_in[i]) if (env.irx_log_in[i] <= accept_cycle && env.irx_log_out[i] > bound) bound = env.irx_log_out[i];
+      $display("%s: S3 commit accepted in cycle %0d, earlier frames out by %0d, response in %0d (%0d cycles after)",
+               env.test_name, accept_cycle, bound, response_cycle, response_cycle - bound);
+      check(response_cycle <= bound + 100,
+            $sformatf("receive SC commit answered %0d cycles after its SC drained (limit 100)", response_cycle - bound));
+    end
+    env.check_counters(2, 2);
+
+    // M1: two lowestPN commits during one long frame of that SA
+    for (int k = 0; k < 3; k++) begin
+      int slot = 4 * 1 + env.tx_an[1];
+      bit [63:0] base;
+      longint first_response;
+      longint long_start;
+      longint frames_before;
+      $display("%s: M1, two lowestPN commits during one 9,000-byte frame, pass %0d", env.test_name, k);
+      for (int i = 0; i < 3; i++) env.irx_source.push(env.make_secured(1, env.tx_an[1], 100, IRX_GOOD, 0));
+      env.drain();
+      base = env.peer_pn[slot];
+      frames_before = env.irx_source.frames;
+      env.irx_source.push(env.make_secured(1, env.tx_an[1], 9000, IRX_GOOD, 0));
+      while (env.irx_source.frames == frames_before) @(sys.cb);
+      long_start = sys.cb.cycle;
+      env.host.set_lowest_pn(slot, base + 1000, first_response);
+      env.host.set_lowest_pn(slot, base - 2 + 64'(k), response_cycle);
+      $display("%s: M1 commits answered %0d and %0d cycles after the long frame started (%0d beats long)",
+               env.test_name, first_response - long_start, response_cycle - long_start, (9000 + 32) / (16 * num_seg));
+      check(env.irx_source.current != null, "second lowestPN commit answered after the long frame was sent");
+
+      // A PN below the long frame's own tells whether the later commit won
+      env.peer_pn[slot] = base - 1;
+      for (int i = 0; i < 6; i++) env.irx_source.push(env.make_secured(1, env.tx_an[1], 120, IRX_GOOD, 0));
+      env.drain();
+    end
+    env.check_counters(2, 2);
   endtask
 endclass
