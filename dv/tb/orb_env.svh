@@ -220,6 +220,7 @@ class orb_env extends orb_stream_hook;
                          etx_out - 1, in_cycle, res.outcome, res.sa, res.pn, res.data.size(), res.err,
                          hex_diff(res.data, frame.data), frame.data.size(), frame.err,
                          hex_diff(frame.data, res.data)));
+        cover_an_switch(res, frame);
         if (partner != null) partner.frame_event("link", frame);
         if (dump_fd != 0) dump_frame(res, frame);
       end
@@ -315,15 +316,20 @@ class orb_env extends orb_stream_hook;
       cov.hit(5);
       cuts_sent++;
     end
-    if (secured && last_etx_res != null && last_etx_cycle == frame.start_cycle &&
-        last_etx_res.sc == res.sc && last_etx_res.sa != res.sa)
-      cov.hit(1);
     if (res.outcome == `ORB_ETX_DROP_EXHAUSTED)
       foreach (etx_expected[i]) if (etx_expected[i].sa == res.sa) cov.hit(2);
     if (secured) begin
       policy_t policy = model.secy[res.secy];
       if (policy.conf && policy.offset == `ORB_OFS_50 && frame.data.size() - 12 < 50) cov.hit(3);
     end
+  endfunction
+
+  // Two frames of one SecY on different ANs leaving in one m_etx beat
+  function void cover_an_switch(orb_result res, orb_frame frame);
+    bit secured = res.outcome == `ORB_ETX_PROTECTED || res.outcome == `ORB_ETX_ENCRYPTED;
+    if (secured && last_etx_res != null && last_etx_cycle == frame.start_cycle &&
+        last_etx_res.sc == res.sc && last_etx_res.sa != res.sa)
+      cov.hit(1);
     last_etx_res = secured ? res : null;
     last_etx_cycle = frame.start_cycle;
   endfunction

@@ -306,6 +306,7 @@ class orb_tests;
         env.check_counters(secy_count, secy_count);
         $display("%s: %0d events, %0d egress and %0d ingress frames, %0d errors at cycle %0d", env.test_name,
                  total, env.etx_in, env.irx_in, env.total_errors() + failures, sys.cb.cycle);
+        $fflush();
         if (total < target_events) env.start_feeding(0, secy_count, 3000, 20);
       end
     end
