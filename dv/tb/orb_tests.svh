@@ -350,6 +350,10 @@ class orb_tests;
       5: begin
         port_t port = env.port_cfg;
         port.etx_secy = 6'($urandom_range(secy_count - 1));
+        if ($urandom_range(1)) begin
+          port.irx_secy = 6'($urandom_range(secy_count - 1));
+          port.implicit_sci = env.secy_cfg[port.irx_secy].sci;
+        end
         env.port_cfg = port;
         env.host.set_port(port);
       end
