@@ -549,7 +549,7 @@ package orb_model_pkg;
       orb_result res = new();
       bytes_t f = frame.data;
       int len = f.size();
-      int dsecy = port.irx_secy;
+      int dsecy;
       policy_t policy;
       bit [7:0] tci;
       bit [7:0] sl;
@@ -571,7 +571,9 @@ package orb_model_pkg;
       int clear;
       int status;
 
+      // Read the default SecY only once the changes before this frame are applied
       apply_until(frame.start_cycle);
+      dsecy = port.irx_secy;
       res.sc = -1;
       res.sa = -1;
       res.secy = dsecy;

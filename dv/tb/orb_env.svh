@@ -196,6 +196,7 @@ class orb_env extends orb_stream_hook;
       end
       "s_irx": begin
         res = model.ingress(frame);
+        res.note = frame.hex(32);
         irx_in++;
         cov.ingress(res.outcome, model.secy[res.secy].suite, frame.start_seg, frame.err,
                     model.secy[res.secy].validate);
@@ -245,9 +246,9 @@ class orb_env extends orb_stream_hook;
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
                          frame.start_seg, in_seg));
         if (frame.err != res.err)
-          fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes)",
+          fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes, input %s)",
                          irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.err, frame.err,
-                         frame.data.size()));
+                         frame.data.size(), res.note));
         else if (!res.err && frame.data != res.data)
           fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected %0d bytes %s, seen %0d bytes %s",
                          irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.data.size(),
