@@ -31,6 +31,9 @@ class orb_stream_source;
   orb_frame current;
   int current_pos;
 
+  // A cut frame stays open on the bus, so no idle segment may follow it before the next sop
+  bit cut_open;
+
   // Measurements
   longint beats;
   longint frames;
@@ -58,6 +61,7 @@ class orb_stream_source;
     beat_starts.delete();
     current = null;
     current_pos = 0;
+    cut_open = 0;
     clear_stats();
   endfunction
 
@@ -93,8 +97,9 @@ class orb_stream_source;
       int count;
       if (current == null) begin
         if (queue.size() == 0) break;
-        if (idle_seg_percent > 0 && $urandom_range(99) < idle_seg_percent) continue;
+        if (!cut_open && idle_seg_percent > 0 && $urandom_range(99) < idle_seg_percent) continue;
         current = queue.pop_front();
+        cut_open = 0;
         current_pos = 0;
         current.start_seg = k;
         beat_sop[k] = 1;
@@ -112,6 +117,7 @@ class orb_stream_source;
           beat_empty[4*k+:4] = 4'(16 - count);
           beat_err[k] = current.err;
         end
+        cut_open = current.cut;
         current = null;
       end
     end
