@@ -31,6 +31,9 @@ class orb_stream_source;
   orb_frame current;
   int current_pos;
 
+  // A cut frame stays open on the bus, so no idle segment may follow it before the next sop
+  bit cut_open;
+
   // Measurements
   longint beats;
   longint frames;
@@ -58,6 +61,7 @@ class orb_stream_source;
     beat_starts.delete();
     current = null;
     current_pos = 0;
+    cut_open = 0;
     clear_stats();
   endfunction
 
@@ -82,6 +86,7 @@ class orb_stream_source;
 
   // Cut the next beat from the frame queue
   function void build_beat();
+    bit carried = 0;
     beat_data = 0;
     beat_sop = 0;
     beat_eop = 0;
@@ -92,25 +97,31 @@ class orb_stream_source;
       int count;
       if (current == null) begin
         if (queue.size() == 0) break;
-        if (idle_seg_percent > 0 && $urandom_range(99) < idle_seg_percent) continue;
+        if (!cut_open && idle_seg_percent > 0 && $urandom_range(99) < idle_seg_percent) continue;
         current = queue.pop_front();
+        cut_open = 0;
         current_pos = 0;
         current.start_seg = k;
         beat_sop[k] = 1;
         beat_starts.push_back(current);
       end
+      carried = 1;
       count = current.data.size() - current_pos;
       if (count > 16) count = 16;
       for (int b = 0; b < count; b++) beat_data[128*k+8*b+:8] = current.data[current_pos+b];
       current_pos += count;
+      // A cut frame stops without eop, so the next sop falls inside it
       if (current_pos >= current.data.size()) begin
-        beat_eop[k] = 1;
-        beat_empty[4*k+:4] = 4'(16 - count);
-        beat_err[k] = current.err;
+        if (!current.cut) begin
+          beat_eop[k] = 1;
+          beat_empty[4*k+:4] = 4'(16 - count);
+          beat_err[k] = current.err;
+        end
+        cut_open = current.cut;
         current = null;
       end
     end
-    beat_valid = (beat_sop != 0) || (beat_eop != 0) || current != null;
+    beat_valid = carried;
   endfunction
 
   function void drive();
