@@ -28,3 +28,8 @@ passes when the tool ends as recorded in the table. A survivor shown
 equivalent this way stays in `known.tsv` with its check named there, because
 `waivers.tsv` already holds two waivers.
 
+
+The rows M05, M13, M14 and M16 left the table when the GCM alignment, the
+egress expander and the egress input stage were rewritten, because their
+lines were gone, and a later draw added M31 to M34 for the same units.
+`enabled.tsv` and the drawn test of each unit are unchanged.
