@@ -5,7 +5,7 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and reviewed a second time later from the
 same documents. Each finding below was shown with a failing case, and the
 design carries its fix. The last column names the test or run that covers
-it. Where that column says a test is open, no such test exists yet, and the
+it. Where that column says a test or run is open, none exists yet, and the
 gap is also in the known-issues list of the README.
 
 First review
@@ -136,8 +136,12 @@ First review
      - Minor
      - Replay state in flops and both candidate states evaluated in
        parallel.
-     - ``irx_validator_pairs_l``, ``irx_validator_xpn_wrap_*``. The
-       timing half is open: the validator has not been synthesized
+     - ``irx_validator_pairs_l``, ``irx_validator_pairs_wrap_l``,
+       ``irx_validator_xpn_wrap_*``. Timing: the replay check now runs in
+       read, evaluate and write-back stages, and the small-build
+       ``orb_irx_validator`` meets 2,500 ps with +706.3 ps
+       (``scripts/run_synth.sh orb_irx_validator small``, see
+       ``syn/README.md``). The large-build validator has not been timed
 
    * - Id
      - Failing case
@@ -159,16 +163,20 @@ First review
      - Serious
      - The engine copies key, salt, SSCI, initial PN and slot when it
        accepts the command.
-     - The copy is in the engine. A directed test that restages during a
-       drain is open
+     - ``install_*`` (every command input restaged in every cycle while an
+       install of a slot with frames in flight drains, then key, salt, SSCI,
+       H powers and the PN of ``SA_VALID`` checked), ``tb_review_*`` (key
+       restaged after the command response while the slot drains)
    * - S3
      - A receive SC whose SCI or SecY is changed under continuous traffic
        never drains, so the write never completes.
      - Serious
      - The commit first stops the SC from matching, waits for its frames to
        drain, then applies the change.
-     - ``regs_large_busy`` (drain against a stub). A test under traffic
-       at the top level is open
+     - ``regs_large_busy`` (drain against a stub), ``tb_review_*``
+       (receive SC commit under saturated traffic of that SC, with the write
+       response within 100 cycles of the SC's last earlier frame leaving
+       ``m_irx``)
    * - S4
      - An untagged frame or an unknown SCI has no SecY to give its policy.
      - Serious
@@ -202,5 +210,7 @@ First review
        ask one park register to hold two tokens.
      - Serious
      - The later token replaces the parked one.
-     - ``make model`` (``orb_replay``). ``irx_validator_lowpn_long_*``
-       sends random commits during long frames. A directed test is open
+     - ``make model`` (``orb_replay``), ``irx_validator_lowpn_long_*``
+       (random commits during long frames), ``irx_validator_lowpn_twice_*``
+       (fails unless a second commit is parked during one open frame),
+       ``tb_review_*`` (two commits inside one 9,000-byte frame)
