@@ -257,7 +257,9 @@ A ``sop`` on ``s_etx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame with an extra segment of its own, which
 holds the ``eop``, ``err`` and one byte of undefined value, and takes the new
 frame as usual. The cut frame keeps the outcome of its classification, leaves
-``m_etx`` with ``err`` on its last segment and counts in ``ETX_CUT_FRAMES``,
+``m_etx`` with ``err`` on its last segment, counts the counters of its
+outcome as a frame of its length with the extra byte, and counts in
+``ETX_CUT_FRAMES``,
 so ``m_etx`` always carries every ``sop`` with its own ``eop``. A dropped cut
 frame leaves nothing and is counted there all the same. Every allocation of a PN at
 or above the threshold for the suite (``TX_PN_THR32`` or ``TX_PN_THR64``) sets
@@ -648,7 +650,8 @@ A ``RXSC`` commit runs in three steps. The write is accepted only in a cycle
 where ingress can take a token, and in that cycle the SC stops matching.
 The commit then waits until no frame of the SC's four SAs is in flight, which
 takes as long as ``m_irx`` needs to deliver them. The new SCI, SecY and valid
-bit then enter with the write response. A ``RXSC`` commit with valid clear
+bit then enter with the write response, which comes at most 100 cycles after
+the last frame of the SC accepted before the commit has left ``m_irx``. A ``RXSC`` commit with valid clear
 leaves the SC not matching.
 
 You can write the staging registers again as soon as a commit has its
