@@ -251,19 +251,19 @@ the last segment is carried to the last segment of the output frame. Such a
 frame is otherwise processed and counted as any other, and it uses a PN.
 
 A PN is never used twice. After an SA has used PN 2^32-1 (2^64-1 with XPN) it
-is exhausted and its exhaustion status bit is set.
+is exhausted and its exhaustion status bit is set. Every allocation of a PN
+at or above the threshold for the suite (``TX_PN_THR32`` or ``TX_PN_THR64``)
+sets the SA's threshold status bit.
 
 A ``sop`` on ``s_etx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame with an extra segment of its own, which
 holds the ``eop``, ``err`` and one byte of undefined value, and takes the new
-frame as usual. The cut frame keeps the outcome of its classification, leaves
-``m_etx`` with ``err`` on its last segment, counts the counters of its
-outcome as a frame of its length with the extra byte, and counts in
-``ETX_CUT_FRAMES``,
-so ``m_etx`` always carries every ``sop`` with its own ``eop``. A dropped cut
-frame leaves nothing and is counted there all the same. Every allocation of a PN at
-or above the threshold for the suite (``TX_PN_THR32`` or ``TX_PN_THR64``) sets
-the SA's threshold status bit.
+frame as usual. The cut frame keeps the outcome of its classification and
+leaves ``m_etx`` with ``err`` on its last segment, so ``m_etx`` always
+carries every ``sop`` with its own ``eop``. It counts the counters of its
+outcome as a frame of its length with the extra byte, and it counts in
+``ETX_CUT_FRAMES``. A dropped cut frame leaves nothing and is counted there
+all the same.
 
 Ingress
 ~~~~~~~
