@@ -32,26 +32,29 @@ after it select rows.
 ### Results
 
 On the merged design, with the redesigned `orb_tx_sa` and `orb_irx_replay`,
-`make formal` took 208 s of wall clock with two runs at a time and ended
+`make formal` took 246 s of wall clock with two runs at a time and ended
 `16 passed, 0 failed`. Every proof closed by induction, and every planted
 fault was caught.
 
 | Proof | Result | Time |
 |---|---|---|
-| `tx_sa_issue_pn32` | PASS | 5 s |
+| `tx_sa_issue_pn32` | PASS | 9 s |
 | `tx_sa_issue_pn64` | PASS | 9 s |
-| `tx_sa_read_pn32` | PASS | 12 s |
-| `tx_sa_read_pn64` | PASS | 10 s |
-| `key_store_write` | PASS | 13 s |
-| `key_store_response` | PASS | 40 s |
-| `irx_replay_lanes2` | PASS | 200 s |
-| `irx_replay_lanes1` | PASS | 17 s |
+| `tx_sa_read_pn32` | PASS | 14 s |
+| `tx_sa_read_pn64` | PASS | 17 s |
+| `key_store_write` | PASS | 20 s |
+| `key_store_response` | PASS | 32 s |
+| `irx_replay_lanes2` | PASS | 242 s |
+| `irx_replay_lanes1` | PASS | 29 s |
 
 The two `tx_sa_read` proofs failed on the unit before its redesign, where
 `nextPN` read 2^32 after PN 2^32-1 was used (2^64 wrapped to 0 for XPN). The
 new unit keeps `nextPN` at the last PN and sets its own exhausted flag.
 `irx_replay_lanes2` takes most of the time, and it is listed first in
-`proofs.tsv` so that the other runs share the second worker.
+`proofs.tsv` so that the other runs share the second worker. Its time
+depends on the load of the machine (200 s to 242 s in two runs), which is
+close to the 300 s limit of a run. At depth 4 the induction had not closed
+after three minutes, so the depth stays at 6.
 
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
 for it. Each proof watches one SA or slot chosen freely by the solver and
