@@ -17,7 +17,7 @@ VFLAGS := --binary --timing --assert -j 2 --top-module tb_install -Mdir $(BUILD)
 	-CFLAGS -O2 -LDFLAGS -lcrypto
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/ctrl.f))
-SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_key_store_checker.sv \
+SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_key_store_checker.sv $(ROOT)/dv/checkers/orb_key_store_interlock_sva.sv \
 	$(ROOT)/dv/unit/install/tb_install.sv $(ROOT)/dv/common/orb_openssl_dpi.c
 
 .PHONY: run build clean

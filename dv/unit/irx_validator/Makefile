@@ -16,6 +16,7 @@ OBJ     := $(ROOT)/build/irx/irx_validator_$(BUILD)_$(GCM_LAT)
 SOURCES := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/irx.f | grep -v 'orb_irx\.v$$') \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_checker.sv \
+           $(ROOT)/dv/checkers/orb_irx_replay_update_sva.sv \
            tb_irx_validator.sv
 
 # Testbench-only warnings are not design findings
