@@ -87,16 +87,16 @@ of one load and not long-term behaviour.
 
 | Issue | Reason |
 |---|---|
-| Timing at 400 MHz is not shown for most units | Only the small-build GCM core was synthesized, before placement. The large-build core was not synthesized (estimated at several hours). Likely long paths, found by reading and by logic-depth estimates: the ingress final replay stage (one-cycle loop with a 512-way state read, XPN recovery and 64-bit compares), the ingress input stage (about 25 levels), the egress expander step, the packer ring and the transmit PN read and increment, and the fanout of the advance signals. |
-| `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen. `make synth` with its default (large-build GCM core) has not been run, and no top-level test runs on a netlist yet. |
-| Coverage and formal proofs are not in CI | The 90% line and branch coverage run and the SymbiYosys proofs (slot interlock, PN monotonicity, replay updates only on a valid ICV) are not set up. The top-level testbench prints its cover points (134 of 142 bins over the large-build runs). |
-| CI takes longer than ten minutes | Each top-level testbench build takes about 5 minutes on an idle machine, and there are three of them, beside elaboration of both builds (about 4 minutes) and the mutants. |
-| Some review findings lack a directed test | A restage of the key during an install's drain (second review S2), a receive SC commit under traffic at the top level (S3), two `lowestPN` commits during one frame (M1) and the timing half of R14. See `doc/design_review.rst`. |
-| Receive SA state reads can lag on an idle small build | After a receive install with no traffic, `SA_NEXTPN_LO` read 0 for far longer than the 100 cycles that `doc/interface.rst` allows, because the token waits in the ingress input stage until a beat moves. Seen while the top-level smoke test was developed. No test in the lists covers it. |
-| XPN `nextPN` read after exhaustion | Once a transmit SA has used PN 2^64-1, `SA_NEXTPN` reads 0 while `SA_STATE` still shows it in use. Exhaustion is visible in `TX_PN_EXH_MAP`. |
-| Frames whose E and C bits differ | The descriptor has one confidentiality bit (E and C), so behaviour for a tag with only one of them set is not specified and not tested. |
-| A `sop` inside an open frame on `s_etx` | The egress input does not discard the open frame, which is left without an end. The bus rules forbid this input. |
+| Some units of the large build have no timing figure | `orb_etx_input`, `orb_tx_sa`, `orb_irx_precheck`, `orb_irx_validator` with `orb_irx_replay`, `orb_aes_lane`, `orb_aes_farm`, `orb_ghash`, the large `orb_gcm_core` and the large `orb_etx_framer` whole were not synthesized. The runs of the large `orb_tx_sa` and `orb_irx_replay` were stopped after about an hour in ABC. Every unit that was timed meets 2,500 ps (`syn/README.md`). |
+| The small-build top has no timing figure | SMALLTOPREASON |
+| `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
+| The framer's hold enable copies are merged by synthesis | The framer, expander, packer and tail register `adv_next` into several copies, but they lack the `keep` attribute on their processes, so Yosys merges them into one flop with a buffer tree. The framer still meets 2,500 ps that way before placement. |
+| Code coverage has not been measured on the final design | `make coverage` (`scripts/run_coverage.sh`) builds every test list with `--coverage-line` and prints lines and branches per unit and build against the 90% target, reading waivers from `dv/coverage/waivers.tsv`. It was checked on `regs_small` only (`orb_regs` 97.9% of lines and 98.8% of branches, `orb_regs_stage` 100%). A full run builds every testbench again with coverage and did not fit the session. |
+| Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
+| FORMALROW |
+| Two mutants survive (M11, M23) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
+| The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
+| The reconfiguration runs predate the final design | The 20,000 events per build (`tb_random_long_*`, `tb_random_second_*` in `long.list`, results in `dv/tb/README.rst`) and the small-build pair run of 500 rollovers passed on the design before the timing changes. They were not repeated on the final design, and the large-build pair run was not made. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
-| Three mutants survive (M11, M16, M23) | Each is most likely equivalent (see `dv/mutants/known.tsv` for the reasoning), but no equivalence proof or new test answers it yet. `make ci` reports them as skipped, not passed. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |

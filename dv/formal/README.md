@@ -138,14 +138,16 @@ Each rule is also written as concurrent SVA in a checker bound to its unit,
 for simulation. The checkers are kept with the other bound checkers in
 `dv/checkers/`:
 
-| Checker | Unit | Test it runs in |
+| Checker | Unit | Tests it runs in |
 |---|---|---|
-| `orb_tx_sa_pn_sva.sv` | `orb_tx_sa` | `etx_tx_sa_l` |
-| `orb_key_store_interlock_sva.sv` | `orb_key_store` | `install_large` |
-| `orb_irx_replay_update_sva.sv` | `orb_irx_replay` | `irx_validator_mixed_l` |
+| `orb_tx_sa_pn_sva.sv` | `orb_tx_sa` | `etx_tx_sa_l`, `etx_tx_sa_s` |
+| `orb_key_store_interlock_sva.sv` | `orb_key_store` | `install_*` |
+| `orb_irx_replay_update_sva.sv` | `orb_irx_replay` | `irx_validator_*` |
 
-`run_sva.sh` builds those three tests with the checker added to their
-sources, in their own directories under `build/formal/sva/`, and runs them.
+The unit testbenches compile the checkers with their sources, so every run
+of those tests in `make test` checks the rules, in both builds.
+`run_sva.sh` builds the three large-build tests on their own, in their own
+directories under `build/formal/sva/`, and runs them.
 
 On the merged design, `run_sva.sh` ends `3 passed, 0 failed`. The replay
 checker follows the evaluate and write-back stages in the same way as the
