@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lint, elaboration, tests and mutants with one pass/fail count
+# Lint, elaboration, tests, mutants and proofs with one pass/fail count
 set -u
 mkdir -p build/logs
 pass=0
@@ -44,6 +44,7 @@ step elab make --no-print-directory elab
 step regs-header-current bash -c 'python3 scripts/gen_regs_header.py rtl/orb_macsec_defs.vh build/orb_macsec_regs.h && cmp build/orb_macsec_regs.h sw/orb_macsec_regs.h'
 counted test scripts/run_tests.sh dv/lists
 counted mutants python3 scripts/mutants.py run
+counted formal make --no-print-directory formal
 
 echo "$pass passed, $fail failed, $skip skipped"
 [ "$fail" -eq 0 ]
