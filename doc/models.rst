@@ -3,7 +3,7 @@ Protocol models
 
 Two protocols of the block are model-checked with Rumur before their RTL:
 the ingress replay pipeline and the key slot interlock. Both models are
-cycle by cycle and small enough to finish in about a minute. Run them with
+cycle by cycle and small enough to finish within five minutes. Run them with
 ``make model`` (it needs the ``rumur`` package and a C compiler, and fails
 when a model reports an error or runs past five minutes). The model files
 are in ``model/``.

@@ -157,7 +157,12 @@ runs from the key-length bit of round 12 of a key pipe through the round-13
 word select and S-box to its word register (22 cells). The flow's synthesis
 step took 80 minutes on a shared machine.
 
-SMALLTOP
+The small build top `orb_macsec_100g` has no figure yet. The first run
+stopped on the flow's array limit (before `SYNTH_MEMORY_MAX_BITS` was raised
+for the replay tables), and the second, with
+`SYNTH_MEMORY_MAX_BITS=8192 ORB_RAMS="fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64"`,
+was ended by the out-of-memory killer after 54 minutes in Yosys (4.8 GB)
+while other builds shared the machine. Run it alone.
 
 `scripts/run_pnr.sh` has not laid out the build tops or the large build
 units. It was run on one small unit, with
