@@ -32,8 +32,11 @@ else
   lists=$target
 fi
 
-# Run as many lists at once as the machine has cores
+# Run as many lists at once as the machine has cores, but at most one for
+# every 4 GB, because a top-level testbench build takes about 4 GB
 jobs=$(nproc 2>/dev/null || echo 2)
+memory=$(awk '/^MemTotal/ {print int($2 / 4194304)}' /proc/meminfo 2>/dev/null || echo "$jobs")
+[ "$memory" -ge 1 ] && [ "$memory" -lt "$jobs" ] && jobs=$memory
 results=$(mktemp)
 running=0
 for list in $lists; do
