@@ -46,39 +46,49 @@ CI runs one command:
 It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
 (Yosys `read_slang` of both builds, failing on any latch, loop, undriven or
 multiply driven net), `make test` (every list in `dv/lists/` except
-`long.list`) and the mutants of the units listed in `dv/mutants/enabled.tsv`,
-and ends with a line `N passed, N failed, N skipped` (the skipped ones are
-the surviving mutants of the known-issues list). `.ci/run` installs what it needs
-and calls it. `make model` checks the Rumur models (outside CI).
+`long.list`, one list per core at a time), the mutants of the units listed
+in `dv/mutants/enabled.tsv` and `make formal` (the SymbiYosys proofs and
+their planted faults, `dv/formal/README.md`). It ends with a line
+`N passed, N failed, N skipped` (the skipped ones are the surviving mutants
+of the known-issues list). `.ci/run` installs what it needs and calls it.
+
+Outside CI, `make model` checks the Rumur models, `make coverage` measures
+line and branch coverage per unit and build, `make synth` and
+`scripts/run_synth.sh` synthesize and time a block (`syn/README.md`), and
+`scripts/run_tests.sh dv/lists/long.list` runs the long runs.
 
 ## Measured results
 
 Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
-of `dv/lists/long.list`, run with `scripts/run_tests.sh dv/lists/long.list`)
-or the make target that measured it.
+of `dv/lists/long.list`) or the make target that measured it.
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
-| First-segment latency, egress | 96 cycles | 63 | 67 | `tb_smoke_400g`, `tb_smoke_100g` |
-| First-segment latency, ingress | 96 cycles | 60 | 61 | `tb_smoke_400g`, `tb_smoke_100g` |
-| Egress output segment use, framer alone, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
-| `s_irx_ready` low under saturated XPN-256, SA changing every frame, 64, 65, 1,518, 9,216 bytes and mix | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
-| Key install, transmit and receive back to back | 600 cycles | 151 to 162 | 151 to 162 | `install_large`, `install_small` |
-| Key install at the ports | 600 cycles | 161 | 161 | `tb_rollover_100g` |
-| Timing of the small-build GCM core after synthesis, slow corner, ideal clock | 0 ps slack or more | not run | +903 ps | `scripts/run_synth.sh orb_gcm_core small` (see `syn/README.md`) |
+| First-segment latency, egress | 96 cycles | 59 to 61 (`etx_top_l_*`) | 74 | `tb_smoke_400g`, `tb_smoke_100g` |
+| First-segment latency, ingress | 96 cycles | 59 (`irx_top_*_l`) | 62 | `tb_smoke_400g`, `tb_smoke_100g` |
+| Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 99.93, 99.79, 100, 99.67% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
+| Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
+| `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
+| Key install on an idle link, at the ports | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_400g`, `tb_tokens_100g` |
+| Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
+| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, design before the timing changes) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
+| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +868.8 ps or more | +706.3 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
+| Proofs and planted faults | all pass | 16 passed, 0 failed (246 s) | | `make formal` |
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`, all passing):
+the others in `long.list`). The small-build rows were run on the final
+design. The large-build rows are from the design before the timing changes,
+because the large top-level testbench was not run on the final design.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
-| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 67 / 59 | 68 / 61 |
-| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 66 / 59 | 67 / 61 |
-| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 62 / 59 | 62 / 61 |
-| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 59 / 59 | 62 / 61 |
-| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 62 / 59 | 63 / 61 |
+| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 67 / 59 | 78 / 62 |
+| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 66 / 59 | 76 / 62 |
+| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 62 / 59 | 68 / 62 |
+| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 59 / 59 | 68 / 62 |
+| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 62 / 59 | 69 / 62 |
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
@@ -87,16 +97,18 @@ of one load and not long-term behaviour.
 
 | Issue | Reason |
 |---|---|
+| The large-build top-level tests were not run on the final design | The large top-level testbench (`dv/lists/tb_400g.list`, with the new `tb_tokens`, `tb_ec_bits`, `tb_exhaust`, `tb_cut` and `tb_review`) passed its new tests only where the verifier ran them, and its build was killed twice by the out-of-memory killer while other builds shared the machine. Every small-build top-level test and every unit test that ran passed on the final design, including the large-build direction tops `etx_top_l_*` and `irx_top_*_l`. |
+| CI time was not measured on the final design | The last local `.ci/run` passed lint, elaboration, the header check and the first 61 tests, and was then stopped with its session. The machine ran out of memory during it while eight lists built testbenches at once, so the runner now takes at most one list per 4 GB. |
 | Some units of the large build have no timing figure | `orb_etx_input`, `orb_tx_sa`, `orb_irx_precheck`, `orb_irx_validator` with `orb_irx_replay`, `orb_aes_lane`, `orb_aes_farm`, `orb_ghash`, the large `orb_gcm_core` and the large `orb_etx_framer` whole were not synthesized. The runs of the large `orb_tx_sa` and `orb_irx_replay` were stopped after about an hour in ABC. Every unit that was timed meets 2,500 ps (`syn/README.md`). |
-| The small-build top has no timing figure | SMALLTOPREASON |
+| The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
 | `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
 | The framer's hold enable copies are merged by synthesis | The framer, expander, packer and tail register `adv_next` into several copies, but they lack the `keep` attribute on their processes, so Yosys merges them into one flop with a buffer tree. The framer still meets 2,500 ps that way before placement. |
 | Code coverage has not been measured on the final design | `make coverage` (`scripts/run_coverage.sh`) builds every test list with `--coverage-line` and prints lines and branches per unit and build against the 90% target, reading waivers from `dv/coverage/waivers.tsv`. It was checked on `regs_small` only (`orb_regs` 97.9% of lines and 98.8% of branches, `orb_regs_stage` 100%). A full run builds every testbench again with coverage and did not fit the session. |
 | Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
-| FORMALROW |
+| The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine. |
 | Two mutants survive (M11, M23) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
-| The reconfiguration runs predate the final design | The 20,000 events per build (`tb_random_long_*`, `tb_random_second_*` in `long.list`, results in `dv/tb/README.rst`) and the small-build pair run of 500 rollovers passed on the design before the timing changes. They were not repeated on the final design, and the large-build pair run was not made. |
+| The large-build reconfiguration runs predate the final design | The 20,000 events per build (`tb_random_long_*`, `tb_random_second_*` in `long.list`, results in `dv/tb/README.rst`) passed on both builds before the timing changes, and the two small-build runs passed again on the final design. The large-build runs were not repeated on the final design, and the large-build pair run (`tb_pair`) was not made. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
