@@ -64,8 +64,8 @@ of `dv/lists/long.list`) or the make target that measured it.
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
-| First-segment latency, egress | 96 cycles | 59 to 61 (`etx_top_l_*`) | 74 | `tb_smoke_400g`, `tb_smoke_100g` |
-| First-segment latency, ingress | 96 cycles | 59 (`irx_top_*_l`) | 62 | `tb_smoke_400g`, `tb_smoke_100g` |
+| First-segment latency, egress | 96 cycles | 69 | 74 | `tb_smoke_400g`, `tb_smoke_100g` |
+| First-segment latency, ingress | 96 cycles | 61 | 62 | `tb_smoke_400g`, `tb_smoke_100g` |
 | Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 99.93, 99.79, 100, 99.67% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
@@ -97,7 +97,7 @@ of one load and not long-term behaviour.
 
 | Issue | Reason |
 |---|---|
-| The large-build top-level tests were not run on the final design | The large top-level testbench (`dv/lists/tb_400g.list`, with the new `tb_tokens`, `tb_ec_bits`, `tb_exhaust`, `tb_cut` and `tb_review`) passed its new tests only where the verifier ran them, and its build was killed twice by the out-of-memory killer while other builds shared the machine. Every small-build top-level test and every unit test that ran passed on the final design, including the large-build direction tops `etx_top_l_*` and `irx_top_*_l`. |
+| Most large-build top-level tests were not run on the final design | Of `dv/lists/tb_400g.list`, `tb_smoke_400g`, `tb_suites_400g`, `tb_ingress_errors_400g` and `tb_corners_400g` passed on the final design, and the rest were still running when the session ended. The new tests `tb_tokens`, `tb_ec_bits`, `tb_exhaust`, `tb_cut` and `tb_review` ran on the large build only on the design before the fixes, where the four that need the fixes failed. Every small-build top-level test and every unit test that ran passed on the final design, including the large-build direction tops `etx_top_l_*` and `irx_top_*_l`. |
 | CI time was not measured on the final design | The last local `.ci/run` passed lint, elaboration, the header check and the first 61 tests, and was then stopped with its session. The machine ran out of memory during it while eight lists built testbenches at once, so the runner now takes at most one list per 4 GB. |
 | Some units of the large build have no timing figure | `orb_etx_input`, `orb_tx_sa`, `orb_irx_precheck`, `orb_irx_validator` with `orb_irx_replay`, `orb_aes_lane`, `orb_aes_farm`, `orb_ghash`, the large `orb_gcm_core` and the large `orb_etx_framer` whole were not synthesized. The runs of the large `orb_tx_sa` and `orb_irx_replay` were stopped after about an hour in ABC. Every unit that was timed meets 2,500 ps (`syn/README.md`). |
 | The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
