@@ -79,12 +79,12 @@ Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
 the others in `long.list`). The small-build rows were run on the final
-design. The large-build rows are from the design before the timing changes,
-because the large top-level testbench was not run on the final design.
+design. Of the large-build rows the 64-byte one was run on the final design,
+and the others are from the design before the timing changes.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
-| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 67 / 59 | 78 / 62 |
+| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 77 / 60 | 78 / 62 |
 | 65 | 400 | 100.00% / 99.93% | 0 / 0 | 66 / 59 | 76 / 62 |
 | 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 62 / 59 | 68 / 62 |
 | 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 59 / 59 | 68 / 62 |
@@ -97,7 +97,7 @@ of one load and not long-term behaviour.
 
 | Issue | Reason |
 |---|---|
-| Most large-build top-level tests were not run on the final design | Of `dv/lists/tb_400g.list`, `tb_smoke_400g`, `tb_suites_400g`, `tb_ingress_errors_400g` and `tb_corners_400g` passed on the final design, and the rest were still running when the session ended. The new tests `tb_tokens`, `tb_ec_bits`, `tb_exhaust`, `tb_cut` and `tb_review` ran on the large build only on the design before the fixes, where the four that need the fixes failed. Every small-build top-level test and every unit test that ran passed on the final design, including the large-build direction tops `etx_top_l_*` and `irx_top_*_l`. |
+| The full CI run of the final design was not completed locally | Every list was run on the final design on its own, and all passed: `dv/lists/tb_400g.list` (14 passed, 0 failed) and `dv/lists/tb_100g.list` (14 passed, 0 failed) with `scripts/run_tests.sh`, and the first 61 unit tests of a `.ci/run` that was then stopped with its session. |
 | CI time was not measured on the final design | The last local `.ci/run` passed lint, elaboration, the header check and the first 61 tests, and was then stopped with its session. The machine ran out of memory during it while eight lists built testbenches at once, so the runner now takes at most one list per 4 GB. |
 | Some units of the large build have no timing figure | `orb_etx_input`, `orb_tx_sa`, `orb_irx_precheck`, `orb_irx_validator` with `orb_irx_replay`, `orb_aes_lane`, `orb_aes_farm`, `orb_ghash`, the large `orb_gcm_core` and the large `orb_etx_framer` whole were not synthesized. The runs of the large `orb_tx_sa` and `orb_irx_replay` were stopped after about an hour in ABC. Every unit that was timed meets 2,500 ps (`syn/README.md`). |
 | The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
