@@ -2,7 +2,7 @@
 # Run the test lists and print a pass/fail summary
 #
 # Each list file runs in order, and the list files of a folder run in
-# parallel, up to one list per core, because tests of one list share build
+# parallel, up to one list per core and per 4 GB, because tests of one list share build
 # folders and tests of different lists never do.
 set -u
 target=${1:-dv/lists}
