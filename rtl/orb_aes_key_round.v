@@ -12,6 +12,8 @@ module orb_aes_key_round #(
     output wire         out_k256
 );
 
+  `include "orb_aes_sbox_fn.vh"
+
   // Round constants of the two key schedules
   localparam [7:0] RCON_128 = (ROUND == 1) ? 8'h01 :
                               (ROUND == 2) ? 8'h02 :
@@ -33,7 +35,7 @@ module orb_aes_key_round #(
   localparam ROTATE_256 = (ROUND % 2) == 1;
 
   wire [ 31:0] word_source;
-  wire [ 31:0] sub_word;
+  reg  [ 31:0] sub_word;
   wire [127:0] prev_key;
   wire [127:0] this_key;
   wire [ 31:0] rot_word;
@@ -49,15 +51,14 @@ module orb_aes_key_round #(
   // Substitute the last word, in step with SubBytes of the data
   assign word_source = in_k256 ? in_key[31:0] : in_key[159:128];
 
-  genvar i;
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : gen_word_sbox
-      orb_aes_sbox sbox (
-          .in_byte (word_source[8*i+:8]),
-          .out_byte(sub_word[8*i+:8])
-      );
+  integer i;
+
+  always @* begin
+    /*verilator unroll_disable*/
+    for (i = 0; i < 4; i = i + 1) begin
+      sub_word[8*i+:8] = aes_sub_byte(word_source[8*i+:8]);
     end
-  endgenerate
+  end
 
   always @(posedge clk) begin
     if (adv) begin

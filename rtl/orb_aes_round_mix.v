@@ -18,7 +18,7 @@ module orb_aes_round_mix #(
 
   reg  [       127:0] round_key;
   wire [       127:0] shifted;
-  wire [       127:0] mixed;
+  reg  [       127:0] mixed;
   wire                last_round;
   wire                bypass;
 
@@ -26,14 +26,14 @@ module orb_aes_round_mix #(
   reg  [SELECT_W-1:0] select_reg;
   reg                 k256_reg;
 
-  function [7:0] xtime;
+  function automatic [7:0] xtime;
     input [7:0] value;
     begin
       xtime = {value[6:0], 1'b0} ^ (8'h1b & {8{value[7]}});
     end
   endfunction
 
-  function [31:0] mix_column;
+  function automatic [31:0] mix_column;
     input [31:0] column;
     reg [7:0] a0, a1, a2, a3;
     begin
@@ -70,11 +70,13 @@ module orb_aes_round_mix #(
   endgenerate
 
   // Mix columns
-  generate
-    for (column = 0; column < 4; column = column + 1) begin : gen_mix
-      assign mixed[127-32*column-:32] = mix_column(shifted[127-32*column-:32]);
+  always @* begin : mix
+    integer word;
+    /*verilator unroll_disable*/
+    for (word = 0; word < 4; word = word + 1) begin
+      mixed[32*word+:32] = mix_column(shifted[32*word+:32]);
     end
-  endgenerate
+  end
 
   // Pick the final round form and the AES-128 pass-through
   assign last_round = (ROUND == 14) || ((ROUND == 10) && !in_k256);

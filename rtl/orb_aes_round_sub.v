@@ -14,23 +14,24 @@ module orb_aes_round_sub #(
     output wire                out_k256
 );
 
-  wire [       127:0] sub_state;
-  wire                bypass;
+  `include "orb_aes_sbox_fn.vh"
 
-  reg  [       127:0] state_reg;
-  reg  [SELECT_W-1:0] select_reg;
-  reg                 k256_reg;
+  reg     [       127:0] sub_state;
+  wire                   bypass;
+
+  reg     [       127:0] state_reg;
+  reg     [SELECT_W-1:0] select_reg;
+  reg                    k256_reg;
 
   // Substitute state bytes
-  genvar i;
-  generate
-    for (i = 0; i < 16; i = i + 1) begin : gen_state_sbox
-      orb_aes_sbox sbox (
-          .in_byte (in_state[8*i+:8]),
-          .out_byte(sub_state[8*i+:8])
-      );
+  integer                i;
+
+  always @* begin
+    /*verilator unroll_disable*/
+    for (i = 0; i < 16; i = i + 1) begin
+      sub_state[8*i+:8] = aes_sub_byte(in_state[8*i+:8]);
     end
-  endgenerate
+  end
 
   // AES-128 has finished after round 10 and rides through unchanged
   assign bypass = (ROUND > 10) && !in_k256;

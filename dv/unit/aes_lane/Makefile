@@ -44,9 +44,9 @@ $(SBOX_BUILD)/orb_aes_sbox_table.v: $(ROOT)/scripts/gen_aes_sbox.py
 	python3 $< $@
 
 $(SBOX_BUILD)/tb_aes_sbox: $(ROOT)/rtl/orb_aes_sbox.v $(SBOX_BUILD)/orb_aes_sbox_table.v \
-		$(ROOT)/dv/unit/aes_lane/tb_aes_sbox.sv
+		$(ROOT)/dv/unit/aes_lane/tb_aes_sbox.sv $(ROOT)/rtl/orb_aes_sbox_fn.vh
 	$(VERILATOR) --binary --timing -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
-		-o tb_aes_sbox -CFLAGS -O2 $^
+		-o tb_aes_sbox -CFLAGS -O2 -I$(ROOT)/rtl $(filter %.v %.sv,$^)
 
 build: $(BUILD)/tb_aes_lane
 
