@@ -8,6 +8,7 @@ set -u
 target=${1:-dv/lists}
 filter=${2:-}
 mkdir -p build/logs
+begin=$(date +%s)
 
 run_list() {
   local list=$1
@@ -25,9 +26,14 @@ run_list() {
   done <"$list"
 }
 
-# Start the top-level lists first, because they hold the longest runs
+# Start the longest lists first. A list gives its run time on one core in
+# a "# minutes N" line, and a list without one goes last.
 if [ -d "$target" ]; then
-  lists=$( (ls "$target"/tb_*.list 2>/dev/null; ls "$target"/*.list) | grep -v "/long.list$" | awk '!seen[$0]++')
+  lists=$(for list in "$target"/*.list; do
+    [ "$list" = "$target/long.list" ] && continue
+    minutes=$(sed -n 's/^# minutes \([0-9]*\).*/\1/p' "$list" | head -n 1)
+    echo "${minutes:-0} $list"
+  done | sort -k1,1nr -k2 | cut -d' ' -f2)
 else
   lists=$target
 fi
@@ -56,5 +62,6 @@ for name in $(grep "^FAIL" "$results" | cut -d' ' -f2); do
   tail -n 20 "build/logs/$name.log"
 done
 rm -f "$results"
+echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
