@@ -32,4 +32,7 @@ equivalent this way stays in `known.tsv` with its check named there, because
 The rows M05, M13, M14 and M16 left the table when the GCM alignment, the
 egress expander and the egress input stage were rewritten, because their
 lines were gone, and a later draw added M31 to M34 for the same units.
-`enabled.tsv` and the drawn test of each unit are unchanged.
+`enabled.tsv` is unchanged. The GCM rows (M04, M06, M07 and M31) first ran
+`gcm_core_8x2_enc`, and now run the GHASH unit test `ghash_8x2_mix`, which
+builds the same alignment and reduction files without the AES farm and so
+fits the CI time.
