@@ -28,6 +28,7 @@ module orb_aes_round_mix #(
 
   function automatic [7:0] xtime;
     input [7:0] value;
+    /*verilator no_inline_task*/
     begin
       xtime = {value[6:0], 1'b0} ^ (8'h1b & {8{value[7]}});
     end
@@ -35,6 +36,7 @@ module orb_aes_round_mix #(
 
   function automatic [31:0] mix_column;
     input [31:0] column;
+    /*verilator no_inline_task*/
     reg [7:0] a0, a1, a2, a3;
     begin
       a0 = column[31:24];

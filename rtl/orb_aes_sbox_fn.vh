@@ -3,13 +3,14 @@
   // GF(2^4) is taken modulo y^4 + y + 1, and GF(2^8) as GF(2^4)[x] modulo
   // x^2 + x + 14, where 14 stands for y^3 + y^2 + y. The two basis changes
   // in aes_sub_byte were derived for exactly this pair of polynomials and
-  // hold for no other. The functions are automatic so that a simulator can
-  // share one body among every caller.
+  // hold for no other. The functions are automatic and kept out of line in
+  // simulation, so that a build holds one body for every caller.
 
   // Multiply in GF(2^4)
   function automatic [3:0] gf16_mul;
     input [3:0] a;
     input [3:0] b;
+    /*verilator no_inline_task*/
     reg [6:0] p;
     begin
       p[0] = a[0] & b[0];
@@ -26,6 +27,7 @@
   // Invert in GF(2^4), zero to zero
   function automatic [3:0] gf16_inv;
     input [3:0] a;
+    /*verilator no_inline_task*/
     begin
       gf16_inv[0] = a[0] ^ a[1] ^ a[2] ^ (a[0] & a[2]) ^ (a[1] & a[2]) ^ (a[0] & a[1] & a[2])
           ^ a[3] ^ (a[1] & a[2] & a[3]);
@@ -41,6 +43,7 @@
   // Substitute one byte
   function automatic [7:0] aes_sub_byte;
     input [7:0] a;
+    /*verilator no_inline_task*/
     reg [3:0] high;
     reg [3:0] low;
     reg [3:0] high_scaled;
