@@ -34,7 +34,7 @@ build: $(BUILD)/Vtb_gcm_core
 # Lint of the RTL is the lint test's job, so warnings do not stop this build
 $(BUILD)/Vtb_gcm_core: $(SOURCES) $(ROOT)/dv/common/orb_openssl_dpi.c
 	mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl -I$(ROOT)/dv/common --top-module tb_gcm_core \
 	  -GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) -GENCRYPT=$(ENCRYPT) \
 	  -Mdir $(BUILD) $(SOURCES) $(ROOT)/dv/common/orb_openssl_dpi.c -LDFLAGS -lcrypto

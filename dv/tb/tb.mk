@@ -9,7 +9,7 @@ JOBS ?= 2
 
 # Timing is needed for the class-based agents, and the OpenSSL model needs
 # libcrypto. Lint and style warnings are left to the lint run of the design.
-VFLAGS = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = --binary --output-split-cfuncs 1000 --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
 	-O3 -CFLAGS -O2 -LDFLAGS -lcrypto -j $(JOBS) --x-assign unique --x-initial unique \
 	+incdir+$(REPO)/rtl +incdir+$(REPO)/dv/common +incdir+$(REPO)/dv/model +incdir+$(REPO)/dv/tb \
 	$(EXTRA_VFLAGS)

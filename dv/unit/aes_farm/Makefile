@@ -15,7 +15,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal \
 	--top-module tb_aes_farm -Mdir $(BUILD) -o tb_aes_farm \
 	-GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common +incdir+$(ROOT)/dv/unit/aes_farm \

@@ -12,7 +12,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal \
 	--top-module tb_aes_lane -Mdir $(BUILD) -o tb_aes_lane \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
@@ -45,7 +45,7 @@ $(SBOX_BUILD)/orb_aes_sbox_table.v: $(ROOT)/scripts/gen_aes_sbox.py
 
 $(SBOX_BUILD)/tb_aes_sbox: $(ROOT)/rtl/orb_aes_sbox.v $(SBOX_BUILD)/orb_aes_sbox_table.v \
 		$(ROOT)/dv/unit/aes_lane/tb_aes_sbox.sv $(ROOT)/rtl/orb_aes_sbox_fn.vh
-	$(VERILATOR) --binary --timing -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
+	$(VERILATOR) --binary --output-split-cfuncs 1000 --timing -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
 		-o tb_aes_sbox -CFLAGS -O2 -I$(ROOT)/rtl $(filter %.v %.sv,$^)
 
 build: $(BUILD)/tb_aes_lane

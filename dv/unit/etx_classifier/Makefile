@@ -15,7 +15,7 @@ endif
 RTL := $(ROOT)/rtl/orb_etx_classifier.v
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_classifier $(PARAMS)
 
 .PHONY: run build

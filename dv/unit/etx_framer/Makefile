@@ -17,7 +17,7 @@ RTL := $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx_expand.v $(ROOT)/rtl/orb_e
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv
 
 # Width warnings are left on for the RTL through the lint target, not here.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_framer $(PARAMS)
 
 .PHONY: run build

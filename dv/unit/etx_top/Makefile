@@ -19,7 +19,7 @@ CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv $(ROOT)/dv/checkers/or
 	$(ROOT)/dv/checkers/orb_etx_bus_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl -I$(ROOT)/dv/common --top-module tb_etx_top $(PARAMS) -LDFLAGS -lcrypto
 
 .PHONY: run build

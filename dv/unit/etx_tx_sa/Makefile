@@ -15,7 +15,7 @@ endif
 RTL := $(ROOT)/rtl/orb_tx_sa.v $(ROOT)/dv/checkers/orb_tx_sa_checker.sv $(ROOT)/dv/checkers/orb_tx_sa_pn_sva.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_tx_sa $(PARAMS)
 
 .PHONY: run build

@@ -30,6 +30,6 @@ build: $(BUILD)/Vtb_ghash
 # Lint of the RTL is the lint test's job, so warnings do not stop this build
 $(BUILD)/Vtb_ghash: $(SOURCES)
 	mkdir -p $(BUILD)
-	verilator --binary --timing -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --output-split-cfuncs 1000 --timing -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl --top-module tb_ghash -GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) \
 	  -Mdir $(BUILD) $(SOURCES)

@@ -12,7 +12,7 @@ PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128
 endif
 
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 2 --top-module tb_install -Mdir $(BUILD) -o tb_install \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 --top-module tb_install -Mdir $(BUILD) -o tb_install \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common $(PARAMS) \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
 

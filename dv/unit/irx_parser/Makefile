@@ -18,7 +18,7 @@ SHELL := /bin/bash
 VERILATOR ?= verilator
 # The testbench and checkers use wide packed arithmetic on purpose, so width
 # warnings stay off outside lint.
-VFLAGS = --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
+VFLAGS = --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
 	--top-module $(TB) -Mdir $(OBJ) -o $(TB) \
 	+incdir+$(ROOT)/rtl +define+WITH_PARSER $(PARAMS) -CFLAGS -O2
 

@@ -24,7 +24,7 @@ SOURCES := $(RTL) \
            tb_irx_top.sv
 
 # Testbench-only warnings are not design findings
-VFLAGS := --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
           -CFLAGS -O2 -LDFLAGS -lcrypto +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
           --top-module tb_irx_top $(PARAMS)
 

@@ -20,7 +20,7 @@ SOURCES := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/irx.f | grep -v '
            tb_irx_validator.sv
 
 # Testbench-only warnings are not design findings
-VFLAGS := --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
           -CFLAGS -O2 +incdir+$(ROOT)/rtl --top-module tb_irx_validator \
           -x-initial unique -x-assign unique $(PARAMS) -GGCM_LAT=$(GCM_LAT)
 

@@ -19,7 +19,7 @@ endif
 #   WIDTH          the testbench model mixes int addresses with 16-bit register offsets
 #   TIMESCALEMOD   the RTL carries no timescale and runs under the testbench one
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_regs -Mdir $(BUILD) -o tb_regs \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_regs -Mdir $(BUILD) -o tb_regs \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
 
 SOURCES := $(ROOT)/rtl/orb_regs_stage.v $(ROOT)/rtl/orb_regs.v $(ROOT)/dv/checkers/orb_axil_checker.sv \

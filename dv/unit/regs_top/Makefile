@@ -14,7 +14,7 @@ endif
 #   WIDTH          the testbench ties idle stream inputs with unsized zeros
 #   TIMESCALEMOD   the RTL carries no timescale and runs under the testbench one
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD \
 	--top-module tb_regs_top -Mdir $(BUILD) -o tb_regs_top $(PARAMS) -CFLAGS -O2
 
 TB := dv/checkers/orb_axil_checker.sv dv/checkers/orb_regs_checker.sv \

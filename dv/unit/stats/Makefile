@@ -16,7 +16,7 @@ endif
 # The testbench compares int model values with the sized codes of the shared
 # include, so width warnings are off here. The RTL is linted on its own.
 VERILATOR ?= verilator
-VFLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --binary --timing --assert -j 2 --top-module tb_stats -Mdir $(BUILD) -o tb_stats \
+VFLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --binary --output-split-cfuncs 1000 --timing --assert -j 2 --top-module tb_stats -Mdir $(BUILD) -o tb_stats \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common $(PARAMS) -GCNT_W=$(CNT_W) \
 	-CFLAGS -O2
 
