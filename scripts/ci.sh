@@ -5,6 +5,7 @@ mkdir -p build/logs
 pass=0
 fail=0
 skip=0
+begin=$(date +%s)
 
 step() {
   local name=$1
@@ -25,7 +26,7 @@ counted() {
   local name=$1
   shift
   echo "ci: $name"
-  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep -E "^(PASS|FAIL|SKIP)"
+  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep -E "^(PASS|FAIL|SKIP|run_tests:)"
   local line
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "build/logs/ci-$name.log" | tail -n 1)
   if [ -z "$line" ]; then
@@ -38,11 +39,31 @@ counted() {
   skip=$((skip + $(echo "$line" | sed -n 's/.*failed, \([0-9]*\) skipped.*/\1/p' | grep . || echo 0)))
 }
 
-step lint-verilator make --no-print-directory lint-verilator
-step lint-slang make --no-print-directory lint-slang
-step elab make --no-print-directory elab
-step regs-header-current bash -c 'python3 scripts/gen_regs_header.py rtl/orb_macsec_defs.vh build/orb_macsec_regs.h && cmp build/orb_macsec_regs.h sw/orb_macsec_regs.h'
-counted test scripts/run_tests.sh dv/lists
+# Lint, elaboration and the header check run beside the tests, because
+# each takes one core
+static_checks() {
+  step lint-verilator make --no-print-directory lint-verilator
+  step lint-slang make --no-print-directory lint-slang
+  step elab make --no-print-directory elab
+  step regs-header-current bash -c 'python3 scripts/gen_regs_header.py rtl/orb_macsec_defs.vh build/orb_macsec_regs.h && cmp build/orb_macsec_regs.h sw/orb_macsec_regs.h'
+  echo "$pass passed, $fail failed"
+}
+static_checks >build/logs/ci-static.run 2>&1 &
+static_pid=$!
+
+# Elaboration takes up to 6 GB, so the tests get the rest at 3 GB a list
+jobs=$(nproc 2>/dev/null || echo 2)
+memory=$(awk '/^MemTotal/ {print int(($2 - 6291456) / 3145728)}' /proc/meminfo)
+[ "$memory" -lt "$jobs" ] && jobs=$memory
+[ "$jobs" -ge 1 ] || jobs=1
+TEST_JOBS=$jobs counted test scripts/run_tests.sh dv/lists
+wait $static_pid
+counted static cat build/logs/ci-static.run
+if grep -q "^FAIL" build/logs/ci-static.run; then
+  grep -v -E "^(PASS|FAIL|ci:)|passed, .* failed$" build/logs/ci-static.run | tail -n 60
+fi
+echo "ci: tests and static checks done after $(($(date +%s) - begin)) s"
+
 # The proofs share the machine with the mutants, which leave cores idle
 # while they copy trees and wait on builds
 make --no-print-directory formal >build/logs/ci-formal.run 2>&1 &
@@ -51,5 +72,6 @@ counted mutants python3 scripts/mutants.py run
 wait $formal_pid
 counted formal cat build/logs/ci-formal.run
 
+echo "ci: done after $(($(date +%s) - begin)) s"
 echo "$pass passed, $fail failed, $skip skipped"
 [ "$fail" -eq 0 ]

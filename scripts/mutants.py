@@ -286,7 +286,10 @@ def run():
     waived = {row[0]: row[1] for row in read_tsv(WAIVERS)}
     known = {row[0]: row[1] for row in read_tsv(KNOWN)}
     os.makedirs(WORK, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    # One mutant per core, but at most one per 2 GB of memory
+    with open("/proc/meminfo") as handle:
+        memory = int(handle.readline().split()[1]) // (2 * 1024 * 1024)
+    jobs = max(1, min(os.cpu_count() or 2, memory))
     killed = failed = skipped = 0
     for row in [row for row in rows if row[0] in waived]:
         killed += 1

@@ -2,8 +2,8 @@
 # Run the test lists and print a pass/fail summary
 #
 # Each list file runs in order, and the list files of a folder run in
-# parallel, up to one list per core and per 4 GB, because tests of one list share build
-# folders and tests of different lists never do.
+# parallel, up to one list per core and per 3 GB, because tests of one list
+# share build folders and tests of different lists never do.
 set -u
 target=${1:-dv/lists}
 filter=${2:-}
@@ -39,10 +39,12 @@ else
 fi
 
 # Run as many lists at once as the machine has cores, but at most one for
-# every 4 GB, because a top-level testbench build takes about 4 GB
+# every 3 GB, because a top-level testbench build takes up to 3 GB
 jobs=$(nproc 2>/dev/null || echo 2)
-memory=$(awk '/^MemTotal/ {print int($2 / 4194304)}' /proc/meminfo 2>/dev/null || echo "$jobs")
+memory=$(awk '/^MemTotal/ {print int($2 / 3145728)}' /proc/meminfo 2>/dev/null || echo "$jobs")
 [ "$memory" -ge 1 ] && [ "$memory" -lt "$jobs" ] && jobs=$memory
+# A caller that runs other work beside the tests can set the count
+[ -n "${TEST_JOBS:-}" ] && jobs=$TEST_JOBS
 results=$(mktemp)
 running=0
 for list in $lists; do

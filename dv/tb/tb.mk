@@ -5,7 +5,7 @@ SHELL := /bin/bash
 REPO ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_ROOT ?= $(REPO)/build/tb
 VERILATOR ?= verilator
-JOBS ?= 2
+JOBS ?= 4
 
 # Timing is needed for the class-based agents, and the OpenSSL model needs
 # libcrypto. Lint and style warnings are left to the lint run of the design.

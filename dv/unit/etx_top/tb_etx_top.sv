@@ -166,6 +166,7 @@ module tb_etx_top;
   int sel_count = 0;
   int ret_count = 0;
   longint cycle = 0;
+  longint watchdog_cycles = 1000000;
   longint first_in_cycle = -1;
   longint first_out_cycle = -1;
 
@@ -483,6 +484,10 @@ module tb_etx_top;
   bit cur_err;
   always @(posedge clk) begin
     cycle++;
+    if (cycle == watchdog_cycles) begin
+      $display("FAIL watchdog: the run did not end within %0d cycles", watchdog_cycles);
+      $finish;
+    end
     m_ready <= hold_ready || ($urandom % 5) != 0;
     if (!rst && cut_evt) cut_events++;
     if (!rst && tok_ack_valid) begin
@@ -623,6 +628,7 @@ module tb_etx_top;
     longint limit;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "etx_top_default";
     if (!$value$plusargs("frames=%d", count)) count = 400;
+    watchdog_cycles = 200000 + 64'(count) * 2000;
     debug = $test$plusargs("debug");
     // +cuts cuts frames of any length, +cut_runts cuts frames under 49 bytes
     runts = $test$plusargs("runts") || $test$plusargs("cut_runts");
