@@ -46,11 +46,18 @@ CI runs one command:
 It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
 (Yosys `read_slang` of both builds, failing on any latch, loop, undriven or
 multiply driven net), `make test` (every list in `dv/lists/` except
-`long.list`, one list per core at a time), the mutants of the units listed
-in `dv/mutants/enabled.tsv` and `make formal` (the SymbiYosys proofs and
-their planted faults, `dv/formal/README.md`). It ends with a line
-`N passed, N failed, N skipped` (the skipped ones are the surviving mutants
-of the known-issues list). `.ci/run` installs what it needs and calls it.
+`long.list`), the mutants of the units listed in `dv/mutants/enabled.tsv`
+and `make formal` (the SymbiYosys proofs and their planted faults,
+`dv/formal/README.md`). It ends with a line `N passed, N failed, N skipped`
+(the skipped ones are the surviving mutants of the known-issues list).
+`.ci/run` installs what it needs and calls it.
+
+The tests of one list share build folders and run in order. Lists run in
+parallel, at most one per core and one per 3 GB of memory, longest first by
+the `# minutes` line of each list. CI runs lint and elaboration beside the
+tests, and the proofs beside the mutants. Runs too long for CI (the
+20,000-event reconfiguration runs, the back-to-back pairs, most performance
+runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`.
 
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
 line and branch coverage per unit and build, `make synth` and
@@ -106,7 +113,7 @@ of one load and not long-term behaviour.
 | Code coverage has not been measured on the final design | `make coverage` (`scripts/run_coverage.sh`) builds every test list with `--coverage-line` and prints lines and branches per unit and build against the 90% target, reading waivers from `dv/coverage/waivers.tsv`. It was checked on `regs_small` only (`orb_regs` 97.9% of lines and 98.8% of branches, `orb_regs_stage` 100%). A full run builds every testbench again with coverage and did not fit the session. |
 | Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine. |
-| Two mutants survive (M11, M23) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
+| Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | The large-build reconfiguration runs predate the final design | The 20,000 events per build (`tb_random_long_*`, `tb_random_second_*` in `long.list`, results in `dv/tb/README.rst`) passed on both builds before the timing changes, and the two small-build runs passed again on the final design. The large-build runs were not repeated on the final design, and the large-build pair run (`tb_pair`) was not made. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
