@@ -26,7 +26,7 @@ counted() {
   local name=$1
   shift
   echo "ci: $name"
-  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep -E "^(PASS|FAIL|SKIP|run_tests:)"
+  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep --line-buffered -E "^(PASS|FAIL|SKIP|run_tests:)"
   local line
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "build/logs/ci-$name.log" | tail -n 1)
   if [ -z "$line" ]; then
