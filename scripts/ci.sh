@@ -73,6 +73,6 @@ counted mutants python3 scripts/mutants.py run
 wait $formal_pid
 counted formal cat build/logs/ci-formal.run
 
-echo "ci: done after $(($(date +%s) - begin)) s"
+echo "ci: done after $(($(date +%s) - begin)) s, processor time $(times | tail -n 1)"
 echo "$pass passed, $fail failed, $skip skipped"
 [ "$fail" -eq 0 ]

@@ -64,6 +64,6 @@ for name in $(grep "^FAIL" "$results" | cut -d' ' -f2); do
   tail -n 20 "build/logs/$name.log"
 done
 rm -f "$results"
-echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s"
+echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s, processor time $(times | tail -n 1)"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
