@@ -7,8 +7,11 @@ import os
 import sys
 
 TARGET = 90.0
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILDS = {"large": "rtl/orb_macsec_400g.f", "small": "rtl/orb_macsec_100g.f"}
 LARGE = {"BUILD=large", "BUILD=400", "BUILD_NAME=large", "NUM_SEG=8"}
 SMALL = {"BUILD=small", "BUILD=100", "BUILD_NAME=small", "NUM_SEG=2"}
+WHOLE = 0
 
 
 def builds_of(args):
@@ -19,6 +22,26 @@ def builds_of(args):
     if words & SMALL:
         return ["small"]
     return ["large", "small"]
+
+
+def units_of(filelist):
+    """Return the RTL files a build's file list names, following -f"""
+    units = []
+    with open(os.path.join(ROOT, filelist)) as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("-f "):
+                units += units_of(text[3:].strip())
+            elif text.endswith(".v"):
+                units.append(text)
+    return units
+
+
+def has_process(name):
+    """Tell whether a unit holds a process or function, which carry the points"""
+    with open(os.path.join(ROOT, name)) as handle:
+        text = handle.read()
+    return "always" in text or "function" in text or "initial" in text
 
 
 def line_set(text):
@@ -33,20 +56,39 @@ def line_set(text):
     return lines
 
 
+def ranges(numbers):
+    """Compress sorted line numbers into 4,8-10 form"""
+    parts = []
+    for number in sorted(numbers):
+        if parts and parts[-1][1] == number - 1:
+            parts[-1][1] = number
+        else:
+            parts.append([number, number])
+    return ",".join(str(low) if low == high else f"{low}-{high}" for low, high in parts)
+
+
 def read_points(path):
-    """Yield (file, line, column, kind, lines, count) for every line point"""
+    """Yield (file, line, column, kind, lines, count) for every line and branch point"""
     with open(path, encoding="latin-1") as handle:
         for text in handle:
-            if not text.startswith("C '") or "\x01t\x02line" not in text:
+            if not text.startswith("C '"):
                 continue
             key, count = text[3:].rsplit("' ", 1)
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            yield (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields.get("o", "block"),
-                   line_set(fields.get("S", fields["l"])), int(count))
+            if fields.get("t") not in ("line", "branch"):
+                continue
+            # Case arms come only as line points, so they count as branches
+            kind = fields.get("o", "block")
+            branch = fields["t"] == "branch" or kind == "case"
+            yield (fields["f"], int(fields["l"]), int(fields.get("n", 0)), kind, branch,
+                   line_set(fields.get("S", "")), int(count))
 
 
 def read_waivers(path):
-    """Return {(build, file, line): reason}"""
+    """Return {(build, file, line, kind): reason}
+
+    A line of * stands for a whole unit that is not in the build, and a line
+    such as 120/else names one kind of point on that line only."""
     waivers = {}
     if not os.path.exists(path):
         return waivers
@@ -55,86 +97,183 @@ def read_waivers(path):
             if not text.strip() or text.startswith("#"):
                 continue
             parts = text.rstrip("\n").split("\t")
-            if len(parts) != 4 or not parts[3].strip():
-                print(f"coverage: FAIL: waiver line without build, file, line and reason: {text.strip()}")
-                sys.exit(1)
+            if len(parts) != 4 or not parts[3].strip() or parts[0] not in ("large", "small", "both"):
+                raise SystemExit(f"coverage: FAIL: waiver line without build, file, line and reason: {text.strip()}")
             build, name, line, reason = parts
+            kind = ""
+            if "/" in line:
+                line, kind = line.split("/", 1)
+            line = WHOLE if line == "*" else int(line)
             for each in (["large", "small"] if build == "both" else [build]):
-                waivers[(each, name, int(line))] = reason
+                waivers[(each, name, line, kind)] = reason
     return waivers
 
 
-def main():
-    if len(sys.argv) != 3:
-        print("usage: coverage_report.py DATA_DIR WAIVERS")
-        return 2
-    data, waiver_path = sys.argv[1:]
-    waivers = read_waivers(waiver_path)
-    points = collections.defaultdict(int)
-    spans = {}
-    files = glob.glob(os.path.join(data, "*.dat"))
-    if not files:
-        print("coverage: FAIL: no coverage data")
-        return 1
-    for path in files:
+def read_data(data):
+    """Return {(build, file, line, column, kind, branch): [count, lines]} and the tests read"""
+    points = {}
+    tests = []
+    for path in sorted(glob.glob(os.path.join(data, "**", "*.dat"), recursive=True)):
         test = os.path.basename(path).split(".")[0]
-        args_path = os.path.join(data, test + ".args")
-        args = open(args_path).read().split("\t", 1)[-1] if os.path.exists(args_path) else ""
-        for name, line, column, kind, lines, count in read_points(path):
+        args_path = os.path.join(os.path.dirname(path), test + ".args")
+        if not os.path.exists(args_path):
+            raise SystemExit(f"coverage: FAIL: {path} has no arguments file")
+        with open(args_path) as handle:
+            args = handle.read().rstrip("\n").split("\t", 1)[-1]
+        rtl = 0
+        for name, line, column, kind, branch, lines, count in read_points(path):
             if "/rtl/" not in name:
                 continue
+            rtl += 1
             name = "rtl/" + name.split("/rtl/")[-1]
             for build in builds_of(args):
-                key = (build, name, line, column, kind)
-                points[key] += count
-                spans[key] = lines
+                entry = points.setdefault((build, name, line, column, kind, branch), [0, lines])
+                entry[0] += count
+        tests.append((os.path.basename(os.path.dirname(path)), test, builds_of(args), rtl))
+    return points, tests
 
-    # Sum points into lines and branches per unit
-    table = collections.defaultdict(lambda: [0, 0, 0, 0])
-    missed = collections.defaultdict(list)
+
+def waiver_of(build, name, line, kind, lines, waivers):
+    """Return the waiver keys that cover a point, or an empty list"""
+    if (build, name, line, kind) in waivers:
+        return [(build, name, line, kind)]
+    keys = [(build, name, number, "") for number in (lines or {line})]
+    return keys if all(key in waivers for key in keys) else []
+
+
+def summarise(build, points, waivers, used, errors):
+    """Return {unit: row} and {unit: misses} for one build"""
+    by_unit = collections.defaultdict(list)
+    for (each, name, line, column, kind, branch), (count, lines) in points.items():
+        if each == build:
+            by_unit[name].append((line, kind, branch, lines, count))
+    rows = {}
+    misses = {}
+    for name, unit_points in by_unit.items():
+        covering = collections.defaultdict(list)
+        branches = [0, 0, 0]
+        missed_branches = []
+        for line, kind, branch, lines, count in unit_points:
+            keys = waiver_of(build, name, line, kind, lines, waivers)
+            used.update(keys)
+            if keys and count:
+                errors.append(f"{name} {build}: waived {kind} point at line {line} was hit {count} times")
+            for number in lines:
+                covering[number].append((bool(keys), count))
+            if not branch:
+                continue
+            if keys:
+                branches[2] += 1
+            else:
+                branches[1] += 1
+                branches[0] += count > 0
+                if not count:
+                    missed_branches.append(f"{kind}@{line}")
+        line_counts = [0, 0, 0]
+        missed_lines = []
+        for number, cover in covering.items():
+            if (build, name, number, "") in waivers or all(waived for waived, _ in cover):
+                used.add((build, name, number, ""))
+                line_counts[2] += 1
+                continue
+            line_counts[1] += 1
+            if any(count for waived, count in cover if not waived):
+                line_counts[0] += 1
+            else:
+                missed_lines.append(number)
+        rows[name] = line_counts + branches
+        misses[name] = (missed_lines, sorted(missed_branches, key=lambda item: int(item.split("@")[1])))
+    return rows, misses
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    if len(sys.argv) not in (3, 4):
+        print("usage: coverage_report.py DATA_DIR WAIVERS [REPORT]")
+        return 2
+    data, waiver_path = sys.argv[1:3]
+    waivers = read_waivers(waiver_path)
+    points, tests = read_data(data)
+    if not points:
+        print("coverage: FAIL: no coverage data")
+        return 1
+    out = []
+    errors = []
     used = set()
-    for build in ("large", "small"):
-        lines_hit = collections.defaultdict(dict)
-        for (each, name, line, column, kind), count in points.items():
-            if each != build:
-                continue
-            waived = any((build, name, number) in waivers for number in spans[(each, name, line, column, kind)] | {line})
-            if waived:
-                used.update((build, name, number) for number in spans[(each, name, line, column, kind)] | {line})
-                continue
-            for number in spans[(each, name, line, column, kind)]:
-                lines_hit[name][number] = lines_hit[name].get(number, False) or count > 0
-            if kind != "block":
-                row = table[(name, build)]
-                row[2] += 1
-                row[3] += count > 0
-                if count == 0:
-                    missed[(name, build)].append(f"{kind} at line {line}")
-        for name, lines in lines_hit.items():
-            row = table[(name, build)]
-            row[0] = len(lines)
-            row[1] = sum(lines.values())
-            missed[(name, build)] += [f"line {number}" for number, hit in sorted(lines.items()) if not hit]
-
     below = 0
-    print(f"{'unit':36} {'build':6} {'lines':>15} {'branches':>15}")
-    for (name, build), (lines, lines_hit, branches, branches_hit) in sorted(table.items()):
-        line_pct = 100.0 * lines_hit / lines if lines else 100.0
-        branch_pct = 100.0 * branches_hit / branches if branches else 100.0
-        flag = ""
-        if line_pct < TARGET or branch_pct < TARGET:
-            flag = " below target"
-            below += 1
-        print(f"{name:36} {build:6} {lines_hit:5}/{lines:<5} {line_pct:5.1f}% "
-              f"{branches_hit:5}/{branches:<5} {branch_pct:5.1f}%{flag}")
-    for (name, build), items in sorted(missed.items()):
-        if items:
-            print(f"missed {name} {build}: {', '.join(items[:40])}{' ...' if len(items) > 40 else ''}")
+    lists = sorted({each[0] for each in tests})
+    out.append(f"Merged {len(tests)} coverage files from the lists {', '.join(lists)}")
+    for list_name, test, builds, rtl in tests:
+        if not rtl:
+            errors.append(f"{test} ({list_name}) left a coverage file with no RTL points")
+
+    for build in BUILDS:
+        rows, misses = summarise(build, points, waivers, used, errors)
+        expected = units_of(BUILDS[build])
+        out.append("")
+        out.append(f"Build {build}: hit/total over the points that are not waived, "
+                   f"waived points counted apart and never as hit, target {TARGET:.0f}%")
+        out.append(f"{'unit':30} {'lines':>12} {'%':>6} {'waived':>6}   {'branches':>12} {'%':>6} {'waived':>6}  verdict")
+        out.append("-" * 96)
+        unit_below = 0
+        unit_empty = 0
+        unit_waived = 0
+        for name in sorted(set(expected) | set(rows)):
+            if name not in rows:
+                whole = (build, name, WHOLE, "")
+                if whole in waivers:
+                    used.add(whole)
+                    unit_waived += 1
+                    out.append(f"{name[4:]:30} {'not in build':>12}   waived: {waivers[whole]}")
+                elif not has_process(name):
+                    out.append(f"{name[4:]:30} {'no points':>12}   only continuous assignments and instances")
+                    unit_empty += 1
+                else:
+                    out.append(f"{name[4:]:30} {'no data':>12}   below target")
+                    unit_below += 1
+                continue
+            if (build, name, WHOLE, "") in waivers:
+                errors.append(f"{name} {build}: waived as not in the build, but has coverage points")
+            lines_hit, lines, lines_waived, branches_hit, branches, branches_waived = rows[name]
+            line_pct = percent(lines_hit, lines)
+            branch_pct = percent(branches_hit, branches)
+            verdict = "ok"
+            if line_pct < TARGET or branch_pct < TARGET:
+                verdict = "below target"
+                unit_below += 1
+            out.append(f"{name[4:]:30} {lines_hit:>5}/{lines:<6} {line_pct:5.1f}% {lines_waived:>6}   "
+                       f"{branches_hit:>5}/{branches:<6} {branch_pct:5.1f}% {branches_waived:>6}  {verdict}")
+        units = len(set(expected) | set(rows)) - unit_empty - unit_waived
+        state = "PASS" if unit_below == 0 else "FAIL"
+        out.append(f"build {build}: {state}, {units - unit_below} of {units} units at or above "
+                   f"{TARGET:.0f}% of lines and branches, {unit_below} below, {unit_empty} without points, "
+                   f"{unit_waived} waived as not in the build")
+        below += unit_below
+        for name in sorted(misses):
+            missed_lines, missed_branches = misses[name]
+            if missed_lines or missed_branches:
+                out.append(f"missed {build} {name}: lines {ranges(missed_lines) or 'none'}; "
+                           f"branches {' '.join(missed_branches) or 'none'}")
+
+    out.append("")
     for key, reason in sorted(waivers.items()):
-        state = "used" if key in used else "unused"
-        print(f"waived {key[1]} {key[0]} line {key[2]} ({state}): {reason}")
-    print(f"coverage: {len(table) - below} units at or above {TARGET:.0f}%, {below} below")
-    return 0 if below == 0 else 1
+        if key not in used:
+            line = f"{key[2] or '*'}{'/' + key[3] if key[3] else ''}"
+            errors.append(f"waiver of {key[1]} line {line} in the {key[0]} build matches no point")
+    out.append(f"waivers: {len(waivers)} (build, line) pairs read, {len(used)} used")
+    for error in errors:
+        out.append(f"coverage: FAIL: {error}")
+    state = "PASS" if below == 0 and not errors else "FAIL"
+    out.append(f"coverage: {state}, {below} units below {TARGET:.0f}% over both builds, {len(errors)} errors")
+    text = "\n".join(out) + "\n"
+    print(text, end="")
+    if len(sys.argv) == 4:
+        with open(sys.argv[3], "w") as handle:
+            handle.write(text)
+    return 0 if state == "PASS" else 1
 
 
 if __name__ == "__main__":

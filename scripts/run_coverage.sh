@@ -3,7 +3,10 @@
 #
 # Every list runs in its own copy of the tree, with Verilator given
 # --coverage-line, and each coverage file a test leaves is kept under
-# build/cov/data with the name of the test.
+# build/cov/data/<list> with the name of the test. Called with list files,
+# it runs those lists again and keeps the data of the others, so the report
+# merges every list measured so far. Called without, it starts from a clean
+# area and runs every list but long.list.
 set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 COV="$ROOT/build/cov"
@@ -19,48 +22,101 @@ if [ $# -gt 0 ]; then
   lists="$*"
 else
   lists=$(ls "$ROOT"/dv/lists/*.list | grep -v "/long.list$")
+  rm -rf "$COV"
 fi
+for list in $lists; do
+  [ -f "$list" ] || fail "no list $list"
+done
 
-# Start from a clean area
-rm -rf "$COV"
+# Take one list per core, but at most one per 5 GB, because a top-level
+# testbench build with coverage takes about 4 GB
+if [ -z "${COV_JOBS:-}" ]; then
+  COV_JOBS=$(nproc 2>/dev/null || echo 2)
+  memory=$(awk '/^MemTotal/ {print int($2 / 5242880)}' /proc/meminfo 2>/dev/null || echo 1)
+  [ "$memory" -lt 1 ] && memory=1
+  [ "$memory" -lt "$COV_JOBS" ] && COV_JOBS=$memory
+fi
+case "$COV_JOBS" in '' | *[!0-9]* | 0) fail "COV_JOBS must be a positive number" ;; esac
+
 mkdir -p "$COV/bin" "$COV/data" "$COV/logs"
 printf '#!/bin/sh\nexec %s --coverage-line "$@"\n' "$real" >"$COV/bin/verilator"
 chmod +x "$COV/bin/verilator"
 
+# Tests that simulate no RTL leave no coverage file
+declare -A no_rtl
+while IFS=$'\t' read -r test reason; do
+  case "$test" in '' | '#'*) continue ;; esac
+  no_rtl[$test]=$reason
+done <"$ROOT/dv/coverage/no_rtl.tsv"
+
 # Run one list in its own tree
 run_list() {
-  local list=$1 name tree test dir args status count file
+  local list=$1 name tree data test dir args status count file start
   name=$(basename "$list" .list)
   tree="$COV/tree/$name"
-  mkdir -p "$tree"
+  data="$COV/data/$name"
+  rm -rf "$tree" "$data"
+  mkdir -p "$tree" "$data" "$COV/logs/$name"
   rsync -a --exclude /build --exclude /.git "$ROOT/" "$tree/"
+  echo "start $name $(date -u +%H:%M:%S)"
   while read -r test dir args; do
     case "$test" in '' | '#'*) continue ;; esac
+    if [ -n "${no_rtl[$test]+set}" ]; then
+      echo "SKIP $test (${no_rtl[$test]})"
+      continue
+    fi
     touch "$tree/.mark"
     sleep 1
+    start=$(date +%s)
     if (cd "$tree" && PATH="$COV/bin:$PATH" make --no-print-directory -C "$dir" run $args) \
-      >"$COV/logs/$test.log" 2>&1; then
+      >"$COV/logs/$name/$test.log" 2>&1; then
       status=PASS
     else
       status=FAIL
     fi
 
-    # Keep the coverage files the test wrote
+    # Copy the coverage files the test wrote
     count=0
     while read -r file; do
       head -c 40 "$file" | grep -q "SystemC::Coverage" || continue
-      mv "$file" "$COV/data/$test.$count.dat"
+      cp "$file" "$data/$test.$count.dat"
       count=$((count + 1))
     done < <(find "$tree" -name "*.dat" -newer "$tree/.mark")
-    printf '%s\t%s\n' "$test" "$args" >"$COV/data/$test.args"
-    echo "$status $test ($count coverage files)"
+    printf '%s\t%s\n' "$test" "$args" >"$data/$test.args"
+    if [ "$status" = PASS ] && [ "$count" -eq 0 ]; then
+      echo "FAIL $test: no coverage file ($(($(date +%s) - start)) s)"
+    elif [ "$status" = FAIL ]; then
+      echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($count coverage files, $(($(date +%s) - start)) s)"
+    else
+      echo "PASS $test ($count coverage files, $(($(date +%s) - start)) s)"
+    fi
   done <"$list"
+  echo "done $name $(date -u +%H:%M:%S)"
 }
 
+# Run the lists, at most COV_JOBS at once
+echo "run_coverage: $(echo $lists | wc -w) lists, $COV_JOBS at once"
+results=$(mktemp)
+running=0
 for list in $lists; do
-  [ -f "$list" ] || fail "no list $list"
-  run_list "$list" &
+  if [ "$running" -ge "$COV_JOBS" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_list "$list" | tee -a "$results" &
+  running=$((running + 1))
 done
 wait
 
-python3 "$ROOT/scripts/coverage_report.py" "$COV/data" "$ROOT/dv/coverage/waivers.tsv"
+failed=$(grep -c "^FAIL" "$results")
+passed=$(grep -c "^PASS" "$results")
+rm -f "$results"
+echo "run_coverage: $passed tests passed, $failed failed"
+
+python3 "$ROOT/scripts/coverage_report.py" "$COV/data" "$ROOT/dv/coverage/waivers.tsv" "$COV/report.txt"
+report=$?
+if [ "$failed" -gt 0 ]; then
+  echo "run_coverage: FAIL: $failed tests failed or left no coverage file"
+  exit 1
+fi
+exit $report
