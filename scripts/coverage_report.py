@@ -122,6 +122,8 @@ def read_data(data):
             args = handle.read().rstrip("\n").split("\t", 1)[-1]
         rtl = 0
         for name, line, column, kind, branch, lines, count in read_points(path):
+            # Some testbenches name the RTL from the tree root
+            name = "/" + name
             if "/rtl/" not in name:
                 continue
             rtl += 1
