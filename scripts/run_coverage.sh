@@ -38,9 +38,13 @@ if [ -z "${COV_JOBS:-}" ]; then
 fi
 case "$COV_JOBS" in '' | *[!0-9]* | 0) fail "COV_JOBS must be a positive number" ;; esac
 
+# Split the generated functions, because the coverage counters leave
+# functions of tens of thousands of lines that take the compiler an hour
 mkdir -p "$COV/bin" "$COV/data" "$COV/logs"
-printf '#!/bin/sh\nexec %s --coverage-line "$@"\n' "$real" >"$COV/bin/verilator"
-chmod +x "$COV/bin/verilator"
+printf '#!/bin/sh\nexec %s --coverage-line --output-split 4000 --output-split-cfuncs 1000 "$@"\n' \
+  "$real" >"$COV/bin/verilator.$$"
+chmod +x "$COV/bin/verilator.$$"
+mv "$COV/bin/verilator.$$" "$COV/bin/verilator"
 
 # Tests that simulate no RTL leave no coverage file
 declare -A no_rtl
