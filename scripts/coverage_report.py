@@ -77,9 +77,10 @@ def read_points(path):
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
             if fields.get("t") not in ("line", "branch"):
                 continue
-            # Case arms come only as line points, so they count as branches
+            # Case arms and the arms of if/else-if chains come only as line
+            # points, so every line point but a plain block is a branch arm
             kind = fields.get("o", "block")
-            branch = fields["t"] == "branch" or kind == "case"
+            branch = fields["t"] == "branch" or kind != "block"
             yield (fields["f"], int(fields["l"]), int(fields.get("n", 0)), kind, branch,
                    line_set(fields.get("S", "")), int(count))
 
