@@ -195,7 +195,7 @@ def percent(hit, total):
 
 def main():
     if len(sys.argv) not in (3, 4):
-        print("usage: coverage_report.py DATA_DIR WAIVERS [REPORT]")
+        print("usage: coverage_report.py DATA_DIR WAIVERS [REPORT.txt]")
         return 2
     data, waiver_path = sys.argv[1:3]
     waivers = read_waivers(waiver_path)
@@ -204,6 +204,7 @@ def main():
         print("coverage: FAIL: no coverage data")
         return 1
     out = []
+    table = []
     errors = []
     used = set()
     below = 0
@@ -221,6 +222,8 @@ def main():
                    f"waived points counted apart and never as hit, target {TARGET:.0f}%")
         out.append(f"{'unit':30} {'lines':>12} {'%':>6} {'waived':>6}   {'branches':>12} {'%':>6} {'waived':>6}  verdict")
         out.append("-" * 96)
+        table += ["", f"Build {build}", "", "| Unit | Lines hit/total | Lines % | Lines waived | "
+                  "Branches hit/total | Branches % | Branches waived |", "|---|---|---|---|---|---|---|"]
         unit_below = 0
         unit_empty = 0
         unit_waived = 0
@@ -231,11 +234,14 @@ def main():
                     used.add(whole)
                     unit_waived += 1
                     out.append(f"{name[4:]:30} {'not in build':>12}   waived: {waivers[whole]}")
+                    table.append(f"| `{name[4:]}` | not in the build | | | | | |")
                 elif not has_process(name):
                     out.append(f"{name[4:]:30} {'no points':>12}   only continuous assignments and instances")
+                    table.append(f"| `{name[4:]}` | no points | | | | | |")
                     unit_empty += 1
                 else:
                     out.append(f"{name[4:]:30} {'no data':>12}   below target")
+                    table.append(f"| `{name[4:]}` | no data | | | | | |")
                     unit_below += 1
                 continue
             if (build, name, WHOLE, "") in waivers:
@@ -249,6 +255,8 @@ def main():
                 unit_below += 1
             out.append(f"{name[4:]:30} {lines_hit:>5}/{lines:<6} {line_pct:5.1f}% {lines_waived:>6}   "
                        f"{branches_hit:>5}/{branches:<6} {branch_pct:5.1f}% {branches_waived:>6}  {verdict}")
+            table.append(f"| `{name[4:]}` | {lines_hit}/{lines} | {line_pct:.1f}% | {lines_waived} | "
+                         f"{branches_hit}/{branches} | {branch_pct:.1f}% | {branches_waived} |")
         units = len(set(expected) | set(rows)) - unit_empty - unit_waived
         state = "PASS" if unit_below == 0 else "FAIL"
         out.append(f"build {build}: {state}, {units - unit_below} of {units} units at or above "
@@ -266,7 +274,7 @@ def main():
         if key not in used:
             line = f"{key[2] or '*'}{'/' + key[3] if key[3] else ''}"
             errors.append(f"waiver of {key[1]} line {line} in the {key[0]} build matches no point")
-    out.append(f"waivers: {len(waivers)} (build, line) pairs read, {len(used)} used")
+    out.append(f"waivers: {len(waivers)} (build, line) pairs read, {len(used & set(waivers))} used")
     for error in errors:
         out.append(f"coverage: FAIL: {error}")
     state = "PASS" if below == 0 and not errors else "FAIL"
@@ -276,6 +284,8 @@ def main():
     if len(sys.argv) == 4:
         with open(sys.argv[3], "w") as handle:
             handle.write(text)
+        with open(os.path.splitext(sys.argv[3])[0] + ".md", "w") as handle:
+            handle.write("\n".join(table[1:]) + "\n")
     return 0 if state == "PASS" else 1
 
 
