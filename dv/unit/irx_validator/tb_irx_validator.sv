@@ -379,6 +379,8 @@ module tb_irx_validator;
   int sa_used;
   bit force_xpn;
   bit xpn_wrap;
+  bit pn_top;
+  int cov_top = 0;
 
   function automatic void setup_scenario();
     long_pct = 5;
@@ -395,6 +397,7 @@ module tb_irx_validator;
     sa_used = 6;
     force_xpn = 0;
     xpn_wrap = 0;
+    pn_top = 0;
     case (scen)
       "same_sa_pairs": begin
         small_pct = 95;
@@ -453,6 +456,15 @@ module tb_irx_validator;
         other_pct = 2;
         bad_pct   = 4;
         in_err_pct = 2;
+      end
+      "pn_top": begin
+        force_xpn = 1;
+        pn_top = 1;
+        small_pct = 80;
+        sa_used = 3;
+        lowpn_pct = 2;
+        other_pct = 2;
+        reorder = 6;
       end
       "pairs_wrap": begin
         force_xpn = 1;
@@ -517,7 +529,10 @@ module tb_irx_validator;
     else pn = pn + longint'(urange(0, 2));
     if (pn == 0) pn = 1;
     if (sa_suite[sa_index] < `ORB_SUITE_XPN128 && pn > 64'hFFFF_FFFF) pn = 64'hFFFF_FFFF;
-    if (pn >= gen_next[sa]) gen_next[sa] = pn + 1;
+    // The last XPN stays the last one, as a sender never wraps to zero
+    if (pn_top && pn < 64'hFFFF_FFFF_0000_0000) pn = 64'hFFFF_FFFF_FFFF_FFFF;
+    if (pn >= gen_next[sa]) gen_next[sa] = (&pn) ? pn : pn + 1;
+    if (&pn) cov_top++;
     f.true_pn = pn;
 
     kind = ($urandom % 100 < other_pct) ? urange(1, 8) : 0;
@@ -629,6 +644,7 @@ module tb_irx_validator;
       sa   = sa_id[i];
       init = longint'(urange(1, 1000));
       if (xpn_wrap) init = 64'h0000_0001_FFFF_FFC0 - longint'(urange(0, 64));
+      if (pn_top) init = 64'hFFFF_FFFF_FFFF_FFFF - longint'(urange(40, 200));
       if (sa_suite[i] >= `ORB_SUITE_XPN128 && !xpn_wrap && ($urandom % 2))
         init = 64'h0000_0003_FFFF_FF00 + longint'(urange(0, 255));
       gen_next[sa] = init;
@@ -642,6 +658,7 @@ module tb_irx_validator;
         pick  = sa_id[urange(0, sa_used-1)];
         value = gen_next[pick] - longint'(urange(0, 40));
         if ($urandom % 4 == 0) value = gen_next[pick] + longint'(urange(0, 8));
+        if (pn_top && value < 64'hFFFF_FFFF_0000_0000) value = 64'hFFFF_FFFF_FFFF_FFFF;
         if (value == 0) value = 1;
         place_token(1'b0, pick, value);
       end
@@ -1013,6 +1030,8 @@ module tb_irx_validator;
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
       fail("late frames not seen at both stages");
     if (scen == "xpn_wrap" && cov_wrap == 0) fail("no frame crossed the lower-half wrap");
+    $display("coverage: frames with the last PN %0d", cov_top);
+    if (scen == "pn_top" && cov_top == 0) fail("no frame carried the last PN");
     $display("coverage: second commit parked %0d, same-SA pairs across the wrap %0d",
              cov_park_twice, cov_pair_wrap);
     if (scen == "lowpn_twice" && cov_park_twice == 0)
