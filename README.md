@@ -74,6 +74,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, design before the timing changes) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +868.8 ps or more | +706.3 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 16 passed, 0 failed (246 s) | | `make formal` |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
@@ -93,6 +94,178 @@ and the others are from the design before the timing changes.
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
 
+### Code coverage
+
+`make coverage` (`scripts/run_coverage.sh`) measures line and branch
+coverage of every RTL unit in each build against the target of 90% of lines
+and 90% of branches in every unit. It runs each list of `dv/lists/` but
+`long.list` in its own copy of the tree, with Verilator given
+`--coverage-line`, and merges the coverage files of every test. `COV_JOBS`
+sets how many lists run at once, one per core and at most one per 5 GB by
+default. If you give list files as arguments, the script runs only those
+lists again and keeps the data of the others. A test that fails or leaves no
+coverage file gives a `FAIL` line and a nonzero exit. The tables below, the
+missed lines and branches of every unit and the waivers used are written to
+`build/cov/report.txt`.
+
+A test counts for the build that its arguments name (`BUILD=400`,
+`BUILD_NAME=small`, `NUM_SEG=8` and the like), and a test that names none
+counts for both. Branches are the arms of every `if`, `case` and `?:`.
+Verilator places points on procedural code only, so the eight units that hold
+nothing but continuous assignments and instances show as "no points"
+(`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`,
+`orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build's wrapper).
+Tests that simulate no RTL are skipped (`dv/coverage/no_rtl.tsv`).
+
+Lines and branches that cannot be reached are listed in
+`dv/coverage/waivers.tsv` with the reason for each. They are counted apart
+and never as hit, so every percentage below is taken over the lines or
+branches that are not waived. The report fails if a waived point is hit or a
+waiver matches no point. The waivers cover the two fakeram wrappers, which
+only synthesis instantiates, the defaults of two full cases, the arms that
+the small build's single start and end per beat rule out, and five arms that
+a neighbouring unit or a limit of the specification rules out:
+
+- a statistics read answered in its request cycle (`orb_regs`)
+- a collect cycle without a bank answer (`orb_stats_dir`)
+- more than `MAX_SOF` frame ends in an expander beat (`orb_etx_expand`)
+- an install token parked behind an open frame of its own SA
+  (`orb_irx_replay`)
+- a frame of more than 1,023 segments (`orb_ghash_align`)
+
+The tables merge 190 tests from every list of `dv/lists/` but `long.list`
+(`aes_farm_large`, `aes_farm_small`, `aes_lane`, `ctrl`, `etx_framer`,
+`etx_top_large`, `etx_top_small`, `etx_units`, `gaps`, `gcm_large_dec`,
+`gcm_large_enc`, `gcm_small_dec`, `gcm_small_enc`, `ghash`, `irx_front`,
+`irx_top_large`, `irx_top_small`, `irx_validator`, `tb_100g`, `tb_400g`,
+`tb_pair` and `top`). They were measured with `scripts/run_coverage.sh`,
+the script behind `make coverage`, given the lists in groups. All 190 passed in the coverage
+build. The six tests that simulate no RTL, among them all of `tb.list`, were
+skipped. The runs took about 1 h 40 min of wall time with two lists at once
+and then three. `dv/lists/gaps.list` holds the directed tests added for
+coverage, which run the validator with XPN frames up to the last PN
+(`irx_validator_pn_top_l`, `irx_validator_pn_top_s`).
+
+The RTL measured is the design before the AES round functions were kept out
+of line in simulation, a change of pragmas that moves lines in
+`orb_aes_round_mix.v` and `orb_aes_sbox_fn.vh` and no logic.
+
+#### Large build
+
+| Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
+|---|---|---|---|---|---|---|
+| `orb_aes_data_pipe.v` | 9/9 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_aes_delay.v` | 7/7 | 100.0% | 0 | 3/3 | 100.0% | 0 |
+| `orb_aes_farm.v` | 235/235 | 100.0% | 0 | 68/68 | 100.0% | 0 |
+| `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
+| `orb_aes_key_pipe.v` | 8/8 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
+| `orb_aes_lane.v` | no points | | | | | |
+| `orb_aes_round_mix.v` | 29/29 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_aes_round_sub.v` | 8/8 | 100.0% | 0 | 4/4 | 100.0% | 0 |
+| `orb_aes_sbox.v` | no points | | | | | |
+| `orb_aes_sbox_fn.vh` | 55/55 | 100.0% | 0 | 0/0 | 100.0% | 0 |
+| `orb_etx.v` | no points | | | | | |
+| `orb_etx_classifier.v` | 123/123 | 100.0% | 0 | 34/34 | 100.0% | 0 |
+| `orb_etx_expand.v` | 164/164 | 100.0% | 0 | 47/47 | 100.0% | 1 |
+| `orb_etx_framer.v` | no points | | | | | |
+| `orb_etx_input.v` | 135/135 | 100.0% | 0 | 58/58 | 100.0% | 0 |
+| `orb_etx_pack.v` | 114/114 | 100.0% | 0 | 23/23 | 100.0% | 0 |
+| `orb_etx_scan.v` | 220/220 | 100.0% | 0 | 51/51 | 100.0% | 0 |
+| `orb_etx_tail.v` | 90/90 | 100.0% | 0 | 29/29 | 100.0% | 0 |
+| `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
+| `orb_gf128_mul.v` | no points | | | | | |
+| `orb_gf128_mul_pipe.v` | 10/10 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
+| `orb_gf128_reduce.v` | no points | | | | | |
+| `orb_ghash.v` | 26/26 | 100.0% | 0 | 10/10 | 100.0% | 0 |
+| `orb_ghash_align.v` | 285/285 | 100.0% | 0 | 84/84 | 100.0% | 1 |
+| `orb_ghash_delay.v` | 10/10 | 100.0% | 0 | 5/5 | 100.0% | 0 |
+| `orb_install_engine.v` | 78/78 | 100.0% | 2 | 39/39 | 100.0% | 1 |
+| `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
+| `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
+| `orb_irx_input.v` | 216/216 | 100.0% | 0 | 85/85 | 100.0% | 0 |
+| `orb_irx_outbuf.v` | 17/17 | 100.0% | 0 | 8/8 | 100.0% | 0 |
+| `orb_irx_parser.v` | 231/231 | 100.0% | 0 | 82/82 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 107/107 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_irx_replay.v` | 181/181 | 100.0% | 0 | 84/84 | 100.0% | 1 |
+| `orb_irx_sc_cam.v` | 56/56 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_strip.v` | 91/91 | 100.0% | 0 | 34/34 | 100.0% | 0 |
+| `orb_irx_validator.v` | 249/249 | 100.0% | 0 | 63/63 | 100.0% | 0 |
+| `orb_key_store.v` | 52/52 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_macsec.v` | no points | | | | | |
+| `orb_macsec_400g.v` | no points | | | | | |
+| `orb_ram_1r1w.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_ram_1r1w_macro.v` | not in the build | | | | | |
+| `orb_ram_sp.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_ram_sp_macro.v` | not in the build | | | | | |
+| `orb_regs.v` | 312/312 | 100.0% | 4 | 156/156 | 100.0% | 1 |
+| `orb_regs_stage.v` | 103/103 | 100.0% | 0 | 31/31 | 100.0% | 0 |
+| `orb_stats.v` | 36/36 | 100.0% | 0 | 11/11 | 100.0% | 0 |
+| `orb_stats_bank.v` | 38/38 | 100.0% | 0 | 11/11 | 100.0% | 0 |
+| `orb_stats_dir.v` | 140/140 | 100.0% | 0 | 71/71 | 100.0% | 1 |
+| `orb_sync_fifo.v` | 18/18 | 100.0% | 0 | 4/4 | 100.0% | 0 |
+| `orb_tx_sa.v` | 274/274 | 100.0% | 0 | 94/94 | 100.0% | 0 |
+
+#### Small build
+
+| Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
+|---|---|---|---|---|---|---|
+| `orb_aes_data_pipe.v` | 9/9 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_aes_delay.v` | 7/7 | 100.0% | 0 | 3/3 | 100.0% | 0 |
+| `orb_aes_farm.v` | 235/235 | 100.0% | 0 | 65/65 | 100.0% | 3 |
+| `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
+| `orb_aes_key_pipe.v` | 8/8 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
+| `orb_aes_lane.v` | no points | | | | | |
+| `orb_aes_round_mix.v` | 29/29 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_aes_round_sub.v` | 8/8 | 100.0% | 0 | 4/4 | 100.0% | 0 |
+| `orb_aes_sbox.v` | no points | | | | | |
+| `orb_aes_sbox_fn.vh` | 55/55 | 100.0% | 0 | 0/0 | 100.0% | 0 |
+| `orb_etx.v` | no points | | | | | |
+| `orb_etx_classifier.v` | 123/123 | 100.0% | 0 | 34/34 | 100.0% | 0 |
+| `orb_etx_expand.v` | 164/164 | 100.0% | 0 | 47/47 | 100.0% | 1 |
+| `orb_etx_framer.v` | no points | | | | | |
+| `orb_etx_input.v` | 135/135 | 100.0% | 0 | 58/58 | 100.0% | 0 |
+| `orb_etx_pack.v` | 114/114 | 100.0% | 0 | 23/23 | 100.0% | 0 |
+| `orb_etx_scan.v` | 220/220 | 100.0% | 0 | 51/51 | 100.0% | 0 |
+| `orb_etx_tail.v` | 90/90 | 100.0% | 0 | 29/29 | 100.0% | 0 |
+| `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
+| `orb_gf128_mul.v` | no points | | | | | |
+| `orb_gf128_mul_pipe.v` | 10/10 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
+| `orb_gf128_reduce.v` | no points | | | | | |
+| `orb_ghash.v` | 26/26 | 100.0% | 0 | 10/10 | 100.0% | 0 |
+| `orb_ghash_align.v` | 285/285 | 100.0% | 0 | 84/84 | 100.0% | 1 |
+| `orb_ghash_delay.v` | 10/10 | 100.0% | 0 | 5/5 | 100.0% | 0 |
+| `orb_install_engine.v` | 78/78 | 100.0% | 2 | 39/39 | 100.0% | 1 |
+| `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
+| `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
+| `orb_irx_input.v` | 216/216 | 100.0% | 0 | 84/84 | 100.0% | 1 |
+| `orb_irx_outbuf.v` | 17/17 | 100.0% | 0 | 8/8 | 100.0% | 0 |
+| `orb_irx_parser.v` | 231/231 | 100.0% | 0 | 79/79 | 100.0% | 3 |
+| `orb_irx_precheck.v` | 107/107 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_irx_replay.v` | 133/133 | 100.0% | 0 | 72/72 | 100.0% | 1 |
+| `orb_irx_sc_cam.v` | 56/56 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_strip.v` | 91/91 | 100.0% | 0 | 34/34 | 100.0% | 0 |
+| `orb_irx_validator.v` | 249/249 | 100.0% | 0 | 63/63 | 100.0% | 0 |
+| `orb_key_store.v` | 52/52 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_macsec.v` | no points | | | | | |
+| `orb_macsec_100g.v` | no points | | | | | |
+| `orb_ram_1r1w.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_ram_1r1w_macro.v` | not in the build | | | | | |
+| `orb_ram_sp.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
+| `orb_ram_sp_macro.v` | not in the build | | | | | |
+| `orb_regs.v` | 312/312 | 100.0% | 4 | 156/156 | 100.0% | 1 |
+| `orb_regs_stage.v` | 103/103 | 100.0% | 0 | 31/31 | 100.0% | 0 |
+| `orb_stats.v` | 36/36 | 100.0% | 0 | 11/11 | 100.0% | 0 |
+| `orb_stats_bank.v` | 38/38 | 100.0% | 0 | 11/11 | 100.0% | 0 |
+| `orb_stats_dir.v` | 140/140 | 100.0% | 0 | 71/71 | 100.0% | 1 |
+| `orb_sync_fifo.v` | 18/18 | 100.0% | 0 | 4/4 | 100.0% | 0 |
+| `orb_tx_sa.v` | 271/271 | 100.0% | 3 | 90/90 | 100.0% | 4 |
+
 ## Known issues
 
 | Issue | Reason |
@@ -103,7 +276,7 @@ of one load and not long-term behaviour.
 | The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
 | `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
 | The framer's hold enable copies are merged by synthesis | The framer, expander, packer and tail register `adv_next` into several copies, but they lack the `keep` attribute on their processes, so Yosys merges them into one flop with a buffer tree. The framer still meets 2,500 ps that way before placement. |
-| Code coverage has not been measured on the final design | `make coverage` (`scripts/run_coverage.sh`) builds every test list with `--coverage-line` and prints lines and branches per unit and build against the 90% target, reading waivers from `dv/coverage/waivers.tsv`. It was checked on `regs_small` only (`orb_regs` 97.9% of lines and 98.8% of branches, `orb_regs_stage` 100%). A full run builds every testbench again with coverage and did not fit the session. |
+| Code coverage leaves out the long runs and eight units | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. |
 | Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine. |
 | Two mutants survive (M11, M23) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
