@@ -1,12 +1,5 @@
 #!/usr/bin/env bash
 # Line and branch coverage of the test lists
-#
-# Every list runs in its own copy of the tree, with Verilator given
-# --coverage-line, and each coverage file a test leaves is kept under
-# build/cov/data/<list> with the name of the test. Called with list files,
-# it runs those lists again and keeps the data of the others, so the report
-# merges every list measured so far. Called without, it starts from a clean
-# area and runs every list but long.list.
 set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 COV="$ROOT/build/cov"
@@ -18,6 +11,8 @@ fail() {
 
 real=$(command -v verilator) || fail "verilator is not on PATH"
 command -v rsync >/dev/null || fail "rsync is not on PATH"
+# Run the lists given and keep the data of the others, or start clean with
+# every list but long.list
 if [ $# -gt 0 ]; then
   lists="$*"
 else
