@@ -145,7 +145,9 @@ The tables merge 190 tests from every list of `dv/lists/` but `long.list`
 `etx_top_large`, `etx_top_small`, `etx_units`, `gaps`, `gcm_large_dec`,
 `gcm_large_enc`, `gcm_small_dec`, `gcm_small_enc`, `ghash`, `irx_front`,
 `irx_top_large`, `irx_top_small`, `irx_validator`, `tb_100g`, `tb_400g`,
-`tb_pair` and `top`). They were measured with `scripts/run_coverage.sh`,
+`tb_pair` and `top`, where `ctrl`, `irx_front` and `top` have since been
+split into `ctrl_install`, `ctrl_stats`, `irx_input`, `irx_parser`,
+`regs_small`, `regs_top` and `top` with the same tests). They were measured with `scripts/run_coverage.sh`,
 the script behind `make coverage`, given the lists in groups. All 190 passed in the coverage
 build. The six tests that simulate no RTL, among them all of `tb.list`, were
 skipped. The runs took about 1 h 40 min of wall time with two lists at once
