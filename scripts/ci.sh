@@ -65,13 +65,9 @@ if grep -q "^FAIL" build/logs/ci-static.run; then
 fi
 echo "ci: tests and static checks done after $(($(date +%s) - begin)) s"
 
-# The proofs share the machine with the mutants, which leave cores idle
-# while they copy trees and wait on builds
-make --no-print-directory formal >build/logs/ci-formal.run 2>&1 &
-formal_pid=$!
+# The proofs run alone, because each has a time-out of five minutes
 counted mutants python3 scripts/mutants.py run
-wait $formal_pid
-counted formal cat build/logs/ci-formal.run
+counted formal make --no-print-directory formal
 
 echo "ci: done after $(($(date +%s) - begin)) s, processor time $(times | tail -n 1)"
 echo "$pass passed, $fail failed, $skip skipped"
