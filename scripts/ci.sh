@@ -69,6 +69,7 @@ echo "ci: tests and static checks done after $(($(date +%s) - begin)) s"
 counted mutants python3 scripts/mutants.py run
 counted formal make --no-print-directory formal
 
-echo "ci: done after $(($(date +%s) - begin)) s, processor time $(times | tail -n 1)"
+times >build/logs/ci-times.txt
+echo "ci: done after $(($(date +%s) - begin)) s, processor time $(tail -n 1 build/logs/ci-times.txt)"
 echo "$pass passed, $fail failed, $skip skipped"
 [ "$fail" -eq 0 ]

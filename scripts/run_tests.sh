@@ -63,7 +63,8 @@ for name in $(grep "^FAIL" "$results" | cut -d' ' -f2); do
   echo "--- tail of build/logs/$name.log"
   tail -n 20 "build/logs/$name.log"
 done
+times >"$results"
+echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s, processor time $(tail -n 1 "$results")"
 rm -f "$results"
-echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s, processor time $(times | tail -n 1)"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
