@@ -290,7 +290,6 @@ of line in simulation, a change of pragmas that moves lines in
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine, and ran out of its time-out in a trial CI run that ran the proofs beside the mutants, so CI now runs the proofs alone. |
 | Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
-| The large-build reconfiguration runs predate the final design | The 20,000 events per build (`tb_random_long_*`, `tb_random_second_*` in `long.list`, results in `dv/tb/README.rst`) passed on both builds before the timing changes, and the two small-build runs passed again on the final design. The large-build runs were not repeated on the final design, and the large-build pair run (`tb_pair`) was not made. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
