@@ -101,22 +101,43 @@ export TMPDIR=/tmp
 export WORK_HOME="$WORK"
 NUM_CORES="${NUM_CORES:-$(nproc)}"
 export NUM_CORES
+SYNTH_HIERARCHICAL="${SYNTH_HIERARCHICAL:-0}"
+export SYNTH_HIERARCHICAL
+if [ -n "${SYNTH_MINIMUM_KEEP_SIZE:-}" ]; then
+  export SYNTH_MINIMUM_KEEP_SIZE
+fi
+TIME_LIMIT="${ORB_SYNTH_TIME_LIMIT:-4500}"
+case "$SYNTH_HIERARCHICAL" in
+  0) echo "run_synth: flat synthesis" ;;
+  1) echo "run_synth: hierarchical synthesis, keeping modules above ${SYNTH_MINIMUM_KEEP_SIZE:-1000} gate equivalents" ;;
+  *) fail "SYNTH_HIERARCHICAL must be 0 or 1, not '$SYNTH_HIERARCHICAL'" ;;
+esac
+echo "run_synth: time limit $TIME_LIMIT s"
 
 # Record the flow environment for the layout run
 for name in ORB_ROOT ORB_INCLUDE_DIR ORB_DESIGN ORB_NICKNAME ORB_VERILOG_FILES ORB_TOP_PARAMS ORB_RAMS \
-  TMPDIR WORK_HOME NUM_CORES; do
+  TMPDIR WORK_HOME NUM_CORES SYNTH_HIERARCHICAL ${SYNTH_MINIMUM_KEEP_SIZE:+SYNTH_MINIMUM_KEEP_SIZE}; do
   printf 'export %s=%q\n' "$name" "${!name}"
 done >"$WORK/flow.env"
 
 # Synthesize through the flow
 echo "run_synth: flow synthesis started at $(date -u +%H:%M:%S)"
 start=$(date +%s)
-if ! (cd "$WORK" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" synth) \
-  >"$WORK/flow_synth.log" 2>&1; then
+rc=0
+(cd "$WORK" && timeout --kill-after=60 "$TIME_LIMIT" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" synth) \
+  >"$WORK/flow_synth.log" 2>&1 || rc=$?
+elapsed=$(($(date +%s) - start))
+if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+  echo "run_synth: FAIL: flow synthesis stopped at the time limit after $elapsed s" >&2
+  exit 3
+elif [ "$rc" -ne 0 ]; then
   tail -n 30 "$WORK/flow_synth.log" >&2
-  fail "flow synthesis failed, see $WORK/flow_synth.log"
+  fail "flow synthesis failed after $elapsed s, see $WORK/flow_synth.log"
 fi
-echo "run_synth: flow synthesis done in $(($(date +%s) - start)) s"
+echo "run_synth: flow synthesis done in $elapsed s"
+peak=$(grep -ho "MEM: [0-9.]* MB peak" "$LOGS"/1_*.log 2>/dev/null | awk '$2 > max {max = $2} END {print max + 0}')
+echo "run_synth: yosys peak memory $peak MB"
 
 NETLIST="$RESULTS/1_2_yosys.v"
 STAT="$REPORTS/synth_stat.txt"
@@ -130,17 +151,30 @@ latches=$(cat "$LOGS"/1_*.log | grep -c "^Latch inferred" || true)
 loops=$(grep -ci "logic loop" "$REPORTS/synth_check.txt" || true)
 [ "$loops" -eq 0 ] || fail "synthesis check found $loops logic loops"
 
-# Summarize the cell count
-cells=$(awk '/ cells$/ {print $1; exit}' "$STAT")
-area=$(awk '/Chip area/ {print $NF; exit}' "$STAT")
+# Take the counts of the whole design. A hierarchical netlist has one
+# statistics block per module, so only the hierarchy total counts there.
+modules=$(grep -c "^module " "$NETLIST" || true)
+if [ "$modules" -gt 1 ]; then
+  grep -q "^=== design hierarchy ===" "$STAT" || fail "$modules modules but no hierarchy total in $STAT"
+  TOTALS="$WORK/synth_stat_total.txt"
+  awk '/^=== design hierarchy ===/ {on = 1} on' "$STAT" |
+    awk '/Count including submodules/ {block++} block == 2' >"$TOTALS"
+  [ -s "$TOTALS" ] || fail "cannot read the hierarchy total in $STAT"
+  area=$(awk '/Chip area for top module/ {print $NF; exit}' "$TOTALS")
+  echo "run_synth: hierarchical netlist of $modules modules"
+else
+  TOTALS="$STAT"
+  area=$(awk '/Chip area/ {print $NF; exit}' "$TOTALS")
+fi
+cells=$(awk '$NF == "cells" {print $1; exit}' "$TOTALS")
 [ -n "$cells" ] || fail "no cell count in $STAT"
 [ -n "$area" ] || fail "no chip area in $STAT"
-flops=$(awk '$NF ~ /^DFF/ {sum += $1} END {print sum + 0}' "$STAT")
+flops=$(awk '$NF ~ /^DFF/ {sum += $1} END {print sum + 0}' "$TOTALS")
 echo "run_synth: $cells cells, $flops flip-flops, area $area um^2"
 
 # List the RAM macros that the wrappers mapped to
 for ram in ${ORB_RAMS:-}; do
-  used=$(awk -v ram="$ram" '$NF == ram {print $1; exit}' "$STAT")
+  used=$(awk -v ram="$ram" '$NF == ram {print $1; exit}' "$TOTALS")
   echo "run_synth: macro $ram, ${used:-0} instances"
 done
 
@@ -153,8 +187,15 @@ for lib in $(cd "$WORK" && make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT
   LIBS="$LIBS $lib"
 done
 [ -n "$LIBS" ] || fail "could not read the slow-corner libraries from the flow"
-if ! ORB_LIBS="$LIBS" ORB_NETLIST="$NETLIST" ORB_SDC="$ROOT/syn/constraint.sdc" \
-  sta -no_splash -exit "$ROOT/syn/timing.tcl" >"$TIMING" 2>&1; then
+remaining=$((TIME_LIMIT - elapsed))
+[ "$remaining" -gt 60 ] || remaining=60
+rc=0
+ORB_LIBS="$LIBS" ORB_NETLIST="$NETLIST" ORB_SDC="$ROOT/syn/constraint.sdc" \
+  timeout --kill-after=30 "$remaining" sta -no_splash -exit "$ROOT/syn/timing.tcl" >"$TIMING" 2>&1 || rc=$?
+if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+  echo "run_synth: FAIL: OpenSTA stopped at the time limit after $(($(date +%s) - start)) s" >&2
+  exit 3
+elif [ "$rc" -ne 0 ]; then
   tail -n 30 "$TIMING" >&2
   fail "OpenSTA failed, see $TIMING"
 fi
