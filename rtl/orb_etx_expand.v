@@ -111,15 +111,26 @@ module orb_etx_expand #(
 
   always @(posedge clk) begin
     if (rst) begin
-      mid_adv_reg  <= {COPIES{1'b0}};
       xa_valid_reg <= 1'b0;
       xa_push      <= 1'b0;
     end else begin
-      mid_adv_reg  <= {COPIES{mid_adv_next}};
       xa_valid_reg <= xa_valid_next;
       xa_push      <= mid_adv_next && xa_valid_next;
     end
   end
+
+  // Copy the middle advance for each lane. The keep attribute on each
+  // process stops synthesis from merging the copies back into one.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_mid_adv
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) mid_adv_reg[copy] <= 1'b0;
+        else mid_adv_reg[copy] <= mid_adv_next;
+      end
+    end
+  endgenerate
 
   // Expand every segment into up to three output segments
   always @(*) begin : expansion

@@ -146,29 +146,45 @@ module orb_etx_scan #(
       buf_rd_reg    <= {PTR_W{1'b0}};
       buf_count_reg <= {COUNT_W{1'b0}};
       front_adv_reg <= 1'b0;
-      mid_adv_reg   <= {COPIES{1'b0}};
     end else begin
       buf_wr_reg    <= buf_wr_next;
       buf_count_reg <= buf_count_next;
       front_adv_reg <= front_adv_next;
-      mid_adv_reg   <= {COPIES{mid_adv_next}};
       if (fire) buf_rd_reg <= ptr_add(buf_rd_reg, 1);
     end
   end
 
-  // Load the free entry on every front advance
-  // The entry at the write pointer is free whenever the front advances, so a beat that is not
-  // valid may be written there and is simply not counted.
-  always @(posedge clk) begin : load_enables
-    integer e;
-    if (rst) begin
-      load_reg <= {BUF_DEPTH * COPIES{1'b0}};
-    end else begin
-      for (e = 0; e < BUF_DEPTH; e = e + 1) begin
-        load_reg[e*COPIES+:COPIES] <= {COPIES{front_adv_next && buf_wr_next == e[PTR_W-1:0]}};
+  // Copy the middle advance for each lane. The keep attribute on each
+  // process stops synthesis from merging the copies back into one.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_mid_adv
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) mid_adv_reg[copy] <= 1'b0;
+        else mid_adv_reg[copy] <= mid_adv_next;
       end
     end
-  end
+  endgenerate
+
+  // Load the free entry on every front advance
+  // The entry at the write pointer is free whenever the front advances, so a beat that is not
+  // valid may be written there and is simply not counted. Each lane's copy
+  // has its own kept process for the same reason as the middle advance.
+  genvar entry;
+  generate
+    for (entry = 0; entry < BUF_DEPTH; entry = entry + 1) begin : gen_load
+      localparam [PTR_W-1:0] INDEX = entry;
+
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_copy
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) load_reg[entry*COPIES+copy] <= 1'b0;
+          else load_reg[entry*COPIES+copy] <= front_adv_next && buf_wr_next == INDEX;
+        end
+      end
+    end
+  endgenerate
 
   always @(*) begin : entry_pack
     integer i;

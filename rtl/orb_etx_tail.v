@@ -195,16 +195,32 @@ module orb_etx_tail #(
       skid_wr_reg    <= {SKID_W{1'b0}};
       skid_rd_reg    <= {SKID_W{1'b0}};
       skid_count_reg <= {(SKID_W + 1) {1'b0}};
-      adv            <= 1'b0;
-      adv_reg        <= {COPIES{1'b0}};
     end else begin
       if (push) skid_wr_reg <= skid_wr_reg + 1'b1;
       if (pop) skid_rd_reg <= skid_rd_reg + 1'b1;
       skid_count_reg <= skid_next;
-      adv            <= adv_next;
-      adv_reg        <= {COPIES{adv_next}};
     end
   end
+
+  // Copy the back advance for the output and for each lane. The keep
+  // attribute on each process stops synthesis from merging the copies back
+  // into one.
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) adv <= 1'b0;
+    else adv <= adv_next;
+  end
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_adv
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) adv_reg[copy] <= 1'b0;
+        else adv_reg[copy] <= adv_next;
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (push) begin
