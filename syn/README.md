@@ -35,6 +35,9 @@ top-level parameter, so no wrapper is needed.
 | `ORB_RAMS` | fakeram or fakeregfile macros that the block maps to | none |
 | `NUM_CORES` | Threads for OpenROAD | `nproc` |
 | `SYNTH_MEMORY_MAX_BITS` | Largest array kept in flops | 65,536 (`syn/config.mk`) |
+| `SYNTH_HIERARCHICAL` | 1 keeps the hierarchy through mapping | 0 (flat) |
+| `SYNTH_MINIMUM_KEEP_SIZE` | Smallest module kept, in NAND2 equivalents, when hierarchical | 1,000 (platform) |
+| `ORB_SYNTH_TIME_LIMIT` | Wall-clock limit of the run in seconds | 4,500 |
 
 Arrays of more than 4,096 bits are mapped to ASAP7 macros when you list the
 macros in `ORB_RAMS`, which also defines `ORB_FAKERAM` for the RAM wrappers.
@@ -48,11 +51,33 @@ The replay tables of the ingress validator are flops by design (up to 32,768
 bits each), which is why the configuration raises the array limit.
 
 The script runs the flow's `synth` step and then times the netlist with
-OpenSTA at the slow corner. It prints the cell count, the worst setup path
-with its logic levels, and the worst setup and hold slack, and writes the
-full report to `timing_wc.rpt` in the work area. It fails when the flow fails,
-when synthesis infers a latch or a logic loop, when a report section is
-missing, and when the setup slack is negative (exit status 2).
+OpenSTA at the slow corner. It prints the cell and flip-flop counts, the
+worst setup path with its logic levels, and the worst setup and hold slack,
+and writes the full report to `timing_wc.rpt` in the work area. It fails when
+the flow fails, when synthesis infers a latch or a logic loop, when a report
+section is missing, and when the setup slack is negative (exit status 2). A
+run that reaches the time limit is stopped with exit status 3 and gives no
+figure.
+
+Hierarchical synthesis maps each kept module on its own, which bounds the
+size of each ABC run and the memory of Yosys. Note that the slang front end
+elaborates every instance as a module of its own
+(`orb_etx_scan$orb_etx_framer.u_scan`), so identical instances are still
+mapped once each. The netlist holds one module per kept instance, and the
+statistics file lists each module followed by a hierarchy total. The script
+takes the cell, flip-flop and macro counts from that total and fails when it
+is missing. OpenSTA links the hierarchical netlist as it is, and the logic
+levels count leaf cells only. On the small `orb_etx_framer`, the flat and the
+hierarchical runs gave 44,587 and 43,493 cells (2.5 % apart) and 7,670 and
+7,686 flip-flops.
+
+You get the loads of a hold enable from a flat netlist with
+
+    syn/fanout.py NETLIST --lib LIBERTY ... [--port NAME] [--reg PATTERN]
+
+It prints, for the named input port or for each flip-flop whose instance
+name matches the pattern, the pin loads of its net and the flip-flops
+reached from it through logic within one cycle.
 
 Note that `rst` is left out of this timing only. The reset net has no buffer
 tree before placement, so its delay there means nothing. The layout run times
@@ -90,32 +115,46 @@ slow corner before placement, with an ideal clock and data pins only. The
 command column gives what was set beyond `NUM_CORES=2` (the block name and
 build are the row's). "Fanout" is the number of flip-flops that one copy of
 the unit's hold enable loads, taken from the RTL or from a Yosys count of the
-netlist. A unit without a hold enable shows a dash.
+netlist. Figures marked (n) come from `syn/fanout.py` on the row's flat
+netlist, and count the flip-flops reached from the copy through logic within
+one cycle. Where the enable is an input port, the port is counted. A unit
+without a hold enable shows a dash. Rows with `SYNTH_HIERARCHICAL=1` were
+synthesized hierarchically.
 
 | Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Fanout of each enable | Set |
 |---|---|---|---|---|---|---|---|
 | `orb_etx_input` | small | 25,771 | 7,080 | +1,400.5 | 4 | 561 | |
+| `orb_etx_input` | large | 63,124 | 17,155 | +1,403.2 | 4 | 1,399 (n, port `adv`) | |
 | `orb_etx_classifier` | small | 24,998 | 6,223 | +1,573.1 | 10 | 1,976 | |
 | `orb_etx_classifier` | large | 106,536 | 22,027 | +1,534.8 | 10 | 5,061 | |
 | `orb_tx_sa` | small | 43,559 | 7,377 | +1,099.5 | 17 | 1,958 | |
-| `orb_etx_scan` | small | 14,210 | 3,039 | +1,255.6 | 7 | 136 to 345 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_scan` | large | 36,105 | 7,901 | +1,209.6 | 7 | 136 to 685 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_expand` | small | 4,619 | 991 | +1,062.2 | 9 | 370, 438 per lane | `FILELISTS=rtl/etx.f` |
-| `orb_etx_expand` | large | 19,642 | 3,052 | +1,156.6 | 9 | 622, 450 per lane | `FILELISTS=rtl/etx.f` |
+| `orb_tx_sa` | large | not timed | | | | | |
+| `orb_etx_scan` | small | 13,938 | 3,053 | +1,311.7 | 5 | middle 142 and 149 per lane, 335, load 136 per lane, 209 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_scan` | large | 36,234 | 7,943 | +1,207.3 | 7 | middle 142 to 155 per lane, 657, load 136 per lane, 418 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_expand` | small | 4,425 | 993 | +1,043.8 | 10 | 295 per lane, 363 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_expand` | large | 19,747 | 3,060 | +1,080.0 | 10 | 295 per lane, 620 (n) | `FILELISTS=rtl/etx.f` |
 | `orb_etx_pack` | small | 6,515 | 1,322 | +1,084.7 | 10 | 534 | `FILELISTS=rtl/etx.f` |
 | `orb_etx_pack` | large | 254,401 | 14,117 | +868.8 | 23 | 1,626 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_tail` | small | 12,756 | 1,534 | +1,324.2 | 6 | 140, 135 per lane | `FILELISTS=rtl/etx.f` |
-| `orb_etx_tail` | large | 46,784 | 5,626 | +1,314.1 | 14 | 140, 135 per lane | `FILELISTS=rtl/etx.f` |
-| `orb_etx_framer` | small | 44,983 | 7,652 | +1,313.4 | 6 | as its parts | `FILELISTS=rtl/etx.f` |
+| `orb_etx_tail` | small | 12,763 | 1,537 | +1,318.1 | 6 | 135 per lane, 1,225 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_tail` | large | 46,685 | 5,635 | +1,318.1 | 6 | 135 per lane, 4,473 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_framer` | small | 44,587 | 7,670 | +1,249.7 | 6 | scan 142, 147, 335, expand 276, 282, 363, pack 545 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_framer` | small | 43,493 | 7,686 | +1,299.8 | 6 | as the flat run | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
+| `orb_etx_framer` | large | 311,311 | 25,091 | +1,090.2 | 28 | as its parts | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
 | `orb_irx_input` | small | 14,903 | 2,509 | +1,308.2 | 5 | 1,680, 827 | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_input` | large | 34,689 | 5,384 | +981.7 | 29 | 3,581, 1,801 | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_parser` with its SC CAM | small | 32,435 | 7,322 | +1,513.6 | 11 | 822 to 2,352 (5 copies) | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_parser` with its SC CAM | large | 126,356 | 22,267 | +1,312.5 | 15 | 2,026 to 9,562 (5 copies) | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | 1,309 gate loads | |
+| `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
 | `orb_irx_validator` with `orb_irx_replay` | small | 220,190 | 26,987 | +706.3 | 25 | 3,640 gate loads | `SYNTH_MEMORY_MAX_BITS=65536` |
+| `orb_irx_validator` with `orb_irx_replay` | large | not timed | | | | | `SYNTH_HIERARCHICAL=1` |
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
 | `orb_aes_sbox`, composite field | either | 361 | 0 | +780.5 | 16 | - | `FILELISTS=rtl/aes.f` |
+| `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | not counted (hierarchical netlist) | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
+| `orb_aes_farm` | large | not timed | | | | | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
+| `orb_ghash` | small | 179,006 | 8,563 | +1,252.0 | 6 | 47 copies of 1 to 636 (n) | |
+| `orb_ghash` | large | 515,215 | 22,726 | +515.4 | 21 | not counted (hierarchical netlist) | `SYNTH_HIERARCHICAL=1` |
 | `orb_gcm_core` | small | 497,349 | 46,715 | +1,409.7 | 22 | 227 copies of 43 to 1,024 | `FILELISTS="rtl/aes.f rtl/gcm.f"` |
 | `orb_key_store` | small | 71,318 | 7,164 | +1,133.8 | 9 | - | `ORB_RAMS="fakeram7_64x256 fakeram7_256x256"` |
 | `orb_key_store` | large | 141,051 | 12,406 | +1,084.1 | 9 | - | `ORB_RAMS=fakeram7_256x256` |
@@ -132,37 +171,54 @@ egress SC banks, for example) stay in flip-flops. The `orb_etx_classifier`
 rows were taken before its default egress action was reset to `PROTECT`,
 which changes one reset value.
 
-The following were not timed, and the README's known-issues list carries
-them: `orb_etx_input`, `orb_tx_sa`, `orb_irx_precheck`, `orb_irx_validator`
-(with `orb_irx_replay`), `orb_aes_lane`, `orb_aes_farm` and `orb_ghash` of the
-large build, `orb_aes_lane`, `orb_aes_farm` and `orb_ghash` alone in the small
-build (they are timed inside the small `orb_gcm_core`), and the large
-`orb_gcm_core` and `orb_etx_framer` whole. The large `orb_tx_sa` and
-`orb_irx_replay` runs were stopped after about an hour in ABC on a shared
-machine.
+The large `orb_ghash` has the smallest margin of the table. Its worst path
+runs from the input `in_sop[0]` through the H-power address logic of
+`orb_ghash_align` to the output `hpw_rd_addr[14]` (21 cells, 984.6 ps between
+the port delays). The worst path of the large `orb_etx_framer` runs from the
+ring head of the pack stage through its ring level (25 cells) and the
+expander's room check to a middle-advance copy of the scan stage (28 cells
+in all). The worst path of the small `orb_aes_farm` runs from the key-length
+bit of round 10 of the key pipe through the round-11 key word logic to its
+word register (22 cells).
+
+The following have no figure yet, and the README's known-issues list carries
+them.
+
+| Unit | Build | Run | Reason |
+|---|---|---|---|
+| `orb_tx_sa` | large | flat, 4,500 s | Stopped at the time limit after about 71 minutes in ABC. The unit is one module, so hierarchical synthesis cannot split it. |
+| `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s | Stopped at the time limit after more than 50 minutes in ABC on the `orb_irx_replay` module. `orb_irx_precheck` and `orb_irx_strip` are timed alone, but the large `orb_irx_replay` and `orb_irx_outbuf` are not. |
+| `orb_aes_farm` | large | hierarchical, 1,361 s | Stopped in ABC at a limit cut to the machine time that was left. |
+| `orb_aes_lane` | either | hierarchical, 37 s | Stopped for lack of machine time. The unit has no build parameter, so one run covers both builds. |
+| `orb_gcm_core` | large | not run | No machine time was left. It contains the large `orb_aes_farm` and `orb_ghash`. |
+| `orb_macsec_100g` (small build top) | small | not run | It must run alone on the machine, and no such window was left. |
+
+The two earlier runs of the small build top stopped on the flow's array
+limit (before `SYNTH_MEMORY_MAX_BITS` was raised for the replay tables) and
+on the out-of-memory killer after 54 minutes in Yosys (4.8 GB, with
+`SYNTH_MEMORY_MAX_BITS=8192 ORB_RAMS="fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64"`)
+while other builds shared the machine.
 
 The hold enables are registers everywhere. Each unit that takes a large
 fanout registers `adv_next` into copies of its own, one for each group of
-stages. In the GCM core and the ingress input stage and parser, a `keep`
-attribute on the process of each copy stops Yosys from merging them (the
-small core's netlist holds all 227). The framer's copies have no such
-attribute, so Yosys merged them into one flop with a buffer tree, and the
-framer rows above come from those netlists. `syn/gcm/README.md` lists the copies of the GCM core and the
+stages. A `keep` attribute on the process of each copy stops Yosys from
+merging them (the small core's netlist holds all 227). Note that Yosys still
+merges the bits of one vector register whose process carries the attribute,
+so every copy needs a process of its own. The framer generates one process
+per lane copy and per buffer entry and lane, and its netlists hold every copy
+(three middle-advance copies each in the small scan and expander, nine in the
+large, and 36 load-enable copies in the large scan). The pack stage has no copy of its own, because its enable is the tail's
+`adv` register. `syn/gcm/README.md` lists the copies of the GCM core and the
 S-box comparison (the table S-box took 547 cells and 311.9 ps, the composite
-one 361 cells and 719.5 ps).
+one 361 cells and 719.5 ps). The `orb_aes_sbox` and small `orb_gcm_core`
+rows were taken while each round still instantiated `orb_aes_sbox`, before
+the S-box logic moved into a shared function.
 
 The small GCM core shrank from 656,460 cells to 497,349 with the composite
 S-box. About 202,000 of its cells are the 560 S-boxes. Its worst setup path
 runs from the key-length bit of round 12 of a key pipe through the round-13
 word select and S-box to its word register (22 cells). The flow's synthesis
 step took 80 minutes on a shared machine.
-
-The small build top `orb_macsec_100g` has no figure yet. The first run
-stopped on the flow's array limit (before `SYNTH_MEMORY_MAX_BITS` was raised
-for the replay tables), and the second, with
-`SYNTH_MEMORY_MAX_BITS=8192 ORB_RAMS="fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64"`,
-was ended by the out-of-memory killer after 54 minutes in Yosys (4.8 GB)
-while other builds shared the machine. Run it alone.
 
 `scripts/run_pnr.sh` has not laid out the build tops or the large build
 units. It was run on one small unit, with
