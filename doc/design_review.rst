@@ -141,7 +141,9 @@ First review
        read, evaluate and write-back stages, and the small-build
        ``orb_irx_validator`` meets 2,500 ps with +706.3 ps
        (``scripts/run_synth.sh orb_irx_validator small``, see
-       ``syn/README.md``). The large-build validator has not been timed
+       ``syn/README.md``). The large-build validator has no figure, because
+       both of its synthesis runs were stopped in ABC on the replay module
+       (README, known issues).
 
    * - Id
      - Failing case
