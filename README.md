@@ -59,6 +59,12 @@ tests, and the proofs alone after the mutants. Runs too long for CI (the
 20,000-event reconfiguration runs, the back-to-back pairs, most performance
 runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`.
 
+A full `.ci/run` of this design took 1,372 s on a machine with 8 cores and
+24 GB (the tests 790 s with five lists at a time, then the mutants and the
+proofs), and ended with 243 passed, 0 failed and 3 skipped. The runs used
+141 minutes of processor time in all, so a 2-core machine should need about
+75 minutes, which was not measured.
+
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
 line and branch coverage per unit and build, `make synth` and
 `scripts/run_synth.sh` synthesize and time a block (`syn/README.md`), and
@@ -279,14 +285,12 @@ of line in simulation, a change of pragmas that moves lines in
 
 | Issue | Reason |
 |---|---|
-| The full CI run of the final design was not completed locally | Every list was run on the final design on its own, and all passed: `dv/lists/tb_400g.list` (14 passed, 0 failed) and `dv/lists/tb_100g.list` (14 passed, 0 failed) with `scripts/run_tests.sh`, and the first 61 unit tests of a `.ci/run` that was then stopped with its session. |
-| CI time was not measured on the final design | The last local `.ci/run` passed lint, elaboration, the header check and the first 61 tests, and was then stopped with its session. The machine ran out of memory during it while eight lists built testbenches at once, so the runner now takes at most one list per 4 GB. |
 | Some units have no timing figure | Each of these had two runs that did not give a figure, so they are listed here instead of being timed. The large `orb_tx_sa` (flat, a single module) was stopped twice in ABC, after about an hour and then at the 75-minute limit of `scripts/run_synth.sh`. The large `orb_irx_validator` with `orb_irx_replay` was stopped twice in ABC on the replay module, after about an hour flat and after more than 50 minutes hierarchical. The small build top `orb_macsec_100g` failed twice, once on the flow's array limit and once on out-of-memory after 54 minutes (4.8 GB in Yosys, other builds sharing the machine), and was not run a third time. The large `orb_aes_farm` (stopped in ABC after 125 modules at a 1,361 s limit), `orb_aes_lane` (stopped after 37 s for lack of machine time) and the large `orb_gcm_core` (not run) have no figure either. Their parts that were timed all meet 2,500 ps: the large `orb_ghash` with +515.4 ps, the small `orb_aes_farm` with +1,443.8 ps, the small `orb_gcm_core` with +1,409.7 ps, and the large `orb_irx_precheck` and `orb_irx_strip` (`syn/README.md`). Every unit that was timed meets 2,500 ps. |
 | The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
 | `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
 | Code coverage leaves out the long runs and eight units | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. |
 | Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
-| The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine, and ran out of its time-out in a trial CI run that ran the proofs beside the mutants, so CI now runs the proofs alone. |
+| The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine, and ran out of its time-out in a trial CI run that ran the proofs beside the mutants, so CI now runs the proofs alone. In the last full CI run it took 102 s. |
 | Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
