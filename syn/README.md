@@ -151,6 +151,7 @@ synthesized hierarchically.
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
 | `orb_aes_sbox`, composite field | either | 361 | 0 | +780.5 | 16 | - | `FILELISTS=rtl/aes.f` |
+| `orb_aes_lane` | either | 133,303 | 11,414 | +1,399.9 | 20 | one copy for the first stage and one per round (RTL) | `FILELISTS=rtl/aes.f` |
 | `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | not counted (hierarchical netlist) | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
 | `orb_aes_farm` | large | not timed | | | | | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
 | `orb_ghash` | small | 179,006 | 8,563 | +1,252.0 | 6 | 47 copies of 1 to 636 (n) | |
@@ -177,7 +178,9 @@ runs from the input `in_sop[0]` through the H-power address logic of
 the port delays). The worst path of the large `orb_etx_framer` runs from the
 ring head of the pack stage through its ring level (25 cells) and the
 expander's room check to a middle-advance copy of the scan stage (28 cells
-in all). The worst path of the small `orb_aes_farm` runs from the key-length
+in all). The worst path of `orb_aes_lane` runs from the round-4 mix
+register through the round-5 S-boxes to the round-5 state register (20
+cells), flat in 560 s. The worst path of the small `orb_aes_farm` runs from the key-length
 bit of round 10 of the key pipe through the round-11 key word logic to its
 word register (22 cells).
 
@@ -189,7 +192,6 @@ them.
 | `orb_tx_sa` | large | flat, 4,500 s | Stopped at the time limit after about 71 minutes in ABC. The unit is one module, so hierarchical synthesis cannot split it. |
 | `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s | Stopped at the time limit after more than 50 minutes in ABC on the `orb_irx_replay` module. `orb_irx_precheck` and `orb_irx_strip` are timed alone, but the large `orb_irx_replay` and `orb_irx_outbuf` are not. |
 | `orb_aes_farm` | large | hierarchical, 1,361 s | Stopped in ABC at a limit cut to the machine time that was left. |
-| `orb_aes_lane` | either | hierarchical, 37 s | Stopped for lack of machine time. The unit has no build parameter, so one run covers both builds. |
 | `orb_gcm_core` | large | not run | No machine time was left. It contains the large `orb_aes_farm` and `orb_ghash`. |
 | `orb_macsec_100g` (small build top) | small | not run | It must run alone on the machine, and no such window was left. |
 
