@@ -285,7 +285,7 @@ of line in simulation, a change of pragmas that moves lines in
 
 | Issue | Reason |
 |---|---|
-| Some units have no timing figure | Each of these had two runs that did not give a figure, so they are listed here instead of being timed. The large `orb_tx_sa` (flat, a single module) was stopped twice in ABC, after about an hour and then at the 75-minute limit of `scripts/run_synth.sh`. The large `orb_irx_validator` with `orb_irx_replay` was stopped twice in ABC on the replay module, after about an hour flat and after more than 50 minutes hierarchical. The small build top `orb_macsec_100g` failed twice, once on the flow's array limit and once on out-of-memory after 54 minutes (4.8 GB in Yosys, other builds sharing the machine), and was not run a third time. The large `orb_aes_farm` (stopped in ABC after 125 modules at a 1,361 s limit) and the large `orb_gcm_core` (not run) have no figure either. Their parts that were timed all meet 2,500 ps: one `orb_aes_lane` with +1,399.9 ps, the large `orb_ghash` with +515.4 ps, the small `orb_aes_farm` with +1,443.8 ps, the small `orb_gcm_core` with +1,409.7 ps, and the large `orb_irx_precheck` and `orb_irx_strip` (`syn/README.md`). Every unit that was timed meets 2,500 ps. |
+| Some units have no timing figure | Each of these had two runs that did not give a figure, so they are listed here instead of being timed. The large `orb_tx_sa` (flat, a single module) was stopped twice in ABC, after about an hour and then at the 75-minute limit of `scripts/run_synth.sh`. The large `orb_irx_validator` with `orb_irx_replay` was stopped twice in ABC on the replay module, after about an hour flat and after more than 50 minutes hierarchical. The small build top `orb_macsec_100g` failed twice, once on the flow's array limit and once on out-of-memory after 54 minutes (4.8 GB in Yosys, other builds sharing the machine), and was not run a third time. The large `orb_aes_farm` (stopped twice in ABC, after 125 modules at a 1,361 s limit and after 21 modules at 20 minutes of a second hierarchical run, for lack of session time) and the large `orb_gcm_core` (not run) have no figure either. Their parts that were timed all meet 2,500 ps: one `orb_aes_lane` with +1,399.9 ps, the large `orb_ghash` with +515.4 ps, the small `orb_aes_farm` with +1,443.8 ps, the small `orb_gcm_core` with +1,409.7 ps, and the large `orb_irx_precheck` and `orb_irx_strip` (`syn/README.md`). Every unit that was timed meets 2,500 ps. |
 | The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
 | `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
 | Code coverage leaves out the long runs and eight units | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. |

@@ -191,7 +191,7 @@ them.
 |---|---|---|---|
 | `orb_tx_sa` | large | flat, 4,500 s | Stopped at the time limit after about 71 minutes in ABC. The unit is one module, so hierarchical synthesis cannot split it. |
 | `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s | Stopped at the time limit after more than 50 minutes in ABC on the `orb_irx_replay` module. `orb_irx_precheck` and `orb_irx_strip` are timed alone, but the large `orb_irx_replay` and `orb_irx_outbuf` are not. |
-| `orb_aes_farm` | large | hierarchical, 1,361 s | Stopped in ABC at a limit cut to the machine time that was left. |
+| `orb_aes_farm` | large | hierarchical, 1,361 s, then 20 minutes | Stopped in ABC at a limit cut to the machine time that was left, after 125 modules. A second run was stopped after 21 modules for lack of session time. |
 | `orb_gcm_core` | large | not run | No machine time was left. It contains the large `orb_aes_farm` and `orb_ghash`. |
 | `orb_macsec_100g` (small build top) | small | not run | It must run alone on the machine, and no such window was left. |
 
