@@ -51,13 +51,8 @@ static_checks() {
 static_checks >build/logs/ci-static.run 2>&1 &
 static_pid=$!
 
-# Elaboration takes up to 6 GB, so the tests get the rest at 3 GB a list,
-# unless TEST_JOBS is set already
-jobs=$(nproc 2>/dev/null || echo 2)
-memory=$(awk '/^MemTotal/ {print int(($2 - 6291456) / 3145728)}' /proc/meminfo)
-[ "$memory" -lt "$jobs" ] && jobs=$memory
-[ "$jobs" -ge 1 ] || jobs=1
-TEST_JOBS=${TEST_JOBS:-$jobs} counted test scripts/run_tests.sh dv/lists
+# Elaboration takes up to 6 GB, so the tests keep that much for it
+TEST_RESERVE_GB=6 counted test scripts/run_tests.sh dv/lists
 wait $static_pid
 counted static cat build/logs/ci-static.run
 if grep -q "^FAIL" build/logs/ci-static.run; then

@@ -39,11 +39,14 @@ else
 fi
 
 # Run as many lists at once as the machine has cores, but at most one for
-# every 3 GB, because a top-level testbench build takes up to 3 GB
+# every 3 GB, because a top-level testbench build takes up to 3 GB. A caller
+# that runs other work beside the tests can keep TEST_RESERVE_GB of memory
+# for it, or set the count itself with TEST_JOBS.
 jobs=$(nproc 2>/dev/null || echo 2)
-memory=$(awk '/^MemTotal/ {print int($2 / 3145728)}' /proc/meminfo 2>/dev/null || echo "$jobs")
-[ "$memory" -ge 1 ] && [ "$memory" -lt "$jobs" ] && jobs=$memory
-# A caller that runs other work beside the tests can set the count
+memory=$(awk -v reserve="${TEST_RESERVE_GB:-0}" \
+  '/^MemTotal/ {print int(($2 - reserve * 1048576) / 3145728)}' /proc/meminfo 2>/dev/null || echo "$jobs")
+[ "$memory" -ge 1 ] || memory=1
+[ "$memory" -lt "$jobs" ] && jobs=$memory
 [ -n "${TEST_JOBS:-}" ] && jobs=$TEST_JOBS
 results=$(mktemp)
 running=0
