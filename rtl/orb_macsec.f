@@ -1,4 +1,5 @@
 +incdir+rtl
+-f rtl/common.f
 -f rtl/ctrl.f
 -f rtl/aes.f
 -f rtl/gcm.f

@@ -1,0 +1,2 @@
+rtl/orb_copy_reg.v
+rtl/orb_regfile.v
