@@ -10,7 +10,10 @@ module orb_regfile #(
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire                       clk,
+    // Unused when RESET is 0
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [RD_PORTS*ADDR_W-1:0] rd_addr,
     output wire [ RD_PORTS*WIDTH-1:0] rd_data,
     input  wire [       WR_PORTS-1:0] wr_en,

@@ -55,13 +55,24 @@ module orb_tx_sa #(
   localparam integer TOK_KEEP = 80;
   localparam integer STEP_N = MAX_SOF + 1;
   localparam [`ORB_SA_W-1:0] SECY_COUNT = NUM_SECY[`ORB_SA_W-1:0];
+  localparam [`ORB_SA_W-1:0] SA_COUNT = NUM_SA[`ORB_SA_W-1:0];
+  localparam integer SA_ADDR_W = `ORB_SECY_W + 2;
+  // SA state row: exhausted flag above nextPN
+  localparam integer STATE_W = 65;
+  localparam integer SA_PORTS = MAX_SOF + 1;
+  localparam integer ALLOC_PORT = 1;
 
-  // Tables
-  reg [NUM_SECY*POL_W-1:0] policy_reg;
-  reg [NUM_SECY*2-1:0] an_reg;
-  reg [NUM_SA-1:0] in_use_reg;
-  reg [NUM_SA-1:0] exhausted_reg;
-  reg [NUM_SA*64-1:0] next_pn_reg;
+  // Table ports
+  wire [MAX_SOF-1:0] protect_port;
+  wire [MAX_SOF*(POL_W-1)-1:0] policy_port;
+  wire [MAX_SOF*2-1:0] an_port;
+  wire [SA_PORTS-1:0] in_use_port;
+  wire [SA_PORTS*STATE_W-1:0] state_port;
+  reg [SA_PORTS*SA_ADDR_W-1:0] state_rd_addr;
+  reg [SA_PORTS-1:0] state_hit;
+  reg [SA_PORTS-1:0] state_wr_en;
+  reg [SA_PORTS*SA_ADDR_W-1:0] state_wr_addr;
+  reg [SA_PORTS*STATE_W-1:0] state_wr_data;
 
   // Policy read stage
   reg pol_valid_reg;
@@ -116,6 +127,7 @@ module orb_tx_sa #(
   reg [MAX_SOF*64-1:0] ev_pn_reg;
   reg [MAX_SOF*`ORB_SA_W-1:0] ev_sa_reg;
 
+  reg [MAX_SOF-1:0] pol_hit;
   reg [MAX_SOF*POL_W-1:0] pol_read;
   reg [MAX_SOF*2-1:0] an_read;
   reg [MAX_SOF-1:0] in_use_read;
@@ -141,6 +153,7 @@ module orb_tx_sa #(
   reg [`ORB_SECY_W-1:0] secy;
   reg [`ORB_SA_W-1:0] rd_index;
   reg [`ORB_SA_W-1:0] al_index;
+  reg [`ORB_SA_W-1:0] wr_index;
   reg [63:0] step_base;
   reg [31:0] alloc_high;
   reg [63:0] pn_step;
@@ -157,29 +170,67 @@ module orb_tx_sa #(
   wire al_tok_setpn = al_tok_on && al_tok_reg[`ORB_T_OP] == `ORB_TOK_SA_VALID;
   wire [`ORB_SA_W-1:0] al_tok_sa = al_tok_reg[`ORB_T_INDEX];
   wire [63:0] al_tok_pn = al_tok_reg[16+:64];
+  wire al_tok_hit = al_tok_sa < SA_COUNT;
 
   assign tok_ack_valid = adv && al_tok_on && al_tok_reg[`ORB_T_ACK];
   assign tok_ack_src   = al_tok_reg[`ORB_T_SRC];
 
-  // Policy and encoding AN, written as the token enters stage 1
-  always @(posedge clk) begin : policy_write
-    integer k;
-    if (rst) begin
-      for (k = 0; k < NUM_SECY; k = k + 1) begin
-        policy_reg[k*POL_W] <= 1'b0;
-        an_reg[k*2+:2] <= 2'd0;
-      end
-    end else if (adv) begin
-      for (k = 0; k < NUM_SECY; k = k + 1) begin
-        if (in_tok_secy && in_tok_secy_ok && in_tok_secy_index == k[`ORB_SECY_W-1:0]) begin
-          policy_reg[k*POL_W+:POL_W] <= {in_tok[16+44+:64], in_tok[16+3+:9]};
-        end
-        if (in_tok_an && in_tok_secy_ok && in_tok_secy_index == k[`ORB_SECY_W-1:0]) begin
-          an_reg[k*2+:2] <= in_tok[16+:2];
-        end
-      end
-    end
-  end
+  // Policy and encoding AN, written as the token enters stage 1. Only the
+  // protect bit of the policy is reset, so the rest of it is a table without
+  // reset that must not take a write during reset.
+  wire policy_write = adv && in_tok_secy && in_tok_secy_ok;
+  wire an_write = adv && in_tok_an && in_tok_secy_ok;
+
+  orb_regfile #(
+      .DEPTH   (NUM_SECY),
+      .WIDTH   (1),
+      .ADDR_W  (`ORB_SECY_W),
+      .RD_PORTS(MAX_SOF),
+      .WR_PORTS(1),
+      .RESET   (1)
+  ) u_protect (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr(pol_secy_reg),
+      .rd_data(protect_port),
+      .wr_en  (policy_write),
+      .wr_addr(in_tok_secy_index),
+      .wr_data(in_tok[16+3])
+  );
+
+  orb_regfile #(
+      .DEPTH   (NUM_SECY),
+      .WIDTH   (POL_W - 1),
+      .ADDR_W  (`ORB_SECY_W),
+      .RD_PORTS(MAX_SOF),
+      .WR_PORTS(1),
+      .RESET   (0)
+  ) u_policy (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr(pol_secy_reg),
+      .rd_data(policy_port),
+      .wr_en  (policy_write && !rst),
+      .wr_addr(in_tok_secy_index),
+      .wr_data({in_tok[16+44+:64], in_tok[16+4+:8]})
+  );
+
+  orb_regfile #(
+      .DEPTH   (NUM_SECY),
+      .WIDTH   (2),
+      .ADDR_W  (`ORB_SECY_W),
+      .RD_PORTS(MAX_SOF),
+      .WR_PORTS(1),
+      .RESET   (1)
+  ) u_an (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr(pol_secy_reg),
+      .rd_data(an_port),
+      .wr_en  (an_write),
+      .wr_addr(in_tok_secy_index),
+      .wr_data(in_tok[16+:2])
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -202,20 +253,16 @@ module orb_tx_sa #(
     end
   end
 
-  // Read policy per slot
+  // Read policy per slot, a SecY beyond the table as zero
   always @(*) begin : policy_read
     integer s;
-    integer k;
     for (s = 0; s < MAX_SOF; s = s + 1) begin
       secy = pol_secy_reg[s*`ORB_SECY_W+:`ORB_SECY_W];
-      pol_read[s*POL_W+:POL_W] = {POL_W{1'b0}};
-      an_read[s*2+:2] = 2'd0;
-      for (k = 0; k < NUM_SECY; k = k + 1) begin
-        if (secy == k[`ORB_SECY_W-1:0]) begin
-          pol_read[s*POL_W+:POL_W] = policy_reg[k*POL_W+:POL_W];
-          an_read[s*2+:2] = an_reg[k*2+:2];
-        end
-      end
+      pol_hit[s] = {{(`ORB_SA_W - `ORB_SECY_W) {1'b0}}, secy} < SECY_COUNT;
+      pol_read[s*POL_W+:POL_W] = {
+        policy_port[s*(POL_W-1)+:POL_W-1], protect_port[s]
+      } & {POL_W{pol_hit[s]}};
+      an_read[s*2+:2] = an_port[s*2+:2] & {2{pol_hit[s]}};
     end
   end
 
@@ -242,25 +289,28 @@ module orb_tx_sa #(
     end
   end
 
-  // Read SA state from the table only
-  always @(*) begin : state_read
+  // Address the SA state per slot, the register read port last
+  always @(*) begin : state_address
     integer s;
-    integer k;
     for (s = 0; s < MAX_SOF; s = s + 1) begin
       rd_sa[s*`ORB_SA_W+:`ORB_SA_W] = {
         1'b0, rd_secy_reg[s*`ORB_SECY_W+:`ORB_SECY_W], rd_an_reg[s*2+:2]
       };
       rd_index = rd_sa[s*`ORB_SA_W+:`ORB_SA_W];
-      in_use_read[s] = 1'b0;
-      exhausted_read[s] = 1'b0;
-      pn_read[s*64+:64] = 64'd0;
-      for (k = 0; k < NUM_SA; k = k + 1) begin
-        if (rd_index == k[`ORB_SA_W-1:0]) begin
-          in_use_read[s] = in_use_reg[k];
-          exhausted_read[s] = exhausted_reg[k];
-          pn_read[s*64+:64] = next_pn_reg[k*64+:64];
-        end
-      end
+      state_rd_addr[s*SA_ADDR_W+:SA_ADDR_W] = rd_index[SA_ADDR_W-1:0];
+      state_hit[s] = rd_index < SA_COUNT;
+    end
+    state_rd_addr[MAX_SOF*SA_ADDR_W+:SA_ADDR_W] = sa_rd_addr[SA_ADDR_W-1:0];
+    state_hit[MAX_SOF] = sa_rd_addr < SA_COUNT;
+  end
+
+  // Read SA state from the table only, an SA beyond it as zero
+  always @(*) begin : state_read
+    integer s;
+    for (s = 0; s < MAX_SOF; s = s + 1) begin
+      in_use_read[s] = in_use_port[s] && state_hit[s];
+      exhausted_read[s] = state_port[s*STATE_W+64] && state_hit[s];
+      pn_read[s*64+:64] = state_port[s*STATE_W+:64] & {64{state_hit[s]}};
     end
   end
 
@@ -409,32 +459,55 @@ module orb_tx_sa #(
     end
   end
 
-  // Write SA state, the token ahead of the allocations of its beat
-  always @(posedge clk) begin : state_write
+  // Write SA state. The token has write port 0 and slot s port s + 1, and a
+  // higher port wins, so a later slot overrides an earlier one and an
+  // allocation overrides the token of its beat. Allocations leave in_use.
+  always @(*) begin : state_write
     integer s;
-    integer k;
-    if (rst) begin
-      in_use_reg <= {NUM_SA{1'b0}};
-      exhausted_reg <= {NUM_SA{1'b0}};
-      for (k = 0; k < NUM_SA; k = k + 1) next_pn_reg[k*64+:64] <= 64'd0;
-    end else if (adv) begin
-      for (k = 0; k < NUM_SA; k = k + 1) begin
-        if ((al_tok_inval || al_tok_setpn) && al_tok_sa == k[`ORB_SA_W-1:0]) begin
-          in_use_reg[k] <= al_tok_setpn;
-        end
-        if (al_tok_setpn && al_tok_sa == k[`ORB_SA_W-1:0]) begin
-          exhausted_reg[k] <= 1'b0;
-          next_pn_reg[k*64+:64] <= al_tok_pn;
-        end
-        for (s = 0; s < MAX_SOF; s = s + 1) begin
-          if (alloc[s] && al_sa[s*`ORB_SA_W+:`ORB_SA_W] == k[`ORB_SA_W-1:0]) begin
-            exhausted_reg[k] <= last_use[s];
-            next_pn_reg[k*64+:64] <= pn_after[s*64+:64];
-          end
-        end
-      end
+    state_wr_en[0] = adv && al_tok_setpn && al_tok_hit;
+    state_wr_addr[0+:SA_ADDR_W] = al_tok_sa[SA_ADDR_W-1:0];
+    state_wr_data[0+:STATE_W] = {1'b0, al_tok_pn};
+    for (s = 0; s < MAX_SOF; s = s + 1) begin
+      wr_index = al_sa[s*`ORB_SA_W+:`ORB_SA_W];
+      state_wr_en[ALLOC_PORT+s] = adv && alloc[s] && wr_index < SA_COUNT;
+      state_wr_addr[(ALLOC_PORT+s)*SA_ADDR_W+:SA_ADDR_W] = wr_index[SA_ADDR_W-1:0];
+      state_wr_data[(ALLOC_PORT+s)*STATE_W+:STATE_W] = {last_use[s], pn_after[s*64+:64]};
     end
   end
+
+  orb_regfile #(
+      .DEPTH   (NUM_SA),
+      .WIDTH   (1),
+      .ADDR_W  (SA_ADDR_W),
+      .RD_PORTS(SA_PORTS),
+      .WR_PORTS(1),
+      .RESET   (1)
+  ) u_in_use (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr(state_rd_addr),
+      .rd_data(in_use_port),
+      .wr_en  (adv && (al_tok_inval || al_tok_setpn) && al_tok_hit),
+      .wr_addr(al_tok_sa[SA_ADDR_W-1:0]),
+      .wr_data(al_tok_setpn)
+  );
+
+  orb_regfile #(
+      .DEPTH   (NUM_SA),
+      .WIDTH   (STATE_W),
+      .ADDR_W  (SA_ADDR_W),
+      .RD_PORTS(SA_PORTS),
+      .WR_PORTS(SA_PORTS),
+      .RESET   (1)
+  ) u_state (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr(state_rd_addr),
+      .rd_data(state_port),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data)
+  );
 
   // Keep the writes of this beat for the beat behind
   always @(posedge clk) begin
@@ -531,22 +604,14 @@ module orb_tx_sa #(
 
   // Register read port
   always @(posedge clk) begin : register_read
-    integer k;
     if (rst) begin
       sa_rd_in_use    <= 1'b0;
       sa_rd_exhausted <= 1'b0;
       sa_rd_next_pn   <= 64'd0;
     end else begin
-      sa_rd_in_use    <= 1'b0;
-      sa_rd_exhausted <= 1'b0;
-      sa_rd_next_pn   <= 64'd0;
-      for (k = 0; k < NUM_SA; k = k + 1) begin
-        if (sa_rd_addr == k[`ORB_SA_W-1:0]) begin
-          sa_rd_in_use    <= in_use_reg[k];
-          sa_rd_exhausted <= exhausted_reg[k];
-          sa_rd_next_pn   <= next_pn_reg[k*64+:64];
-        end
-      end
+      sa_rd_in_use    <= in_use_port[MAX_SOF] && state_hit[MAX_SOF];
+      sa_rd_exhausted <= state_port[MAX_SOF*STATE_W+64] && state_hit[MAX_SOF];
+      sa_rd_next_pn   <= state_port[MAX_SOF*STATE_W+:64] & {64{state_hit[MAX_SOF]}};
     end
   end
 

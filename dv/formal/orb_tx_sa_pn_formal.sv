@@ -202,9 +202,9 @@ module orb_tx_sa_pn_formal #(
   // the watched SA is read into the allocation stage and brought up to date
   // there by the writes of the beat ahead, so that forwarded value is tied to
   // the table, and the table to the last PN issued.
-  wire [63:0] state_pn = dut.next_pn_reg[watch*64+:64];
-  wire state_in_use = dut.in_use_reg[watch];
-  wire state_exhausted = dut.exhausted_reg[watch];
+  wire [63:0] state_pn = dut.u_state.entry_reg[watch*65+:64];
+  wire state_in_use = dut.u_in_use.entry_reg[watch];
+  wire state_exhausted = dut.u_state.entry_reg[watch*65+64];
   wire [`ORB_SECY_W-1:0] watch_secy = watch[2+:`ORB_SECY_W];
 
   // Install tokens of the watched SA still in the pipeline
@@ -257,7 +257,7 @@ module orb_tx_sa_pn_formal #(
           dut.rd_pol_reg[al_lane*POL_W] && dut.rd_pol_reg[al_lane*POL_W+8] != XPN[0])
         pol_ok = 1'b0;
     end
-    if (dut.policy_reg[watch_secy*POL_W] && dut.policy_reg[watch_secy*POL_W+8] != XPN[0])
+    if (dut.u_protect.entry_reg[watch_secy] && dut.u_policy.entry_reg[watch_secy*(POL_W-1)+7] != XPN[0])
       pol_ok = 1'b0;
   end
 

@@ -28,7 +28,7 @@ run() {
 # Transmit PN checker in etx_tx_sa_l
 run etx_tx_sa_l -C "$ROOT/dv/unit/etx_tx_sa" run BUILD=large SEED=pn_sequence_and_exhaustion \
   OUT="$OUT/etx_tx_sa_l" \
-  RTL="$ROOT/rtl/orb_tx_sa.v $ROOT/dv/checkers/orb_tx_sa_checker.sv $ROOT/dv/checkers/orb_tx_sa_pn_sva.sv"
+  RTL="$ROOT/rtl/orb_regfile.v $ROOT/rtl/orb_tx_sa.v $ROOT/dv/checkers/orb_tx_sa_checker.sv $ROOT/dv/checkers/orb_tx_sa_pn_sva.sv"
 
 # Slot interlock checker in install_large
 run install_large -C "$ROOT/dv/unit/install" run BUILD_NAME=large SEED=large_back_to_back \

@@ -36,3 +36,8 @@ lines were gone, and a later draw added M31 to M34 for the same units.
 `gcm_core_8x2_enc`, and now run the GHASH unit test `ghash_8x2_mix`, which
 builds the same alignment and reduction files without the AES farm and so
 fits the CI time.
+
+The row M11 left the table when the policy, AN and SA state tables of
+`orb_tx_sa` moved into `orb_regfile` instances, because the default line of
+the policy read that it mutated is gone. Its entry in `known.tsv` and its
+equivalence run went with it.
