@@ -12,7 +12,8 @@ else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64
 endif
 
-RTL := $(ROOT)/rtl/orb_regfile.v $(ROOT)/rtl/orb_tx_sa.v $(ROOT)/dv/checkers/orb_tx_sa_checker.sv $(ROOT)/dv/checkers/orb_tx_sa_pn_sva.sv
+RTL := $(ROOT)/rtl/orb_regfile.v $(ROOT)/rtl/orb_tx_sa.v $(ROOT)/dv/checkers/orb_tx_sa_checker.sv $(ROOT)/dv/checkers/orb_tx_sa_pn_sva.sv \
+	$(ROOT)/dv/checkers/orb_regfile_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
