@@ -1,4 +1,4 @@
-// Register block and commit tokens
+// Register block
 
 `include "orb_macsec_defs.vh"
 
@@ -114,17 +114,9 @@ module orb_regs #(
     input  wire [                 63:0] st_rsp_data
 );
 
-  // Fields that the shared definitions do not name yet
-  localparam integer BUILD_NUM_SEG_LSB = 0;
-  localparam integer BUILD_MAX_SOF_LSB = 4;
-  localparam integer BUILD_NUM_SECY_LSB = 8;
-  localparam integer BUILD_NUM_RXSC_LSB = 16;
-  localparam integer BUILD_NUM_RULE_LSB = 24;
-
   localparam integer NUM_TXSA = 4 * NUM_SECY;
   localparam integer NUM_RXSA = 4 * NUM_RXSC;
   localparam integer MAP_WORDS = 8;
-  localparam [9:0] LIMIT_RULE = NUM_RULE[9:0];
   localparam [9:0] LIMIT_SECY = NUM_SECY[9:0];
   localparam [9:0] LIMIT_RXSC = NUM_RXSC[9:0];
   localparam [9:0] LIMIT_TXSA = NUM_TXSA[9:0];
@@ -141,48 +133,15 @@ module orb_regs #(
   localparam [31:0] MASK_ALL = 32'hFFFF_FFFF;
 
   // Register addresses
-  localparam [15:0] A_ID = `ORB_REG_ID;
-  localparam [15:0] A_BUILD = `ORB_REG_BUILD;
-  localparam [15:0] A_STATUS = `ORB_REG_STATUS;
   localparam [15:0] A_IRQ_STATUS = `ORB_REG_IRQ_STATUS;
   localparam [15:0] A_IRQ_ENABLE = `ORB_REG_IRQ_ENABLE;
-  localparam [15:0] A_IRQ_CAUSE = `ORB_REG_IRQ_CAUSE;
   localparam [15:0] A_THR32 = `ORB_REG_TX_PN_THR32;
   localparam [15:0] A_THR64_LO = `ORB_REG_TX_PN_THR64_LO;
   localparam [15:0] A_THR64_HI = `ORB_REG_TX_PN_THR64_HI;
-  localparam [15:0] A_CUT_FRAMES = `ORB_REG_ETX_CUT_FRAMES;
   localparam [15:0] A_THR_MAP = `ORB_REG_TX_PN_THR_MAP;
   localparam [15:0] A_EXH_MAP = `ORB_REG_TX_PN_EXH_MAP;
-  localparam [15:0] A_COMMIT = `ORB_REG_COMMIT;
-  localparam [15:0] A_ETX_INST = `ORB_REG_ETX_INSTALL_BASE;
-  localparam [15:0] A_IRX_INST = `ORB_REG_IRX_INSTALL_BASE;
   localparam [15:0] A_SA_SEL = `ORB_REG_SA_SEL;
-  localparam [15:0] A_SA_STATE = `ORB_REG_SA_STATE;
-  localparam [15:0] A_SA_NEXTPN_LO = `ORB_REG_SA_NEXTPN_LO;
-  localparam [15:0] A_SA_NEXTPN_HI = `ORB_REG_SA_NEXTPN_HI;
-  localparam [15:0] A_SA_LOWPN_LO = `ORB_REG_SA_LOWPN_LO;
-  localparam [15:0] A_SA_LOWPN_HI = `ORB_REG_SA_LOWPN_HI;
   localparam [15:0] A_STAT_SEL = `ORB_REG_STAT_SEL;
-  localparam [15:0] A_STAT_LO = `ORB_REG_STAT_LO;
-  localparam [15:0] A_STAT_HI = `ORB_REG_STAT_HI;
-
-  // Offsets inside an install block
-  localparam [15:0] I_CMD = {10'd0, `ORB_INST_CMD};
-  localparam [15:0] I_STATUS = {10'd0, `ORB_INST_STATUS};
-
-  localparam [31:0] BUILD_VALUE = (NUM_SEG << BUILD_NUM_SEG_LSB) |
-      (MAX_SOF << BUILD_MAX_SOF_LSB) | (NUM_SECY << BUILD_NUM_SECY_LSB) |
-      (NUM_RXSC << BUILD_NUM_RXSC_LSB) | (NUM_RULE << BUILD_NUM_RULE_LSB);
-
-  // Write channel states
-  localparam [2:0] W_IDLE = 3'd0;
-  localparam [2:0] W_RESP = 3'd1;
-  localparam [2:0] W_TOKEN = 3'd2;
-  localparam [2:0] W_INST = 3'd3;
-  localparam [2:0] W_RXSC_ACK = 3'd4;
-  localparam [2:0] W_RXSC_SETTLE = 3'd5;
-  localparam [2:0] W_RXSC_DRAIN = 3'd6;
-  localparam [2:0] W_RXSC_TOKEN = 3'd7;
 
   // Read channel states
   localparam [2:0] R_IDLE = 3'd0;
@@ -203,14 +162,6 @@ module orb_regs #(
     end
   endfunction
 
-
-  reg  [                2:0] wstate_reg;
-  reg  [                1:0] bresp_reg;
-  reg  [  `ORB_TOK_OP_W-1:0] commit_op_reg;
-  reg  [      `ORB_SA_W-1:0] commit_index_reg;
-  reg                        inst_dir_reg;
-  reg  [                1:0] settle_reg;
-
   reg  [                2:0] rstate_reg;
   reg  [               31:0] rdata_reg;
   reg  [                1:0] rresp_reg;
@@ -230,14 +181,6 @@ module orb_regs #(
   reg  [       MAP_BITS-1:0] exh_map_reg;
   reg  [       MAP_BITS-1:0] thr_map_next;
   reg  [       MAP_BITS-1:0] exh_map_next;
-
-
-  reg                        etx_cmd_op_reg;
-  reg                        etx_cmd_k256_reg;
-  reg  [      `ORB_SA_W-1:0] etx_cmd_slot_reg;
-  reg                        irx_cmd_op_reg;
-  reg                        irx_cmd_k256_reg;
-  reg  [      `ORB_SA_W-1:0] irx_cmd_slot_reg;
 
   reg  [               31:0] sa_sel_reg;
   reg  [               63:0] snap_next_pn_reg;
@@ -269,107 +212,74 @@ module orb_regs #(
   wire                       rd_fire;
   wire [               15:0] wr_addr;
   wire [               15:0] rd_addr;
-  wire                       etx_free;
-  wire                       irx_free;
-  wire                       regs_etx_valid;
-  wire                       regs_irx_valid;
-  wire                       regs_tok_fire;
-  wire                       inst_fire;
-  wire                       resp_now;
   wire [                3:0] irq_status;
-  wire [     `ORB_TOK_W-1:0] regs_tok;
 
-  reg                        wr_mapped;
-  reg                        wr_error;
-  reg                        wr_is_commit;
-  reg                        wr_is_rxsc;
-  reg                        wr_is_etx_cmd;
-  reg                        wr_is_irx_cmd;
-  reg                        commit_index_ok;
-  reg                        cmd_slot_ok;
-  reg  [               31:0] rd_value;
-  reg                        rd_mapped;
-  reg                        rd_is_sa_state;
-  reg                        rd_is_stat_lo;
-  reg                        rd_is_cut;
+  wire                       wr_error;
+  wire                       wr_is_commit;
+  wire                       wr_is_rxsc;
+  wire                       wr_is_etx_cmd;
+  wire                       wr_is_irx_cmd;
+  wire [               31:0] rd_value;
+  wire                       rd_mapped;
+  wire                       rd_is_sa_state;
+  wire                       rd_is_stat_lo;
+  wire                       rd_is_cut;
   reg                        stat_sel_ok;
   reg                        sa_sel_ok;
   reg  [               31:0] map_clear;
   reg  [       MAP_BITS-1:0] thr_set;
   reg  [       MAP_BITS-1:0] exh_set;
-  reg  [`ORB_TOK_DATA_W-1:0] tok_data;
-  reg  [     `ORB_TOK_W-1:0] tok_word;
 
   assign accept_ok = !rst && !init_busy;
   assign wr_addr   = {s_axil_awaddr[15:2], 2'b00};
   assign rd_addr   = {s_axil_araddr[15:2], 2'b00};
 
-  // Token slots are free when the key store is not using them
-  assign etx_free  = etx_tok_ready && !ks_etx_tok_valid;
-  assign irx_free  = irx_tok_ready && !ks_irx_tok_valid;
-
-  // Decode the write
-  always @(*) begin
-    wr_mapped = 1'b1;
-    wr_is_commit = 1'b0;
-    wr_is_etx_cmd = 1'b0;
-    wr_is_irx_cmd = 1'b0;
-    case (wr_addr)
-      A_ID, A_BUILD, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_CAUSE: ;
-      A_THR32, A_THR64_LO, A_THR64_HI, A_CUT_FRAMES: ;
-      A_SA_SEL, A_SA_STATE, A_SA_NEXTPN_LO, A_SA_NEXTPN_HI, A_SA_LOWPN_LO, A_SA_LOWPN_HI: ;
-      A_STAT_SEL, A_STAT_LO, A_STAT_HI: ;
-      A_COMMIT: wr_is_commit = 1'b1;
-      default: begin
-        if (wr_addr >= A_THR_MAP && wr_addr < A_THR_MAP + 16'd32) begin
-          wr_mapped = 1'b1;
-        end else if (wr_addr >= A_EXH_MAP && wr_addr < A_EXH_MAP + 16'd32) begin
-          wr_mapped = 1'b1;
-        end else if (stage_wr_hit) begin
-          wr_mapped = 1'b1;
-        end else if (wr_addr[15:6] == A_ETX_INST[15:6]) begin
-          wr_mapped = (wr_addr[5:0] <= I_STATUS[5:0]);
-          wr_is_etx_cmd = (wr_addr[5:0] == I_CMD[5:0]);
-        end else if (wr_addr[15:6] == A_IRX_INST[15:6]) begin
-          wr_mapped = (wr_addr[5:0] <= I_STATUS[5:0]);
-          wr_is_irx_cmd = (wr_addr[5:0] == I_CMD[5:0]);
-        end else begin
-          wr_mapped = 1'b0;
-        end
-      end
-    endcase
-  end
-
-  // Check commit and install indices
-  always @(*) begin
-    case (s_axil_wdata[`ORB_COMMIT_OP])
-      `ORB_TOK_RULE: commit_index_ok = {1'b0, s_axil_wdata[`ORB_COMMIT_INDEX]} < LIMIT_RULE;
-      `ORB_TOK_SECY, `ORB_TOK_TXSC_AN:
-      commit_index_ok = {1'b0, s_axil_wdata[`ORB_COMMIT_INDEX]} < LIMIT_SECY;
-      `ORB_TOK_LOWPN: commit_index_ok = {1'b0, s_axil_wdata[`ORB_COMMIT_INDEX]} < LIMIT_RXSA;
-      `ORB_TOK_RXSC: commit_index_ok = {1'b0, s_axil_wdata[`ORB_COMMIT_INDEX]} < LIMIT_RXSC;
-      `ORB_TOK_PORT: commit_index_ok = 1'b1;
-      default: commit_index_ok = 1'b0;
-    endcase
-    if (wr_is_etx_cmd) begin
-      cmd_slot_ok = {1'b0, s_axil_wdata[`ORB_INST_CMD_SLOT]} < LIMIT_TXSA;
-    end else begin
-      cmd_slot_ok = {1'b0, s_axil_wdata[`ORB_INST_CMD_SLOT]} < LIMIT_RXSA;
-    end
-    wr_error = !wr_mapped ||
-        ((wr_is_commit || wr_is_etx_cmd || wr_is_irx_cmd) && (s_axil_wstrb != 4'hF)) ||
-        (wr_is_commit && !commit_index_ok) ||
-        ((wr_is_etx_cmd || wr_is_irx_cmd) && !cmd_slot_ok);
-    wr_is_rxsc = wr_is_commit && !wr_error && (s_axil_wdata[`ORB_COMMIT_OP] == `ORB_TOK_RXSC);
-  end
-
-  // Accept address and data together
-  // The receive SC commit sends its stop token in the accepting cycle, so it
-  // waits for a free ingress token slot before it is accepted.
-  assign wr_fire = accept_ok && (wstate_reg == W_IDLE) && s_axil_awvalid && s_axil_wvalid &&
-      (!wr_is_rxsc || irx_free);
-  assign s_axil_awready = wr_fire;
-  assign s_axil_wready = wr_fire;
+  // Address decode and read multiplexer
+  orb_regs_decode #(
+      .NUM_SEG  (NUM_SEG),
+      .MAX_SOF  (MAX_SOF),
+      .NUM_SECY (NUM_SECY),
+      .NUM_RXSC (NUM_RXSC),
+      .NUM_RULE (NUM_RULE),
+      .CUT_W    (CUT_W),
+      .MAP_WORDS(MAP_WORDS)
+  ) u_decode (
+      .wr_addr       (wr_addr),
+      .wr_data       (s_axil_wdata),
+      .wr_strb       (s_axil_wstrb),
+      .stage_wr_hit  (stage_wr_hit),
+      .wr_error      (wr_error),
+      .wr_is_commit  (wr_is_commit),
+      .wr_is_rxsc    (wr_is_rxsc),
+      .wr_is_etx_cmd (wr_is_etx_cmd),
+      .wr_is_irx_cmd (wr_is_irx_cmd),
+      .rd_addr       (rd_addr),
+      .stage_rd_hit  (stage_rd_hit),
+      .stage_rd_data (stage_rd_data),
+      .init_busy     (init_busy),
+      .irq_status    (irq_status),
+      .irq_enable    (irq_enable_reg),
+      .thr32         (thr32_reg),
+      .thr64_lo      (thr64_lo_reg),
+      .thr64_hi      (thr64_hi_reg),
+      .cut_count     (cut_count_reg),
+      .etx_inst_valid(etx_inst_valid),
+      .etx_inst_busy (etx_inst_busy),
+      .irx_inst_valid(irx_inst_valid),
+      .irx_inst_busy (irx_inst_busy),
+      .sa_sel        (sa_sel_reg),
+      .snap_next_pn  (snap_next_pn_reg),
+      .snap_lowest_pn(snap_lowest_pn_reg),
+      .stat_sel      (stat_sel_reg),
+      .stat_hi       (stat_hi_reg),
+      .thr_map       (thr_map_reg),
+      .exh_map       (exh_map_reg),
+      .rd_value      (rd_value),
+      .rd_mapped     (rd_mapped),
+      .rd_is_sa_state(rd_is_sa_state),
+      .rd_is_stat_lo (rd_is_stat_lo),
+      .rd_is_cut     (rd_is_cut)
+  );
 
   // Staging registers
   orb_regs_stage u_stage (
@@ -399,136 +309,74 @@ module orb_regs #(
       .irx_pn    (stage_irx_pn)
   );
 
-  // Build the commit token
-  // The stop token of a receive SC commit is built from the write data
-  // because it leaves in the accepting cycle.
-  always @(*) begin
-    tok_data = {`ORB_TOK_DATA_W{1'b0}};
-    tok_word = {`ORB_TOK_W{1'b0}};
-    tok_word[`ORB_T_VALID] = 1'b1;
-    tok_word[`ORB_T_SRC] = `ORB_TOK_SRC_REGS;
-    if (wstate_reg == W_IDLE) begin
-      tok_word[`ORB_T_OP] = `ORB_TOK_RXSC_OFF;
-      tok_word[`ORB_T_ACK] = 1'b1;
-      tok_word[`ORB_T_INDEX] = s_axil_wdata[`ORB_COMMIT_INDEX];
-    end else begin
-      tok_word[`ORB_T_OP] = commit_op_reg;
-      tok_word[`ORB_T_INDEX] = commit_index_reg;
-      case (commit_op_reg)
-        `ORB_TOK_RULE: tok_data[`ORB_RULE_REC_W-1:0] = stage_rule;
-        `ORB_TOK_SECY: tok_data[`ORB_POLICY_W-1:0] = stage_policy;
-        `ORB_TOK_TXSC_AN: tok_data[1:0] = stage_txsc_an;
-        `ORB_TOK_LOWPN: tok_data[63:0] = stage_lowpn;
-        `ORB_TOK_RXSC: tok_data[`ORB_RXSC_W-1:0] = stage_rxsc;
-        `ORB_TOK_PORT: tok_data[`ORB_PORT_W-1:0] = stage_port;
-        default: tok_data = {`ORB_TOK_DATA_W{1'b0}};
-      endcase
-    end
-    tok_word[`ORB_T_DATA] = tok_data;
-  end
-  assign regs_tok = tok_word;
-
-  // Offer commit tokens only into free slots, so an offer always transfers
-  // and the key store keeps its own offers stable.
-  assign regs_etx_valid = (wstate_reg == W_TOKEN) && (
-      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) && etx_free && irx_free) ||
-      ((commit_op_reg == `ORB_TOK_RULE || commit_op_reg == `ORB_TOK_TXSC_AN) && etx_free));
-  assign regs_irx_valid = (wr_fire && wr_is_rxsc) ||
-      ((wstate_reg == W_RXSC_TOKEN) && irx_free) ||
-      ((wstate_reg == W_TOKEN) && (
-      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) && etx_free && irx_free) ||
-      (commit_op_reg == `ORB_TOK_LOWPN && irx_free)));
-  assign regs_tok_fire = ((wstate_reg == W_TOKEN) && (regs_etx_valid || regs_irx_valid)) ||
-      ((wstate_reg == W_RXSC_TOKEN) && regs_irx_valid);
-
-  // Merge with the key store tokens
-  assign etx_tok_valid = ks_etx_tok_valid || regs_etx_valid;
-  assign etx_tok = ks_etx_tok_valid ? ks_etx_tok : regs_tok;
-  assign ks_etx_tok_ready = etx_tok_ready;
-  assign irx_tok_valid = ks_irx_tok_valid || regs_irx_valid;
-  assign irx_tok = ks_irx_tok_valid ? ks_irx_tok : regs_tok;
-  assign ks_irx_tok_ready = irx_tok_ready;
-
-  // Install commands
-  assign etx_inst_valid = (wstate_reg == W_INST) && !inst_dir_reg;
-  assign irx_inst_valid = (wstate_reg == W_INST) && inst_dir_reg;
-  assign inst_fire = (etx_inst_valid && etx_inst_ready) || (irx_inst_valid && irx_inst_ready);
-  assign etx_inst_op = etx_cmd_op_reg;
-  assign etx_inst_slot = etx_cmd_slot_reg;
-  assign etx_inst_k256 = etx_cmd_k256_reg;
-  assign etx_inst_key = {stage_etx_key[255:128], etx_inst_k256 ? stage_etx_key[127:0] : 128'd0};
-  assign etx_inst_salt = stage_etx_salt;
-  assign etx_inst_ssci = stage_etx_ssci;
-  assign etx_inst_pn = stage_etx_pn;
-  assign irx_inst_op = irx_cmd_op_reg;
-  assign irx_inst_slot = irx_cmd_slot_reg;
-  assign irx_inst_k256 = irx_cmd_k256_reg;
-  assign irx_inst_key = {stage_irx_key[255:128], irx_inst_k256 ? stage_irx_key[127:0] : 128'd0};
-  assign irx_inst_salt = stage_irx_salt;
-  assign irx_inst_ssci = stage_irx_ssci;
-  assign irx_inst_pn = stage_irx_pn;
-
-  // Give the write response in the cycle the token or command is taken
-  assign resp_now = regs_tok_fire || inst_fire;
-  assign s_axil_bvalid = !rst && ((wstate_reg == W_RESP) || resp_now);
-  assign s_axil_bresp = bresp_reg;
-
-  assign q_sc = commit_index_reg[`ORB_SC_W-1:0];
-
-  // Write channel
-  always @(posedge clk) begin
-    if (rst) begin
-      wstate_reg <= W_IDLE;
-      bresp_reg <= RESP_OKAY;
-      commit_op_reg <= `ORB_TOK_NOP;
-      commit_index_reg <= {`ORB_SA_W{1'b0}};
-      inst_dir_reg <= 1'b0;
-      settle_reg <= 2'd0;
-    end else begin
-      case (wstate_reg)
-        W_IDLE: begin
-          if (wr_fire) begin
-            bresp_reg <= wr_error ? RESP_SLVERR : RESP_OKAY;
-            commit_op_reg <= s_axil_wdata[`ORB_COMMIT_OP];
-            commit_index_reg <= s_axil_wdata[`ORB_COMMIT_INDEX];
-            inst_dir_reg <= wr_is_irx_cmd;
-            if (wr_error) begin
-              wstate_reg <= W_RESP;
-            end else if (wr_is_rxsc) begin
-              wstate_reg <= W_RXSC_ACK;
-            end else if (wr_is_commit) begin
-              wstate_reg <= W_TOKEN;
-            end else if (wr_is_etx_cmd || wr_is_irx_cmd) begin
-              wstate_reg <= W_INST;
-            end else begin
-              wstate_reg <= W_RESP;
-            end
-          end
-        end
-        W_RESP: begin
-          if (s_axil_bready) wstate_reg <= W_IDLE;
-        end
-        W_TOKEN, W_INST, W_RXSC_TOKEN: begin
-          if (resp_now) wstate_reg <= s_axil_bready ? W_IDLE : W_RESP;
-        end
-        W_RXSC_ACK: begin
-          settle_reg <= 2'd0;
-          if (irx_tok_ack_valid && irx_tok_ack_src == `ORB_TOK_SRC_REGS) begin
-            wstate_reg <= W_RXSC_SETTLE;
-          end
-        end
-        W_RXSC_SETTLE: begin
-          // Wait two cycles so that a registered idle flag has seen the
-          // frames counted up at the acknowledging stage.
-          settle_reg <= settle_reg + 2'd1;
-          if (settle_reg == 2'd1) wstate_reg <= W_RXSC_DRAIN;
-        end
-        default: begin
-          if (q_sc_idle) wstate_reg <= W_RXSC_TOKEN;
-        end
-      endcase
-    end
-  end
+  // Write channel, commit tokens and install commands
+  orb_regs_commit u_commit (
+      .clk              (clk),
+      .rst              (rst),
+      .accept_ok        (accept_ok),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .wr_error         (wr_error),
+      .wr_is_commit     (wr_is_commit),
+      .wr_is_rxsc       (wr_is_rxsc),
+      .wr_is_etx_cmd    (wr_is_etx_cmd),
+      .wr_is_irx_cmd    (wr_is_irx_cmd),
+      .wr_fire          (wr_fire),
+      .etx_tok_valid    (etx_tok_valid),
+      .etx_tok_ready    (etx_tok_ready),
+      .etx_tok          (etx_tok),
+      .irx_tok_valid    (irx_tok_valid),
+      .irx_tok_ready    (irx_tok_ready),
+      .irx_tok          (irx_tok),
+      .irx_tok_ack_valid(irx_tok_ack_valid),
+      .irx_tok_ack_src  (irx_tok_ack_src),
+      .ks_etx_tok_valid (ks_etx_tok_valid),
+      .ks_etx_tok_ready (ks_etx_tok_ready),
+      .ks_etx_tok       (ks_etx_tok),
+      .ks_irx_tok_valid (ks_irx_tok_valid),
+      .ks_irx_tok_ready (ks_irx_tok_ready),
+      .ks_irx_tok       (ks_irx_tok),
+      .q_sc             (q_sc),
+      .q_sc_idle        (q_sc_idle),
+      .stage_rule       (stage_rule),
+      .stage_policy     (stage_policy),
+      .stage_txsc_an    (stage_txsc_an),
+      .stage_lowpn      (stage_lowpn),
+      .stage_rxsc       (stage_rxsc),
+      .stage_port       (stage_port),
+      .stage_etx_key    (stage_etx_key),
+      .stage_etx_salt   (stage_etx_salt),
+      .stage_etx_ssci   (stage_etx_ssci),
+      .stage_etx_pn     (stage_etx_pn),
+      .stage_irx_key    (stage_irx_key),
+      .stage_irx_salt   (stage_irx_salt),
+      .stage_irx_ssci   (stage_irx_ssci),
+      .stage_irx_pn     (stage_irx_pn),
+      .etx_inst_valid   (etx_inst_valid),
+      .etx_inst_ready   (etx_inst_ready),
+      .etx_inst_op      (etx_inst_op),
+      .etx_inst_slot    (etx_inst_slot),
+      .etx_inst_k256    (etx_inst_k256),
+      .etx_inst_key     (etx_inst_key),
+      .etx_inst_salt    (etx_inst_salt),
+      .etx_inst_ssci    (etx_inst_ssci),
+      .etx_inst_pn      (etx_inst_pn),
+      .irx_inst_valid   (irx_inst_valid),
+      .irx_inst_ready   (irx_inst_ready),
+      .irx_inst_op      (irx_inst_op),
+      .irx_inst_slot    (irx_inst_slot),
+      .irx_inst_k256    (irx_inst_k256),
+      .irx_inst_key     (irx_inst_key),
+      .irx_inst_salt    (irx_inst_salt),
+      .irx_inst_ssci    (irx_inst_ssci),
+      .irx_inst_pn      (irx_inst_pn)
+  );
 
   // Collect PN events and map clears
   always @(*) begin : collect_events
@@ -599,26 +447,6 @@ module orb_regs #(
     end
   end
 
-  // Install commands
-  always @(posedge clk) begin
-    if (rst) begin
-      etx_cmd_op_reg   <= 1'b0;
-      etx_cmd_k256_reg <= 1'b0;
-      etx_cmd_slot_reg <= {`ORB_SA_W{1'b0}};
-      irx_cmd_op_reg   <= 1'b0;
-      irx_cmd_k256_reg <= 1'b0;
-      irx_cmd_slot_reg <= {`ORB_SA_W{1'b0}};
-    end else if (wr_fire && !wr_error && wr_is_etx_cmd) begin
-      etx_cmd_op_reg   <= s_axil_wdata[`ORB_INST_CMD_OP];
-      etx_cmd_k256_reg <= s_axil_wdata[`ORB_INST_CMD_K256];
-      etx_cmd_slot_reg <= s_axil_wdata[`ORB_INST_CMD_SLOT];
-    end else if (wr_fire && !wr_error && wr_is_irx_cmd) begin
-      irx_cmd_op_reg   <= s_axil_wdata[`ORB_INST_CMD_OP];
-      irx_cmd_k256_reg <= s_axil_wdata[`ORB_INST_CMD_K256];
-      irx_cmd_slot_reg <= s_axil_wdata[`ORB_INST_CMD_SLOT];
-    end
-  end
-
   assign cfg_pn_thr32 = thr32_reg;
   assign cfg_pn_thr64 = {thr64_hi_reg, thr64_lo_reg};
 
@@ -675,62 +503,6 @@ module orb_regs #(
     end else begin
       sa_sel_ok = {1'b0, sa_sel_reg[`ORB_SA_SEL_INDEX]} < LIMIT_TXSA;
     end
-  end
-
-  // Read multiplexer
-  always @(*) begin : read_mux
-    integer index;
-    index = 0;
-    rd_value = 32'd0;
-    rd_mapped = 1'b1;
-    rd_is_sa_state = 1'b0;
-    rd_is_stat_lo = 1'b0;
-    rd_is_cut = 1'b0;
-    case (rd_addr)
-      A_ID: rd_value = `ORB_ID_VALUE;
-      A_BUILD: rd_value = BUILD_VALUE;
-      A_STATUS: rd_value = {31'd0, !init_busy};
-      A_IRQ_STATUS: rd_value = {28'd0, irq_status};
-      A_IRQ_ENABLE: rd_value = irq_enable_reg;
-      A_IRQ_CAUSE: rd_value = {28'd0, irq_status & irq_enable_reg[3:0]};
-      A_THR32: rd_value = thr32_reg;
-      A_THR64_LO: rd_value = thr64_lo_reg;
-      A_THR64_HI: rd_value = thr64_hi_reg;
-      A_CUT_FRAMES: begin
-        rd_value  = {{(32 - CUT_W) {1'b0}}, cut_count_reg};
-        rd_is_cut = 1'b1;
-      end
-      A_COMMIT: rd_value = 32'd0;
-      A_ETX_INST + I_STATUS: rd_value = {31'd0, etx_inst_valid || etx_inst_busy};
-      A_IRX_INST + I_STATUS: rd_value = {31'd0, irx_inst_valid || irx_inst_busy};
-      A_ETX_INST + I_CMD, A_IRX_INST + I_CMD: rd_value = 32'd0;
-      A_SA_SEL: rd_value = sa_sel_reg;
-      A_SA_STATE: rd_is_sa_state = 1'b1;
-      A_SA_NEXTPN_LO: rd_value = snap_next_pn_reg[31:0];
-      A_SA_NEXTPN_HI: rd_value = snap_next_pn_reg[63:32];
-      A_SA_LOWPN_LO: rd_value = snap_lowest_pn_reg[31:0];
-      A_SA_LOWPN_HI: rd_value = snap_lowest_pn_reg[63:32];
-      A_STAT_SEL: rd_value = stat_sel_reg;
-      A_STAT_LO: rd_is_stat_lo = 1'b1;
-      A_STAT_HI: rd_value = stat_hi_reg;
-      default: begin
-        rd_mapped = 1'b0;
-        for (index = 0; index < MAP_WORDS; index = index + 1) begin
-          if (rd_addr == A_THR_MAP + {index[13:0], 2'b00}) begin
-            rd_value  = thr_map_reg[32*index+:32];
-            rd_mapped = 1'b1;
-          end
-          if (rd_addr == A_EXH_MAP + {index[13:0], 2'b00}) begin
-            rd_value  = exh_map_reg[32*index+:32];
-            rd_mapped = 1'b1;
-          end
-        end
-        if (stage_rd_hit) begin
-          rd_value  = stage_rd_data;
-          rd_mapped = 1'b1;
-        end
-      end
-    endcase
   end
 
   assign rd_fire = accept_ok && (rstate_reg == R_IDLE) && s_axil_arvalid;

@@ -22,7 +22,8 @@ VERILATOR ?= verilator
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_regs -Mdir $(BUILD) -o tb_regs \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
 
-SOURCES := $(ROOT)/rtl/orb_regs_stage.v $(ROOT)/rtl/orb_regs.v $(ROOT)/dv/checkers/orb_axil_checker.sv \
+SOURCES := $(ROOT)/rtl/orb_regs_stage.v $(ROOT)/rtl/orb_regs_decode.v $(ROOT)/rtl/orb_regs_commit.v \
+	$(ROOT)/rtl/orb_regs.v $(ROOT)/dv/checkers/orb_axil_checker.sv \
 	$(ROOT)/dv/checkers/orb_regs_checker.sv $(ROOT)/dv/unit/regs/tb_regs.sv
 
 .PHONY: run build clean
