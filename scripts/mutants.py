@@ -21,14 +21,22 @@ run. A mutant is killed when that test fails on its own
 checks. A build error, a line that is gone or a wall-clock time-out is not a
 kill and fails the run, and so does a survivor unless it is waived in
 dv/mutants/waivers.tsv.
+
+Each test and each equivalence run starts in its own process group. At its
+time-out that group, and every group that a process below it started, is
+ended (SIGTERM, then SIGKILL after a grace period), so no simulator or
+solver below make, sby or eqy keeps running.
+MUTANT_TIMEOUT_S and EQUIV_TIMEOUT_S override the time-outs in seconds.
 """
 
 import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.tsv")
@@ -37,7 +45,9 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 KNOWN = os.path.join(ROOT, "dv", "mutants", "known.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-TIMEOUT_S = 900
+TIMEOUT_S = int(os.environ.get("MUTANT_TIMEOUT_S", "900"))
+EQUIV_TIMEOUT_S = int(os.environ.get("EQUIV_TIMEOUT_S", "3600"))
+GRACE_S = 10
 
 # Fixed operator list: pattern, replacement
 OPERATORS = [
@@ -64,6 +74,73 @@ CONTROL = re.compile(
     r"|_valid|_ready|_en\b|_state|_count|_busy|_hold|_open"
 )
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\b\s*\[?[^=]*;|reg\b)")
+
+
+def process_groups(leader):
+    """Collect the process groups of leader and of every process below it.
+
+    sby and eqy start each engine in a process group of its own, so ending
+    only the leader's group could leave a solver running.
+    """
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        children.setdefault(int(fields[1]), []).append((int(entry), int(fields[2])))
+    groups = {leader}
+    stack = [leader]
+    while stack:
+        for child, group in children.get(stack.pop(), []):
+            groups.add(group)
+            stack.append(child)
+    groups.discard(os.getpgrp())
+    return groups
+
+
+def signal_groups(groups, sig):
+    """Send sig to every group and return the groups that still exist."""
+    alive = set()
+    for group in groups:
+        try:
+            os.killpg(group, sig)
+            alive.add(group)
+        except ProcessLookupError:
+            pass
+    return alive
+
+
+def end_group(proc):
+    """End proc's process group and the groups below it: SIGTERM, then SIGKILL after GRACE_S."""
+    groups = process_groups(proc.pid)
+    for sig in (signal.SIGTERM, signal.SIGKILL):
+        groups = signal_groups(groups, sig)
+        deadline = time.monotonic() + GRACE_S
+        while groups and time.monotonic() < deadline:
+            time.sleep(0.2)
+            proc.poll()
+            groups = signal_groups(groups, 0)
+        if not groups:
+            break
+    proc.wait()
+
+
+def run_group(command, cwd, log, timeout):
+    """Run command in a process group of its own with output to log; None on a time-out."""
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            end_group(proc)
+            return None
+        except BaseException:
+            end_group(proc)
+            raise
 
 
 def read_tsv(path):
@@ -222,10 +299,13 @@ def equiv(idents):
         else:
             command = ["sby", "-f", run_file, task]
         print(f"equiv: {ident} {tool} {run_file} {task} started", flush=True)
-        proc = subprocess.run(command, cwd=work, capture_output=True, text=True)
-        with open(os.path.join(work, "run.log"), "w") as handle:
-            handle.write(proc.stdout + proc.stderr)
-        done = re.search(r"DONE \((\w+), rc=\d+\)", proc.stdout + proc.stderr)
+        log = os.path.join(work, "run.log")
+        returncode = run_group(command, work, log, EQUIV_TIMEOUT_S)
+        if returncode is None:
+            bad += 1
+            print(f"FAIL equiv {ident} {task} stopped at the {EQUIV_TIMEOUT_S} s time-out, expected {expected}")
+            continue
+        done = re.search(r"DONE \((\w+), rc=\d+\)", open(log, errors="replace").read())
         status = done.group(1) if done else "ERROR"
         if status == expected:
             good += 1
@@ -259,16 +339,12 @@ def run_one(row):
         return ident, "NOTEST", f"test {test} is in no list of dv/lists"
     _, directory, *args = entry[0]
     log = os.path.join(WORK, f"{ident}.log")
-    try:
-        with open(log, "w") as handle:
-            proc = subprocess.run(
-                ["make", "--no-print-directory", "-C", os.path.join(copy, directory), "run", *args],
-                stdout=handle, stderr=subprocess.STDOUT, timeout=TIMEOUT_S,
-            )
-    except subprocess.TimeoutExpired:
-        return ident, "TIMEOUT", "wall-clock time-out, not a kill"
+    command = ["make", "--no-print-directory", "-C", os.path.join(copy, directory), "run", *args]
+    returncode = run_group(command, None, log, TIMEOUT_S)
+    if returncode is None:
+        return ident, "TIMEOUT", f"wall-clock time-out after {TIMEOUT_S} s, not a kill"
     text = open(log, errors="replace").read()
-    if proc.returncode == 0:
+    if returncode == 0:
         return ident, "SURVIVED", ""
     # A simulation that started and stopped on a check is a kill; anything
     # else that failed never ran
