@@ -14,29 +14,33 @@ module orb_aes_data_pipe #(
     output wire [           127:0] out_block
 );
 
-  wire [       127:0] state         [0:14];
-  wire [SELECT_W-1:0] select        [0:14];
-  wire                k256          [0:14];
+  wire [       127:0] state      [0:14];
+  wire [SELECT_W-1:0] select     [0:14];
+  wire                k256       [0:14];
 
-  wire [       127:0] sub_state     [1:14];
-  wire [SELECT_W-1:0] sub_select    [1:14];
-  wire                sub_k256      [1:14];
+  wire [       127:0] sub_state  [1:14];
+  wire [SELECT_W-1:0] sub_select [1:14];
+  wire                sub_k256   [1:14];
 
   reg  [       127:0] state_reg;
   reg  [SELECT_W-1:0] select_reg;
   reg                 k256_reg;
-  reg                 first_adv_reg;
+  wire [        14:0] adv_copy;
 
-  // Copy the hold enable for the first stage and for each round. The keep
-  // attribute stops synthesis from merging the copies back into one.
-  (* keep *)
-  always @(posedge clk) begin
-    first_adv_reg <= adv_next;
-  end
+  // Copy the hold enable for the first stage and for each round
+  orb_copy_reg #(
+      .COPIES(15),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   // Add the first round key
   always @(posedge clk) begin
-    if (first_adv_reg) begin
+    if (adv_copy[0]) begin
       state_reg  <= in_block ^ in_first_key;
       select_reg <= in_select;
       k256_reg   <= in_k256;
@@ -52,12 +56,6 @@ module orb_aes_data_pipe #(
   generate
     for (round = 1; round <= 14; round = round + 1) begin : gen_round
       wire [NUM_KEY*128-1:0] keys_of_round;
-      reg                    adv_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        adv_reg <= adv_next;
-      end
 
       for (key = 0; key < NUM_KEY; key = key + 1) begin : gen_key
         assign keys_of_round[key*128+:128] = round_keys[key*1792+128*(round-1)+:128];
@@ -68,7 +66,7 @@ module orb_aes_data_pipe #(
           .SELECT_W(SELECT_W)
       ) sub_stage (
           .clk       (clk),
-          .adv       (adv_reg),
+          .adv       (adv_copy[round]),
           .in_state  (state[round-1]),
           .in_select (select[round-1]),
           .in_k256   (k256[round-1]),
@@ -83,7 +81,7 @@ module orb_aes_data_pipe #(
           .SELECT_W(SELECT_W)
       ) mix_stage (
           .clk       (clk),
-          .adv       (adv_reg),
+          .adv       (adv_copy[round]),
           .in_state  (sub_state[round]),
           .in_select (sub_select[round]),
           .in_k256   (sub_k256[round]),

@@ -20,28 +20,34 @@ module orb_aes_delay #(
   assign chain[WIDTH-1:0] = in_data;
 
   // Give every stage its own copy of the hold enable
+  wire [DEPTH-1:0] adv_copy;
+
+  orb_copy_reg #(
+      .COPIES(DEPTH),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
+
   genvar stage;
   generate
     for (stage = 0; stage < DEPTH; stage = stage + 1) begin : gen_stage
-      reg             adv_reg;
       reg [WIDTH-1:0] stage_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        adv_reg <= adv_next;
-      end
 
       if (RESET != 0) begin : gen_reset
         always @(posedge clk) begin
           if (rst) begin
             stage_reg <= {WIDTH{1'b0}};
-          end else if (adv_reg) begin
+          end else if (adv_copy[stage]) begin
             stage_reg <= chain[stage*WIDTH+:WIDTH];
           end
         end
       end else begin : gen_plain
         always @(posedge clk) begin
-          if (adv_reg) begin
+          if (adv_copy[stage]) begin
             stage_reg <= chain[stage*WIDTH+:WIDTH];
           end
         end

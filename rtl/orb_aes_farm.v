@@ -54,10 +54,11 @@ module orb_aes_farm #(
   reg  [  MAX_SOF*FIELD_W-1:0] s0_field_reg;
   reg  [MAX_SOF*`ORB_SA_W-1:0] s0_sa_reg;
   reg                          open_live_reg;
-  reg                          s0_adv_reg;
-  reg                          s1_adv_reg;
-  reg                          s2_adv_reg;
-  reg                          out_adv_reg;
+  wire [                  3:0] adv_copy;
+  wire                         s0_adv = adv_copy[0];
+  wire                         s1_adv = adv_copy[1];
+  wire                         s2_adv = adv_copy[2];
+  wire                         out_adv = adv_copy[3];
 
   wire [  MAX_SOF*FIELD_W-1:0] in_field;
   wire [MAX_SOF*`ORB_SA_W-1:0] in_sa;
@@ -84,27 +85,16 @@ module orb_aes_farm #(
     end
   endgenerate
 
-  // Copy the hold enable for each stage. The keep attribute stops synthesis
-  // from merging the copies back into one.
-  (* keep *)
-  always @(posedge clk) begin
-    s0_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    s1_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    s2_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    out_adv_reg <= adv_next;
-  end
+  // Copy the hold enable for each stage
+  orb_copy_reg #(
+      .COPIES(4),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -114,7 +104,7 @@ module orb_aes_farm #(
       s0_dlast_pos_reg <= {(4 * NUM_SEG) {1'b0}};
       s0_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
       s0_sa_reg        <= {(MAX_SOF * `ORB_SA_W) {1'b0}};
-    end else if (s0_adv_reg) begin
+    end else if (s0_adv) begin
       s0_valid_reg     <= in_valid;
       s0_sop_reg       <= in_sop;
       s0_dlast_reg     <= in_dlast;
@@ -192,13 +182,13 @@ module orb_aes_farm #(
   always @(posedge clk) begin
     if (rst) begin
       open_live_reg <= 1'b0;
-    end else if (s0_adv_reg && s0_valid_reg) begin
+    end else if (s0_adv && s0_valid_reg) begin
       open_live_reg <= s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1];
     end
   end
 
   // Read the key of every GCM start. Frames without GCM_EN carry no valid SA, so they skip the read.
-  assign key_rd_en   = s0_start_gcm & {MAX_SOF{s1_adv_reg}};
+  assign key_rd_en   = s0_start_gcm & {MAX_SOF{s1_adv}};
   assign key_rd_addr = s0_sa_reg;
 
   // Counter and mask stage
@@ -228,7 +218,7 @@ module orb_aes_farm #(
       s1_start_seg_reg <= {(MAX_SOF * SEG_W) {1'b0}};
       s1_start_gcm_reg <= {MAX_SOF{1'b0}};
       s1_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
-    end else if (s1_adv_reg) begin
+    end else if (s1_adv) begin
       s1_valid_reg     <= s0_valid_reg;
       s1_sop_reg       <= s0_sop;
       s1_dlast_reg     <= s0_dlast;
@@ -319,7 +309,7 @@ module orb_aes_farm #(
       open_block_reg <= {BLOCK_W{1'b0}};
       open_conf_reg  <= 1'b0;
       open_shift_reg <= 4'd0;
-    end else if (s1_adv_reg && s1_valid_reg && s1_open_end) begin
+    end else if (s1_adv && s1_valid_reg && s1_open_end) begin
       open_block_reg <= s1_last_block + 1'b1;
       open_conf_reg  <= frame_conf[s1_last_frame];
       open_shift_reg <= frame_shift[s1_last_frame*4+:4];
@@ -395,7 +385,7 @@ module orb_aes_farm #(
       s2_last_frame_reg <= {FRAME_W{1'b0}};
       s2_side_reg       <= {SIDE_W{1'b0}};
       s2_k256_reg       <= {MAX_SOF{1'b0}};
-    end else if (s2_adv_reg) begin
+    end else if (s2_adv) begin
       s2_valid_reg      <= s1_valid_reg;
       s2_frame_reg      <= s1_frame_reg;
       s2_counter_reg    <= s1_counter;
@@ -410,7 +400,7 @@ module orb_aes_farm #(
 
   always @(posedge clk) begin : feed_keys
     integer s;
-    if (s2_adv_reg) begin
+    if (s2_adv) begin
       s2_iv_reg <= s1_iv;
       for (s = 0; s < MAX_SOF; s = s + 1) begin
         s2_key_reg[s*256+:256] <= key_now[s*ENTRY_W+:256];
@@ -425,7 +415,7 @@ module orb_aes_farm #(
     integer s;
     if (rst) begin
       open_k256_reg <= 1'b0;
-    end else if (s2_adv_reg && open_take) begin
+    end else if (s2_adv && open_take) begin
       for (s = 0; s < MAX_SOF; s = s + 1) begin
         if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) open_k256_reg <= s2_k256_reg[s];
       end
@@ -434,7 +424,7 @@ module orb_aes_farm #(
 
   always @(posedge clk) begin : keep_open_key
     integer s;
-    if (s2_adv_reg && open_take) begin
+    if (s2_adv && open_take) begin
       for (s = 0; s < MAX_SOF; s = s + 1) begin
         if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) begin
           open_key_reg <= s2_key_reg[s*256+:256];
@@ -565,13 +555,13 @@ module orb_aes_farm #(
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-    end else if (out_adv_reg) begin
+    end else if (out_adv) begin
       out_valid_reg <= side_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (out_adv_reg) begin
+    if (out_adv) begin
       out_ks_reg  <= ks_next;
       out_ej0_reg <= ej0_next;
       // Carry only real beats so that bubbles inside a frame keep block j-1

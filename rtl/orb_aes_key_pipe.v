@@ -8,22 +8,27 @@ module orb_aes_key_pipe (
     output wire [1791:0] round_keys
 );
 
-  wire [255:0] key           [0:14];
-  wire         k256          [0:14];
+  wire [255:0] key      [0:14];
+  wire         k256     [0:14];
 
   reg  [255:0] key_reg;
   reg          k256_reg;
-  reg          first_adv_reg;
+  wire [ 14:0] adv_copy;
 
   // Copy the hold enable for the first stage and for each round
-  (* keep *)
-  always @(posedge clk) begin
-    first_adv_reg <= adv_next;
-  end
+  orb_copy_reg #(
+      .COPIES(15),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   // Hold the key beside the first round key addition
   always @(posedge clk) begin
-    if (first_adv_reg) begin
+    if (adv_copy[0]) begin
       key_reg  <= in_key;
       k256_reg <= in_k256;
     end
@@ -36,18 +41,11 @@ module orb_aes_key_pipe (
   genvar round;
   generate
     for (round = 1; round <= 14; round = round + 1) begin : gen_round
-      reg adv_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        adv_reg <= adv_next;
-      end
-
       orb_aes_key_round #(
           .ROUND(round)
       ) key_round (
           .clk      (clk),
-          .adv      (adv_reg),
+          .adv      (adv_copy[round]),
           .in_key   (key[round-1]),
           .in_k256  (k256[round-1]),
           .round_key(round_keys[128*(round-1)+:128]),

@@ -5,7 +5,10 @@ module orb_copy_reg #(
     parameter integer RESET  = 1
 ) (
     input  wire              clk,
+    // Reset is only used with RESET set
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire              rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire              d,
     output wire [COPIES-1:0] q
 );

@@ -14,7 +14,7 @@ module orb_gf128_mul_pipe #(
   reg  [126:0] mid_reg;
   reg  [126:0] high_reg;
   reg  [254:0] product_reg;
-  reg          adv_reg;
+  wire         adv;
 
   wire [126:0] low;
   wire [126:0] mid;
@@ -41,15 +41,19 @@ module orb_gf128_mul_pipe #(
       .p(high)
   );
 
-  // Copy the hold enable. The keep attribute stops synthesis from merging
-  // the copies of all multipliers into one.
-  (* keep *)
-  always @(posedge clk) begin
-    adv_reg <= adv_next;
-  end
+  // Copy the hold enable
+  orb_copy_reg #(
+      .COPIES(1),
+      .RESET (0)
+  ) adv_copy (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv)
+  );
 
   always @(posedge clk) begin
-    if (adv_reg) begin
+    if (adv) begin
       low_reg  <= low;
       mid_reg  <= mid;
       high_reg <= high;
@@ -66,7 +70,7 @@ module orb_gf128_mul_pipe #(
   );
 
   always @(posedge clk) begin
-    if (adv_reg) begin
+    if (adv) begin
       product_reg <= (REDUCE != 0) ? {127'd0, reduced} : product;
     end
   end

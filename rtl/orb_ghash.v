@@ -151,24 +151,24 @@ module orb_ghash #(
     end
   endgenerate
 
-  reg [128*NUM_FRAME-1:0] f_sum_reg;
-  reg                     sum_adv_reg;
-  reg                     acc_adv_reg;
+  reg  [128*NUM_FRAME-1:0] f_sum_reg;
+  wire [              1:0] adv_copy;
+  wire                     sum_adv = adv_copy[0];
+  wire                     acc_adv = adv_copy[1];
 
-  // Copy the hold enable for the sums and for the accumulator. The keep
-  // attribute stops synthesis from merging the copies back into one.
-  (* keep *)
-  always @(posedge clk) begin
-    sum_adv_reg <= adv_next;
-  end
+  // Copy the hold enable for the sums and for the accumulator
+  orb_copy_reg #(
+      .COPIES(2),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
-  (* keep *)
   always @(posedge clk) begin
-    acc_adv_reg <= adv_next;
-  end
-
-  always @(posedge clk) begin
-    if (sum_adv_reg) begin
+    if (sum_adv) begin
       f_sum_reg <= frame_sum;
     end
   end
@@ -230,7 +230,7 @@ module orb_ghash #(
   assign carried_sum = acc_product ^ f_sum_reg[127:0];
 
   always @(posedge clk) begin
-    if (acc_adv_reg) begin
+    if (acc_adv) begin
       y_reg <= {f_sum_reg[128*NUM_FRAME-1:128], carried_sum};
       if (f_valid) begin
         if (f_open_frame == {FRAME_W{1'b0}}) begin

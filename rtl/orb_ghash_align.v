@@ -81,38 +81,23 @@ module orb_ghash_align #(
     end
   endfunction
 
-  // Copy the hold enable for each group of registers. The keep attribute
-  // stops synthesis from merging the copies back into one.
-  reg in_adv_reg;
-  reg a_adv_reg;
-  reg power_adv_reg;
-  reg b_lane_adv_reg;
-  reg b_end_adv_reg;
+  // Copy the hold enable for each group of registers
+  wire [4:0] adv_copy;
+  wire in_adv = adv_copy[0];
+  wire a_adv = adv_copy[1];
+  wire power_adv = adv_copy[2];
+  wire b_lane_adv = adv_copy[3];
+  wire b_end_adv = adv_copy[4];
 
-  (* keep *)
-  always @(posedge clk) begin
-    in_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    a_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    power_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    b_lane_adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    b_end_adv_reg <= adv_next;
-  end
+  orb_copy_reg #(
+      .COPIES(5),
+      .RESET (0)
+  ) adv_copies (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   // Open frame at the input
   reg                             open_data_reg;
@@ -196,7 +181,7 @@ module orb_ghash_align #(
       if (in_sop[k]) begin
         if (start_count < MAX_SOF) begin
           desc = in_desc[start_count*`ORB_DESC_W+:`ORB_DESC_W];
-          read_en[start_count] = in_valid & in_adv_reg & desc[`ORB_D_GCM_EN];
+          read_en[start_count] = in_valid & in_adv & desc[`ORB_D_GCM_EN];
           read_addr[start_count*`ORB_SA_W+:`ORB_SA_W] = desc[`ORB_D_SA];
         end
         start_count = start_count + 1;
@@ -275,7 +260,7 @@ module orb_ghash_align #(
       open_c_byte_reg <= 4'd0;
       open_a_len_reg  <= 7'd0;
       open_index_reg  <= {INDEX_W{1'b0}};
-    end else if (in_adv_reg && in_valid) begin
+    end else if (in_adv && in_valid) begin
       open_data_reg   <= next_data;
       open_conf_reg   <= next_conf;
       open_a_seg_reg  <= next_a_seg;
@@ -286,7 +271,7 @@ module orb_ghash_align #(
   end
 
   always @(posedge clk) begin
-    if (in_adv_reg && in_valid) begin
+    if (in_adv && in_valid) begin
       last_seg_reg <= in_data[128*(NUM_SEG-1)+:128];
       if (start_count != 0) begin
         open_ej0_reg <= in_ej0[128*(start_count-1)+:128];
@@ -334,7 +319,7 @@ module orb_ghash_align #(
       a_end_bytes_reg    <= {14 * MAX_SOF{1'b0}};
       a_end_a_len_reg    <= {7 * MAX_SOF{1'b0}};
       a_end_has_c_reg    <= {MAX_SOF{1'b0}};
-    end else if (a_adv_reg) begin
+    end else if (a_adv) begin
       a_valid_reg        <= in_valid;
       a_tag_valid_reg    <= in_valid ? seg_tag_valid : {NUM_SEG{1'b0}};
       a_end_valid_reg    <= in_valid ? end_valid : {MAX_SOF{1'b0}};
@@ -364,7 +349,7 @@ module orb_ghash_align #(
   end
 
   always @(posedge clk) begin
-    if (a_adv_reg) begin
+    if (a_adv) begin
       a_data_reg    <= in_data;
       a_carry_reg   <= last_seg_reg;
       a_end_ej0_reg <= end_ej0;
@@ -421,7 +406,7 @@ module orb_ghash_align #(
 
   // Keep the powers of a frame that stays open
   always @(posedge clk) begin
-    if (power_adv_reg && a_valid_reg && a_starts_reg != {FRAME_W{1'b0}}) begin
+    if (power_adv && a_valid_reg && a_starts_reg != {FRAME_W{1'b0}}) begin
       hpw_open_reg <= hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
     end
   end
@@ -577,7 +562,7 @@ module orb_ghash_align #(
       b_lane_frame_reg <= {NUM_SEG * FRAME_W{1'b0}};
       b_open_frame_reg <= {FRAME_W{1'b0}};
       b_end_frame_reg  <= {MAX_SOF * FRAME_W{1'b0}};
-    end else if (b_end_adv_reg) begin
+    end else if (b_end_adv) begin
       b_valid_reg      <= a_valid_reg;
       b_tag_valid_reg  <= a_tag_valid_reg;
       b_end_valid_reg  <= a_end_valid_reg;
@@ -589,14 +574,14 @@ module orb_ghash_align #(
   end
 
   always @(posedge clk) begin
-    if (b_lane_adv_reg) begin
+    if (b_lane_adv) begin
       b_lane_x_reg <= lane_x;
       b_lane_h_reg <= lane_h;
     end
   end
 
   always @(posedge clk) begin
-    if (b_end_adv_reg) begin
+    if (b_end_adv) begin
       b_acc_h_reg   <= acc_h;
       b_end_x_reg   <= end_x;
       b_end_len_reg <= end_len;

@@ -17,7 +17,7 @@ SWEEP ?= 0
 MIDRESET ?= 0
 KAT ?= $(ROOT)/dv/tests/cases/gcm_kat.txt
 BUILD := $(ROOT)/build/gcm/core_$(NUM_SEG)x$(MAX_SOF)_e$(ENCRYPT)
-RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f))
+RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f))
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_gcm_core_checker.sv $(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv \
 	$(ROOT)/dv/gcm/tb_gcm_core.sv
 

@@ -11,7 +11,7 @@ LIB_NAMES := AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_2111
 	INVBUF_RVT_SS_nldm_220122
 LIBS := $(foreach name,$(LIB_NAMES),$(BUILD)/asap7sc7p5t_$(name).lib)
 SEQ_LIB := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f))
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f))
 
 .PHONY: run
 run: $(BUILD)/netlist.v

@@ -21,7 +21,7 @@ VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal 
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common +incdir+$(ROOT)/dv/unit/aes_farm \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
 
-RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/aes.f))
+RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f))
 SOURCES := $(ROOT)/dv/unit/aes_common/orb_aes_tb_pkg.sv \
 	$(RTL) \
 	$(ROOT)/dv/checkers/orb_aes_farm_checker.sv \

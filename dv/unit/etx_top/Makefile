@@ -14,7 +14,7 @@ else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RULE=64
 endif
 
-RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/etx.f))
+RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/etx.f))
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv $(ROOT)/dv/checkers/orb_tx_sa_checker.sv \
 	$(ROOT)/dv/checkers/orb_etx_bus_checker.sv
 

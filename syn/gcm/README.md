@@ -5,9 +5,10 @@ synthesizes a block through the flow and times it at the slow corner before
 placement (see `syn/README.md`). The `Makefile` here gives a quicker
 Yosys-only run of `orb_ghash` with its own timing script, for design work.
 
-You time a unit with the GCM file lists only, for example
+You time a unit with the GCM file lists and the shared modules only, for
+example
 
-    NUM_CORES=2 FILELISTS="rtl/aes.f rtl/gcm.f" scripts/run_synth.sh orb_ghash small
+    NUM_CORES=2 FILELISTS="rtl/common.f rtl/aes.f rtl/gcm.f" scripts/run_synth.sh orb_ghash small
 
 A purely combinational block such as the S-box is timed between the input
 and output delays of `syn/constraint.sdc`, so its own delay is 1,500 ps less
@@ -42,8 +43,9 @@ inputs against the generated table and against the FIPS 197 definition.
 
 ## Hold enable copies
 
-Every group of registers in the core loads its own copy of `adv_next`, and
-the keep attribute on each copy stops Yosys from merging them. The table
+Every group of registers in the core loads its own copy of `adv_next`. Each
+unit registers its copies in one `orb_copy_reg` instance, whose keep
+attribute on the process of each copy stops Yosys from merging them. The table
 gives the flip-flops that one copy holds. `U` is the core's `USER_W` (63 on
 small-build egress, 364 on small-build ingress, 170 and 775 in the large
 build).
