@@ -346,6 +346,8 @@ Hold domains
 
 Every stage holds under an enable that is a register. Each unit that needs the
 enable with a large fanout registers its own copies from the next-cycle value.
+The copies are the bits of an ``orb_copy_reg`` instance, one instance for
+each next-cycle value, which keeps every copy apart through synthesis.
 
 =========== ================== ====================== ========================================
 Domain      Enable             Next-cycle value       Rule

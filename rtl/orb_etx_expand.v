@@ -55,7 +55,7 @@ module orb_etx_expand #(
   localparam [SUM_W-1:0] RING_SIZE = RING[SUM_W-1:0];
 
   // Middle advance, one copy per lane
-  reg [COPIES-1:0] mid_adv_reg;
+  wire [COPIES-1:0] mid_adv_copy;
   reg xa_valid_reg;
 
   // Open frame context
@@ -99,7 +99,7 @@ module orb_etx_expand #(
   reg [SLOT_W-1:0] slot_index;
   reg [SLOT_W-1:0] end_index;
 
-  wire mid_adv = mid_adv_reg[NUM_SEG];
+  wire mid_adv = mid_adv_copy[NUM_SEG];
   wire [SUM_W-1:0] held_total = xa_valid_reg ? {{(SUM_W - OFF_W) {1'b0}}, xa_total} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] scanned_total = a_valid ? {{(SUM_W - OFF_W) {1'b0}}, a_total} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] coming = mid_adv ? scanned_total : held_total;
@@ -119,18 +119,16 @@ module orb_etx_expand #(
     end
   end
 
-  // Copy the middle advance for each lane. The keep attribute on each
-  // process stops synthesis from merging the copies back into one.
-  genvar copy;
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_mid_adv
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) mid_adv_reg[copy] <= 1'b0;
-        else mid_adv_reg[copy] <= mid_adv_next;
-      end
-    end
-  endgenerate
+  // Copy the middle advance for each lane
+  orb_copy_reg #(
+      .COPIES(COPIES),
+      .RESET (1)
+  ) mid_adv_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (mid_adv_next),
+      .q  (mid_adv_copy)
+  );
 
   // Expand every segment into up to three output segments
   always @(*) begin : expansion
@@ -297,7 +295,7 @@ module orb_etx_expand #(
   always @(posedge clk) begin : expanded_lanes
     integer i;
     for (i = 0; i < NUM_SEG; i = i + 1) begin
-      if (mid_adv_reg[i]) begin
+      if (mid_adv_copy[i]) begin
         xa_sub_on[3*i+:3] <= sub_on[3*i+:3];
         xa_sub_off[3*i*OFF_W+:3*OFF_W] <= sub_off[3*i*OFF_W+:3*OFF_W];
         xa_sub[3*i*SUB_W+:3*SUB_W] <= sub[3*i*SUB_W+:3*SUB_W];

@@ -57,14 +57,14 @@ module orb_etx_scan #(
 
   // Input buffer, one load enable per entry and lane
   reg [BUF_DEPTH*ENTRY_W-1:0] buf_reg;
-  reg [BUF_DEPTH*COPIES-1:0] load_reg;
+  wire [BUF_DEPTH*COPIES-1:0] load_copy;
   reg [PTR_W-1:0] buf_wr_reg;
   reg [PTR_W-1:0] buf_rd_reg;
   reg [COUNT_W-1:0] buf_count_reg;
   reg front_adv_reg;
 
   // Middle advance, one copy per lane
-  reg [COPIES-1:0] mid_adv_reg;
+  wire [COPIES-1:0] mid_adv_copy;
 
   // Frame kind of the open frame after the last scanned beat
   reg scan_sec_reg;
@@ -116,7 +116,7 @@ module orb_etx_scan #(
   reg [1:0] cnt;
 
   wire head_ok = buf_count_reg != {COUNT_W{1'b0}};
-  wire fire = mid_adv_reg[NUM_SEG] && head_ok && !sl_stall;
+  wire fire = mid_adv_copy[NUM_SEG] && head_ok && !sl_stall;
   wire buf_write = front_adv_reg && in_valid && (in_live != {NUM_SEG{1'b0}});
   wire [COUNT_W-1:0] buf_room_used = buf_count_reg + {{PTR_W{1'b0}}, buf_write};
   wire [COUNT_W-1:0] buf_count_next = buf_room_used - {{PTR_W{1'b0}}, fire};
@@ -154,35 +154,37 @@ module orb_etx_scan #(
     end
   end
 
-  // Copy the middle advance for each lane. The keep attribute on each
-  // process stops synthesis from merging the copies back into one.
-  genvar copy;
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_mid_adv
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) mid_adv_reg[copy] <= 1'b0;
-        else mid_adv_reg[copy] <= mid_adv_next;
-      end
-    end
-  endgenerate
+  // Copy the middle advance for each lane
+  orb_copy_reg #(
+      .COPIES(COPIES),
+      .RESET (1)
+  ) mid_adv_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (mid_adv_next),
+      .q  (mid_adv_copy)
+  );
 
   // Load the free entry on every front advance
   // The entry at the write pointer is free whenever the front advances, so a beat that is not
-  // valid may be written there and is simply not counted. Each lane's copy
-  // has its own kept process for the same reason as the middle advance.
+  // valid may be written there and is simply not counted. Each lane has its own copy of the
+  // load enable of every entry.
   genvar entry;
   generate
     for (entry = 0; entry < BUF_DEPTH; entry = entry + 1) begin : gen_load
       localparam [PTR_W-1:0] INDEX = entry;
 
-      for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_copy
-        (* keep *)
-        always @(posedge clk) begin
-          if (rst) load_reg[entry*COPIES+copy] <= 1'b0;
-          else load_reg[entry*COPIES+copy] <= front_adv_next && buf_wr_next == INDEX;
-        end
-      end
+      wire load_next = front_adv_next && buf_wr_next == INDEX;
+
+      orb_copy_reg #(
+          .COPIES(COPIES),
+          .RESET (1)
+      ) load_copies (
+          .clk(clk),
+          .rst(rst),
+          .d  (load_next),
+          .q  (load_copy[entry*COPIES+:COPIES])
+      );
     end
   endgenerate
 
@@ -207,11 +209,11 @@ module orb_etx_scan #(
     integer i;
     for (e = 0; e < BUF_DEPTH; e = e + 1) begin
       for (i = 0; i < NUM_SEG; i = i + 1) begin
-        if (load_reg[e*COPIES+i]) begin
+        if (load_copy[e*COPIES+i]) begin
           buf_reg[e*ENTRY_W+i*LANE_W+:LANE_W] <= in_entry[i*LANE_W+:LANE_W];
         end
       end
-      if (load_reg[e*COPIES+NUM_SEG]) begin
+      if (load_copy[e*COPIES+NUM_SEG]) begin
         buf_reg[e*ENTRY_W+NUM_SEG*LANE_W+:DESC_ALL_W] <= in_desc;
       end
     end
@@ -395,7 +397,7 @@ module orb_etx_scan #(
   always @(posedge clk) begin
     if (rst) begin
       a_valid <= 1'b0;
-    end else if (mid_adv_reg[NUM_SEG]) begin
+    end else if (mid_adv_copy[NUM_SEG]) begin
       a_valid <= head_ok && !sl_stall;
     end
   end
@@ -403,7 +405,7 @@ module orb_etx_scan #(
   always @(posedge clk) begin : scanned_lanes
     integer i;
     for (i = 0; i < NUM_SEG; i = i + 1) begin
-      if (mid_adv_reg[i]) begin
+      if (mid_adv_copy[i]) begin
         a_data[`ORB_SEG_W*i+:`ORB_SEG_W] <= head_data[`ORB_SEG_W*i+:`ORB_SEG_W];
         a_sop[i] <= head_sop[i];
         a_eop[i] <= head_eop[i];
@@ -425,7 +427,7 @@ module orb_etx_scan #(
   end
 
   always @(posedge clk) begin
-    if (mid_adv_reg[NUM_SEG]) begin
+    if (mid_adv_copy[NUM_SEG]) begin
       a_desc  <= desc_sl;
       a_tag   <= slot_tag;
       a_total <= total;

@@ -8,7 +8,7 @@ module orb_etx_tail #(
 ) (
     input  wire                            clk,
     input  wire                            rst,
-    output reg                             adv,
+    output wire                            adv,
     output wire                            adv_next,
     input  wire                            in_valid,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] in_data,
@@ -42,7 +42,7 @@ module orb_etx_tail #(
   localparam integer COPIES = NUM_SEG + 1;
 
   // Back advance, one copy per lane beside the one that leaves
-  reg [COPIES-1:0] adv_reg;
+  wire [COPIES:0] adv_copy;
 
   // Insert stage
   reg ins_valid_reg;
@@ -73,7 +73,7 @@ module orb_etx_tail #(
   reg [4:0] index;
   reg [CNT_W-1:0] end_count;
 
-  wire adv_own = adv_reg[NUM_SEG];
+  wire adv_own = adv_copy[NUM_SEG];
   wire push = adv_own && ins_valid_reg;
   wire pop = m_etx_valid && m_etx_ready;
   wire [SKID_W:0] skid_next = skid_count_reg + {{SKID_W{1'b0}}, push} - {{SKID_W{1'b0}}, pop};
@@ -144,7 +144,7 @@ module orb_etx_tail #(
   always @(posedge clk) begin : insert_lanes
     integer k;
     for (k = 0; k < NUM_SEG; k = k + 1) begin
-      if (adv_reg[k]) begin
+      if (adv_copy[k]) begin
         ins_data_reg[`ORB_SEG_W*k+:`ORB_SEG_W] <= ins_data[`ORB_SEG_W*k+:`ORB_SEG_W];
         ins_sop_reg[k] <= in_sop[k];
         ins_eop_reg[k] <= in_eop[k];
@@ -202,25 +202,18 @@ module orb_etx_tail #(
     end
   end
 
-  // Copy the back advance for the output and for each lane. The keep
-  // attribute on each process stops synthesis from merging the copies back
-  // into one.
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv <= 1'b0;
-    else adv <= adv_next;
-  end
+  // Copy the back advance for each lane and for the output
+  orb_copy_reg #(
+      .COPIES(COPIES + 1),
+      .RESET (1)
+  ) adv_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
-  genvar copy;
-  generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : gen_adv
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) adv_reg[copy] <= 1'b0;
-        else adv_reg[copy] <= adv_next;
-      end
-    end
-  endgenerate
+  assign adv = adv_copy[COPIES];
 
   always @(posedge clk) begin
     if (push) begin

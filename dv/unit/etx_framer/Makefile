@@ -13,7 +13,7 @@ else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2
 endif
 
-RTL := $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx_expand.v $(ROOT)/rtl/orb_etx_pack.v $(ROOT)/rtl/orb_etx_framer.v
+RTL := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx_expand.v $(ROOT)/rtl/orb_etx_pack.v $(ROOT)/rtl/orb_etx_framer.v
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv
 
 # Width warnings are left on for the RTL through the lint target, not here.
