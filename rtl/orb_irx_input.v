@@ -55,23 +55,20 @@ module orb_irx_input #(
   localparam [CNT_W-1:0] LIMIT_CNT = SLOTS[CNT_W-1:0];
   localparam [SLOT_W:0] RING = SLOTS[SLOT_W:0];
 
-  // Copy the hold enable for the ring and for the output registers. The keep
-  // attribute stops synthesis from merging the copies back into one.
-  reg  adv_reg;
-  reg  adv_out_reg;
-  wire adv = adv_reg;
+  // Copy the hold enable for the ring and for the output registers
+  wire [1:0] adv_copy;
+  wire adv = adv_copy[0];
+  wire adv_out = adv_copy[1];
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_reg <= 1'b0;
-    else adv_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_out_reg <= 1'b0;
-    else adv_out_reg <= adv_next;
-  end
+  orb_copy_reg #(
+      .COPIES(2),
+      .RESET (1)
+  ) adv_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   // Held beats in a ring, read from the head slot onwards
   reg [SLOTS*BEAT_W-1:0] slot_data_reg;
@@ -467,7 +464,7 @@ module orb_irx_input #(
       out_eop_reg   <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
       out_tok_reg   <= {`ORB_TOK_W{1'b0}};
-    end else if (adv_out_reg) begin
+    end else if (adv_out) begin
       out_valid_reg <= releasable && |(win_use[NUM_SEG-1:0] & part);
       out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
@@ -477,7 +474,7 @@ module orb_irx_input #(
   end
 
   always @(posedge clk) begin
-    if (adv_out_reg) begin
+    if (adv_out) begin
       out_data_reg <= win_data[BEAT_W-1:0];
       out_next_reg <= win_data[BEAT_W+:SEG_W];
       out_empty_reg <= win_empty[4*NUM_SEG-1:0];

@@ -93,43 +93,23 @@ module orb_irx_parser #(
   localparam POL_W = 39;
 
   // Copy the hold enable for each group of stages, the SC CAM, the tables and
-  // the outputs. The keep attribute stops synthesis from merging the copies.
-  reg  adv_early_reg;
-  reg  adv_late_reg;
-  reg  adv_cam_reg;
-  reg  adv_table_reg;
-  reg  adv_out_reg;
-  wire adv = adv_out_reg;
+  // the outputs
+  wire [4:0] adv_copy;
+  wire adv_early = adv_copy[0];
+  wire adv_late = adv_copy[1];
+  wire adv_cam = adv_copy[2];
+  wire adv_table = adv_copy[3];
+  wire adv = adv_copy[4];
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_early_reg <= 1'b0;
-    else adv_early_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_late_reg <= 1'b0;
-    else adv_late_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_cam_reg <= 1'b0;
-    else adv_cam_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_table_reg <= 1'b0;
-    else adv_table_reg <= adv_next;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) adv_out_reg <= 1'b0;
-    else adv_out_reg <= adv_next;
-  end
+  orb_copy_reg #(
+      .COPIES(5),
+      .RESET (1)
+  ) adv_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (adv_next),
+      .q  (adv_copy)
+  );
 
   // Pipeline registers
   reg [BUNDLE_W-1:0] beat1_reg;
@@ -272,7 +252,7 @@ module orb_irx_parser #(
 
   // Advance the beat and its fields
   always @(posedge clk) begin
-    if (adv_early_reg) begin
+    if (adv_early) begin
       beat1_reg <= beat0;
       beat2_reg <= beat1_reg;
       field1_reg <= field0;
@@ -280,7 +260,7 @@ module orb_irx_parser #(
       def_secy1_reg <= def_secy0;
       def_secy2_reg <= def_secy1_reg;
     end
-    if (adv_late_reg) begin
+    if (adv_late) begin
       beat3_reg <= beat2_reg;
       beat4_reg <= beat3_reg;
       field3_reg <= field2_reg;
@@ -319,7 +299,7 @@ module orb_irx_parser #(
   ) sc_cam (
       .clk       (clk),
       .rst       (rst),
-      .adv       (adv_cam_reg),
+      .adv       (adv_cam),
       .wr_valid  ((tok0_rxsc_on || tok0_rxsc_off) && tok0_index[8:SC_W] == {(9 - SC_W) {1'b0}}),
       .wr_index  (tok0_index[SC_W-1:0]),
       .wr_entry  (tok0_rxsc_on ? tok0_data[`ORB_RXSC_W-1:0] : {`ORB_RXSC_W{1'b0}}),
@@ -338,7 +318,7 @@ module orb_irx_parser #(
       port_sci_reg <= 64'd0;
       policy_reg <= {POL_W * NUM_SECY{1'b0}};
       sa_in_use_reg <= {NUM_SA{1'b0}};
-    end else if (adv_table_reg) begin
+    end else if (adv_table) begin
       if (tok0_port) begin
         port_secy_reg <= tok0_data[`ORB_PT_IRX_SECY];
         port_sci_reg  <= tok0_data[`ORB_PT_IMPLICIT_SCI];

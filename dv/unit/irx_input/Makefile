@@ -21,7 +21,8 @@ VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal 
 	--top-module tb_irx_front -Mdir $(OBJ) -o tb_irx_front \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
 
-SOURCES := $(ROOT)/rtl/orb_irx_input.v \
+SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
+	$(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
 	$(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
 

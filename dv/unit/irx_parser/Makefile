@@ -22,7 +22,8 @@ VFLAGS = --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal -
 	--top-module $(TB) -Mdir $(OBJ) -o $(TB) \
 	+incdir+$(ROOT)/rtl +define+WITH_PARSER $(PARAMS) -CFLAGS -O2
 
-SOURCES := $(ROOT)/rtl/orb_irx_input.v \
+SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
+	$(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/rtl/orb_irx_sc_cam.v \
 	$(ROOT)/rtl/orb_irx_parser.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
