@@ -62,7 +62,8 @@ module tb_regfile;
   endfunction
 
   function automatic int random_address(bit may_leave);
-    if (may_leave && SPAN > DEPTH && $urandom_range(0, 9) == 0) return $urandom_range(DEPTH, SPAN - 1);
+    if (may_leave && SPAN > DEPTH && $urandom_range(0, 9) == 0)
+      return $urandom_range(DEPTH, SPAN - 1);
     if ($urandom_range(0, 2) == 0) return $urandom_range(0, (DEPTH < 3 ? DEPTH : 3) - 1);
     return $urandom_range(0, DEPTH - 1);
   endfunction
@@ -78,8 +79,14 @@ module tb_regfile;
         if (rd_data[port*WIDTH+:WIDTH] !== model[addr]) begin
           errors++;
           if (errors <= 10)
-            $display("ERROR %0t: read port %0d entry %0d reads %h, expected %h", $time, port, addr,
-                     rd_data[port*WIDTH+:WIDTH], model[addr]);
+            $display(
+                "ERROR %0t: read port %0d entry %0d reads %h, expected %h",
+                $time,
+                port,
+                addr,
+                rd_data[port*WIDTH+:WIDTH],
+                model[addr]
+            );
         end
       end
     end
@@ -119,7 +126,8 @@ module tb_regfile;
 
   task automatic idle();
     wr_en = '0;
-    for (int port = 0; port < RD_PORTS; port++) rd_addr[port*ADDR_W+:ADDR_W] = ADDR_W'(random_address(1));
+    for (int port = 0; port < RD_PORTS; port++)
+      rd_addr[port*ADDR_W+:ADDR_W] = ADDR_W'(random_address(1));
   endtask
 
   task automatic step();
@@ -141,7 +149,7 @@ module tb_regfile;
     for (int cycle = 0; cycle < cycles; cycle++) begin
       rst = with_reset && $urandom_range(0, 499) == 0;
       for (int port = 0; port < RD_PORTS; port++)
-        rd_addr[port*ADDR_W+:ADDR_W] = ADDR_W'(random_address(1));
+      rd_addr[port*ADDR_W+:ADDR_W] = ADDR_W'(random_address(1));
       for (int port = 0; port < WR_PORTS; port++) begin
         wr_en[port] = $urandom_range(0, 2) != 0;
         wr_addr[port*ADDR_W+:ADDR_W] = ADDR_W'(random_address(1));
@@ -157,8 +165,9 @@ module tb_regfile;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_regfile: DEPTH %0d WIDTH %0d ADDR_W %0d, %0d read and %0d write ports, RESET %0d, seed %0d",
-             DEPTH, WIDTH, ADDR_W, RD_PORTS, WR_PORTS, RESET, seed);
+    $display(
+        "tb_regfile: DEPTH %0d WIDTH %0d ADDR_W %0d, %0d read and %0d write ports, RESET %0d, seed %0d",
+        DEPTH, WIDTH, ADDR_W, RD_PORTS, WR_PORTS, RESET, seed);
     wr_data = '0;
     wr_addr = '0;
     idle();
@@ -225,7 +234,8 @@ module tb_regfile;
       if (reads_checked[port] < DEPTH) missing++;
     end
     for (int port = 0; port < WR_PORTS; port++) begin
-      $display("tb_regfile: write port %0d, %0d writes, %0d won", port, writes_done[port], port_wins[port]);
+      $display("tb_regfile: write port %0d, %0d writes, %0d won", port, writes_done[port],
+               port_wins[port]);
       if (port_wins[port] == 0) missing++;
     end
     $display("tb_regfile: %0d same-entry collisions, %0d writes beyond the table", collisions,
