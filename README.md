@@ -163,7 +163,10 @@ coverage, which run the validator with XPN frames up to the last PN
 
 The RTL measured is the design before the AES round functions were kept out
 of line in simulation, a change of pragmas that moves lines in
-`orb_aes_round_mix.v` and `orb_aes_sbox_fn.vh` and no logic.
+`orb_aes_round_mix.v` and `orb_aes_sbox_fn.vh` and no logic. It is also the
+design before the hold-enable copies moved into `orb_copy_reg`, which takes
+the copy processes out of the units that copy an enable, so their line counts
+below include those processes and `orb_copy_reg.v` has no row.
 
 #### Large build
 

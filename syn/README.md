@@ -67,9 +67,9 @@ mapped once each. The netlist holds one module per kept instance, and the
 statistics file lists each module followed by a hierarchy total. The script
 takes the cell, flip-flop and macro counts from that total and fails when it
 is missing. OpenSTA links the hierarchical netlist as it is, and the logic
-levels count leaf cells only. On the small `orb_etx_framer`, the flat and the
-hierarchical runs gave 44,587 and 43,493 cells (2.5 % apart) and 7,670 and
-7,686 flip-flops.
+levels count leaf cells only. On the small `orb_etx_framer`, before the
+enable copies moved into `orb_copy_reg`, the flat and the hierarchical runs
+gave 44,587 and 43,493 cells (2.5 % apart) and 7,670 and 7,686 flip-flops.
 
 You get the loads of a hold enable from a flat netlist with
 
@@ -119,7 +119,10 @@ netlist. Figures marked (n) come from `syn/fanout.py` on the row's flat
 netlist, and count the flip-flops reached from the copy through logic within
 one cycle. Where the enable is an input port, the port is counted. A unit
 without a hold enable shows a dash. Rows with `SYNTH_HIERARCHICAL=1` were
-synthesized hierarchically.
+synthesized hierarchically. Every row was taken before the enable copies
+moved into `orb_copy_reg`, except the rows whose `FILELISTS` names
+`rtl/common.f`. A unit that copies an enable needs `rtl/common.f` in
+`FILELISTS` now.
 
 | Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Fanout of each enable | Set |
 |---|---|---|---|---|---|---|---|
@@ -135,14 +138,14 @@ synthesized hierarchically.
 | `orb_etx_expand` | large | 19,747 | 3,060 | +1,080.0 | 10 | 295 per lane, 620 (n) | `FILELISTS=rtl/etx.f` |
 | `orb_etx_pack` | small | 6,515 | 1,322 | +1,084.7 | 10 | 534 | `FILELISTS=rtl/etx.f` |
 | `orb_etx_pack` | large | 254,401 | 14,117 | +868.8 | 23 | 1,626 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_tail` | small | 12,763 | 1,537 | +1,318.1 | 6 | 135 per lane, 1,225 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_tail` | small | 12,825 | 1,537 | +1,331.8 | 6 | 135 per lane, 1,225 (n) | `FILELISTS="rtl/common.f rtl/etx.f"` |
 | `orb_etx_tail` | large | 46,685 | 5,635 | +1,318.1 | 6 | 135 per lane, 4,473 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_framer` | small | 44,587 | 7,670 | +1,249.7 | 6 | scan 142, 147, 335, expand 276, 282, 363, pack 545 (n) | `FILELISTS=rtl/etx.f` |
+| `orb_etx_framer` | small | 44,772 | 7,670 | +1,323.3 | 6 | scan 142, 147, 335, expand 276, 282, 363, pack 545 (n) | `FILELISTS="rtl/common.f rtl/etx.f"` |
 | `orb_etx_framer` | small | 43,493 | 7,686 | +1,299.8 | 6 | as the flat run | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
 | `orb_etx_framer` | large | 311,311 | 25,091 | +1,090.2 | 28 | as its parts | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
-| `orb_irx_input` | small | 14,903 | 2,509 | +1,308.2 | 5 | 1,680, 827 | `FILELISTS=rtl/irx_front.f` |
+| `orb_irx_input` | small | 14,876 | 2,509 | +1,353.6 | 4 | 1,680, 827 (n) | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
 | `orb_irx_input` | large | 34,689 | 5,384 | +981.7 | 29 | 3,581, 1,801 | `FILELISTS=rtl/irx_front.f` |
-| `orb_irx_parser` with its SC CAM | small | 32,435 | 7,322 | +1,513.6 | 11 | 822 to 2,352 (5 copies) | `FILELISTS=rtl/irx_front.f` |
+| `orb_irx_parser` with its SC CAM | small | 32,555 | 7,322 | +1,566.7 | 9 | 822 to 2,352 (n, 5 copies) | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
 | `orb_irx_parser` with its SC CAM | large | 126,356 | 22,267 | +1,312.5 | 15 | 2,026 to 9,562 (5 copies) | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | 1,309 gate loads | |
 | `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
@@ -203,14 +206,33 @@ while other builds shared the machine.
 
 The hold enables are registers everywhere. Each unit that takes a large
 fanout registers `adv_next` into copies of its own, one for each group of
-stages. A `keep` attribute on the process of each copy stops Yosys from
-merging them (the small core's netlist holds all 227). Note that Yosys still
-merges the bits of one vector register whose process carries the attribute,
-so every copy needs a process of its own. The framer generates one process
-per lane copy and per buffer entry and lane, and its netlists hold every copy
-(three middle-advance copies each in the small scan and expander, nine in the
-large, and 36 load-enable copies in the large scan). The pack stage has no copy of its own, because its enable is the tail's
-`adv` register. `syn/gcm/README.md` lists the copies of the GCM core and the
+stages. The copies are the bits of an `orb_copy_reg` instance, one instance
+for each next-cycle value (the scan stage has one for the middle advance and
+one for the load enable of each buffer entry). `orb_copy_reg` registers each
+copy in a process of its own with a `keep` attribute, which stops Yosys from
+merging them. Note that Yosys still merges the bits of one vector register
+whose process carries the attribute, so every copy needs a process of its
+own. The pack stage has no copy of its own, because its enable is the tail's
+`adv` register.
+
+The flat netlists of the small units hold every copy that the RTL asks for.
+The flip-flops were counted by instance name (`copies.q[`) and their loads
+taken with `syn/fanout.py`. The loads and the flip-flop counts of the four
+blocks are the same as before the copies moved into `orb_copy_reg`.
+
+| Block | Copy register | Copies in the RTL | Copies in the netlist | Flip-flops of each copy (n) |
+|---|---|---|---|---|
+| `orb_etx_framer` | `u_scan.mid_adv_copies` | 3 | 3 | 142, 147, 335 |
+| `orb_etx_framer` | `u_scan.gen_load[0..4].load_copies` | 3 for each of 5 entries | 15 | 136, 136, 209 for each entry |
+| `orb_etx_framer` | `u_expand.mid_adv_copies` | 3 | 3 | 276, 282, 363 |
+| `orb_etx_tail` | `adv_copies` | 4 | 4 | 135, 135, 1,225, and the `adv` port |
+| `orb_irx_input` | `adv_copies` | 2 | 2 | 1,680, 827 |
+| `orb_irx_parser` | `adv_copies` | 5 | 5 | 1,634, 1,634, 2,352, 822, 875 |
+
+Before the move, the small core's netlist held all 227 copies of the GCM
+core, and the large framer held nine middle-advance copies each in the scan
+and expander and 36 load-enable copies in the scan. Neither has been
+synthesized since. `syn/gcm/README.md` lists the copies of the GCM core and the
 S-box comparison (the table S-box took 547 cells and 311.9 ps, the composite
 one 361 cells and 719.5 ps). The `orb_aes_sbox` and small `orb_gcm_core`
 rows were taken while each round still instantiated `orb_aes_sbox`, before
