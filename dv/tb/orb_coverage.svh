@@ -19,6 +19,7 @@ class orb_coverage;
   int bad_icv;
   int corner;
   int etx_outcome;
+  int secy_frames;
 
   // Secured egress frames
   covergroup cg_egress;
@@ -82,7 +83,7 @@ class orb_coverage;
   covergroup cg_corner;
     cp_corner: coverpoint corner {
       bins xpn_wrap_below_lowest = {0};
-      bins an_switch_in_one_beat = {1};
+      bins an_switch_s_etx_beat = {1};
       bins exhausted_with_frame_in_flight = {2};
       bins offset_50_short_data = {3};
       bins sl_under_48_ingress = {4};
@@ -90,6 +91,8 @@ class orb_coverage;
       bins install_output_held = {6};
       bins install_idle_link = {7};
       bins three_ends_in_one_beat = {8};
+      bins an_switch_m_etx_beat = {9};
+      bins an_switch_s_irx_beat = {10};
     }
   endgroup
 
@@ -112,6 +115,13 @@ class orb_coverage;
     x_op_in_flight: cross cp_op, cp_in_flight;
   endgroup
 
+  // Commits that change the values of a SecY with its own frames in flight at the response
+  covergroup cg_commit_frames;
+    cp_op: coverpoint commit_op {bins rule = {1}; bins txsc_an = {3}; bins disable_sa = {17};}
+    cp_frames: coverpoint secy_frames {bins one = {1}; bins two = {2}; bins three = {3};}
+    x_op_frames: cross cp_op, cp_frames;
+  endgroup
+
   // Frame starts and ends per beat by stream
   covergroup cg_beat_stream;
     cp_stream: coverpoint stream {bins s_etx = {0}; bins m_etx = {1}; bins s_irx = {2}; bins m_irx = {3};}
@@ -129,6 +139,7 @@ class orb_coverage;
     cg_ec = new();
     cg_corner = new();
     cg_beat_stream = new();
+    cg_commit_frames = new();
   endfunction
 
   function void egress(int suite, int protection, int tag_form, bit short_data, int start_seg);
@@ -184,5 +195,11 @@ class orb_coverage;
   function void commit(int op);
     commit_op = op;
     cg_commit.sample();
+  endfunction
+
+  function void commit_frames(int op, int frames);
+    commit_op = op;
+    secy_frames = frames;
+    cg_commit_frames.sample();
   endfunction
 endclass

@@ -55,6 +55,11 @@ class orb_env extends orb_stream_hook;
   bit irx_log;
   longint irx_log_in[$];
   longint irx_log_out[$];
+  bit etx_log;
+  int etx_log_sc[$];
+  longint etx_log_in[$];
+  longint etx_log_out[$];
+  int an_switch_hits[3];
   int latency_max[2];
   int latency_limit_hits[2];
   longint last_progress;
@@ -186,6 +191,7 @@ class orb_env extends orb_stream_hook;
         etx_in++;
         cover_egress(res, frame);
         cover_egress_corners(res, frame);
+        cover_input_an_switch(0, res, frame);
         if (res.drop) etx_drops++;
         else begin
           etx_expected.push_back(res);
@@ -202,6 +208,7 @@ class orb_env extends orb_stream_hook;
                     model.secy[res.secy].validate);
         if (res.xpn_wrap && (res.outcome == `ORB_IRX_OK || res.outcome == `ORB_IRX_DELAYED)) cov.hit(0);
         if (res.outcome == `ORB_IRX_OK && frame.data.size() > 15 && frame.data[15] != 0) cov.hit(4);
+        cover_input_an_switch(1, res, frame);
         irx_expected.push_back(res);
         irx_in_cycle.push_back(frame.start_cycle);
         irx_in_seg.push_back(frame.start_seg);
@@ -215,6 +222,11 @@ class orb_env extends orb_stream_hook;
         end
         res = etx_expected.pop_front();
         in_cycle = etx_in_cycle[0];
+        if (etx_log) begin
+          etx_log_sc.push_back(res.sc);
+          etx_log_in.push_back(in_cycle);
+          etx_log_out.push_back(frame.end_cycle);
+        end
         note_latency(0, frame.start_cycle - etx_in_cycle.pop_front());
         if (frame.err != res.err || !defined_bytes_match(res, frame.data))
           fail($sformatf("m_etx frame %0d accepted in cycle %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
@@ -325,14 +337,33 @@ class orb_env extends orb_stream_hook;
     end
   endfunction
 
-  // Two frames of one SecY on different ANs leaving in one m_etx beat
+  // Two frames of one SecY on different ANs in one m_etx beat, the earlier ending where the later starts
   function void cover_an_switch(orb_result res, orb_frame frame);
     bit secured = res.outcome == `ORB_ETX_PROTECTED || res.outcome == `ORB_ETX_ENCRYPTED;
     if (secured && last_etx_res != null && last_etx_cycle == frame.start_cycle &&
-        last_etx_res.sc == res.sc && last_etx_res.sa != res.sa)
-      cov.hit(1);
+        last_etx_res.sc == res.sc && last_etx_res.sa != res.sa) begin
+      cov.hit(9);
+      an_switch_hits[1]++;
+    end
     last_etx_res = secured ? res : null;
-    last_etx_cycle = frame.start_cycle;
+    last_etx_cycle = frame.end_cycle;
+  endfunction
+
+  // Two frames of one SC on different SAs in one s_etx or s_irx beat, the earlier ending where the later starts
+  orb_frame last_in_frame[2];
+  orb_result last_in_res[2];
+
+  function void cover_input_an_switch(int direction, orb_result res, orb_frame frame);
+    orb_frame last = last_in_frame[direction];
+    orb_result last_res = last_in_res[direction];
+    bit taken = direction == 0 ? res.outcome == `ORB_ETX_PROTECTED || res.outcome == `ORB_ETX_ENCRYPTED : res.sc >= 0;
+    if (taken && last != null && last_res.sc == res.sc && last_res.sa != res.sa &&
+        last.end_cycle == frame.start_cycle) begin
+      cov.hit(direction == 0 ? 1 : 10);
+      an_switch_hits[direction == 0 ? 0 : 2]++;
+    end
+    last_in_frame[direction] = taken ? frame : null;
+    last_in_res[direction] = res;
   endfunction
 
   function void cover_egress(orb_result res, orb_frame frame);
@@ -640,6 +671,12 @@ class orb_env extends orb_stream_hook;
   task reset_engine(int cycles);
     sys.set_reset(1);
     repeat (cycles) @(sys.cb);
+    forget_engine();
+    sys.set_reset(0);
+  endtask
+
+  // Drop every frame and setting that a reset of the engine loses
+  function void forget_engine();
     deferred_frames.delete();
     deferred_streams.delete();
     etx_expected.delete();
@@ -649,10 +686,12 @@ class orb_env extends orb_stream_hook;
     irx_in_seg.delete();
     etx_sink.drop_open();
     irx_sink.drop_open();
+    last_in_frame[0] = null;
+    last_in_frame[1] = null;
+    last_etx_res = null;
     model.reset();
     forget_config();
-    sys.set_reset(0);
-  endtask
+  endfunction
 
   function int total_errors();
     return errors + host.errors + axil.errors + etx_sink.errors + irx_sink.errors;

@@ -38,15 +38,16 @@ class orb_axil_master;
     vif.cb.wstrb <= 4'hF;
   endfunction
 
-  // Write one word, returning the cycles of the address and data handshake and of BVALID
+  // Write one word, returning the cycles of the address and data handshake and of BVALID. A write
+  // at once is driven in the current clock step, so that it is seen at the next edge.
   task write(input bit [15:0] addr, input bit [31:0] data, output longint accept_cycle,
-             output longint response_cycle);
+             output longint response_cycle, input bit at_once = 0);
     longint start_cycle;
     int wait_cycles = (delay_percent > 0 && $urandom_range(99) < delay_percent) ? $urandom_range(1, 4) : 0;
 
     // Offer address and data together
     if (trace) $display("[%0d] axil: write %h = %h offered", vif.cb.cycle, addr, data);
-    repeat (wait_cycles + 1) @(vif.cb);
+    if (!at_once) repeat (wait_cycles + 1) @(vif.cb);
     vif.cb.awaddr <= addr;
     vif.cb.wdata <= data;
     vif.cb.wstrb <= 4'hF;
@@ -98,9 +99,9 @@ class orb_axil_master;
     write(addr, data, accept_cycle, response_cycle);
   endtask
 
-  task read(input bit [15:0] addr, output bit [31:0] data);
+  task read(input bit [15:0] addr, output bit [31:0] data, input bit at_once = 0);
     longint start_cycle;
-    @(vif.cb);
+    if (!at_once) @(vif.cb);
     vif.cb.araddr <= addr;
     vif.cb.arvalid <= 1;
     vif.cb.rready <= 1;
@@ -211,9 +212,14 @@ class orb_host;
   endtask
 
   task set_encoding_an(input int secy_index, input bit [1:0] an, output longint response_cycle);
+    axil.write_simple(`ORB_REG_TXSC_AN, {30'h0, an});
+    commit_encoding_an(secy_index, an, response_cycle);
+  endtask
+
+  // Commit an encoding AN already staged in TXSC_AN
+  task commit_encoding_an(input int secy_index, input bit [1:0] an, output longint response_cycle);
     longint accept_cycle;
     orb_action action = new();
-    axil.write_simple(`ORB_REG_TXSC_AN, {30'h0, an});
     commit(`ORB_TOK_TXSC_AN, secy_index, accept_cycle, response_cycle);
     action.kind = ACT_TXSC_AN;
     action.index = secy_index;
@@ -223,10 +229,14 @@ class orb_host;
   endtask
 
   task set_rule(input int index, input rule_t rule);
-    longint accept_cycle;
     longint response_cycle;
+    stage_rule(rule);
+    commit_rule(index, rule, response_cycle);
+  endtask
+
+  // Write a rule to the staging registers
+  task stage_rule(input rule_t rule);
     bit [31:0] ctrl = 0;
-    orb_action action = new();
     ctrl[`ORB_RULE_CTRL_VALID] = rule.valid;
     ctrl[`ORB_RULE_CTRL_ACTION] = rule.action;
     ctrl[`ORB_RULE_CTRL_SECY] = rule.secy;
@@ -240,6 +250,12 @@ class orb_host;
     axil.write_simple(`ORB_REG_RULE_ETYPE, {rule.etype_mask, rule.etype});
     axil.write_simple(`ORB_REG_RULE_VLAN, {1'b0, rule.pcp_mask, rule.vid_mask, 1'b0, rule.pcp,
                                            rule.vid});
+  endtask
+
+  // Commit a rule already staged
+  task commit_rule(input int index, input rule_t rule, output longint response_cycle);
+    longint accept_cycle;
+    orb_action action = new();
     commit(`ORB_TOK_RULE, index, accept_cycle, response_cycle);
     action.kind = ACT_RULE;
     action.index = index;
@@ -393,11 +409,17 @@ class orb_host;
   endtask
 
   task disable_sa(input bit ingress, input int slot);
-    int cycles;
-    bit [15:0] base = ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
-    bit [31:0] word = 0;
     longint accept_cycle;
     longint response_cycle;
+    disable_begin(ingress, slot, accept_cycle, response_cycle);
+    disable_end(ingress, accept_cycle);
+  endtask
+
+  // Write a DISABLE command, returning once it has its response
+  task disable_begin(input bit ingress, input int slot, output longint accept_cycle,
+                     output longint response_cycle);
+    bit [15:0] base = ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE;
+    bit [31:0] word = 0;
     orb_action inval = new();
     word[`ORB_INST_CMD_SLOT] = 9'(slot);
     word[`ORB_INST_CMD_OP] = `ORB_INST_DISABLE;
@@ -408,6 +430,11 @@ class orb_host;
     inval.index = slot;
     inval.stamp = response_cycle;
     model.schedule(inval);
+  endtask
+
+  // Wait for the INSTALL_DONE of a DISABLE command begun earlier
+  task disable_end(input bit ingress, input longint accept_cycle);
+    int cycles;
     wait_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE, accept_cycle, cycles);
     clear_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE);
   endtask

@@ -26,6 +26,7 @@ class orb_stream_source;
   bit [31:0] beat_empty;
   bit [7:0] beat_err;
   orb_frame beat_starts[$];
+  orb_frame beat_ends[$];
 
   // Frame being cut into segments
   orb_frame current;
@@ -80,6 +81,18 @@ class orb_stream_source;
     queue.push_back(frame);
   endfunction
 
+  // Drop the beat under offer and go on with count bytes of a frame whose sop was never sent
+  function void offer_tail(int count);
+    orb_frame tail = new();
+    repeat (count) tail.data.push_back(8'($urandom));
+    beat_valid = 0;
+    beat_starts.delete();
+    beat_ends.delete();
+    current = count > 0 ? tail : null;
+    current_pos = 0;
+    cut_open = 0;
+  endfunction
+
   function bit idle();
     return queue.size() == 0 && current == null && !beat_valid;
   endfunction
@@ -93,6 +106,7 @@ class orb_stream_source;
     beat_empty = 0;
     beat_err = 0;
     beat_starts.delete();
+    beat_ends.delete();
     for (int k = 0; k < num_seg; k++) begin
       int count;
       if (current == null) begin
@@ -116,6 +130,7 @@ class orb_stream_source;
           beat_eop[k] = 1;
           beat_empty[4*k+:4] = 4'(16 - count);
           beat_err[k] = current.err;
+          beat_ends.push_back(current);
         end
         cut_open = current.cut;
         current = null;
@@ -153,6 +168,7 @@ class orb_stream_source;
         if (first_cycle < 0) first_cycle = vif.source_cb.cycle;
         last_cycle = vif.source_cb.cycle;
         if (hook != null) hook.beat_event(name, beat_starts.size(), $countones(beat_eop));
+        foreach (beat_ends[i]) beat_ends[i].end_cycle = vif.source_cb.cycle;
         foreach (beat_starts[i]) begin
           beat_starts[i].start_cycle = vif.source_cb.cycle;
           frames++;

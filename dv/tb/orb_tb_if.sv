@@ -65,6 +65,11 @@ interface orb_axil_if (
     input cycle;
     output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready, arvalid, araddr, arprot, rready;
   endclocking
+
+  clocking monitor_cb @(posedge clk);
+    default input #1step;
+    input awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
+  endclocking
 endinterface
 
 // Clock, reset and interrupt

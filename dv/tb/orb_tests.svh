@@ -123,6 +123,9 @@ class orb_tests;
       "exhaust": test_exhaust();
       "cut": test_cut();
       "review": test_review();
+      "an_switch": test_an_switch();
+      "commit_flight": test_commit_flight();
+      "reset_held": test_reset_held();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
@@ -139,6 +142,7 @@ class orb_tests;
                     env.etx_sink.max_starts, env.etx_sink.max_ends, max_sof));
     env.summary();
     env.report_coverage();
+    $display("%s: ended at cycle %0d", env.test_name, sys.cb.cycle);
     total = failures + env.total_errors() + sys.bus_failures;
     if (sys.bus_failures != 0)
       $display("%s: %0d bus rule failures on the engine's ports", env.test_name, sys.bus_failures);
@@ -1181,5 +1185,325 @@ class orb_tests;
       env.drain();
     end
     env.check_counters(2, 2);
+  endtask
+
+  // Plain lengths of 5 and 7 segments, which stay odd with either SecTAG and the ICV, so that
+  // back-to-back frames end inside a beat at every other boundary of the small build
+  function int mid_beat_length(int pick);
+    int lengths[16] = '{73, 74, 75, 76, 77, 78, 79, 80, 105, 106, 107, 108, 109, 110, 111, 112};
+    return lengths[pick % 16];
+  endfunction
+
+  // AN switches between frames of one SecY that meet in one beat, with the commit swept cycle by cycle
+  task test_an_switch();
+    int frames = num_seg == 8 ? 20 : 16;
+    int window = num_seg == 8 ? 12 : 16;
+    int sweeps = size > 0 ? size : 2;
+    bit [1:0] peer_an = 0;
+    longint response_cycle;
+    int cycles;
+    policy_t p;
+    sa_t key;
+
+    // One SecY with transmit and receive SAs at AN 0 and AN 1
+    p = env.random_policy();
+    p.validate = `ORB_VAL_STRICT;
+    env.setup_secy(0, p, 0);
+    key = env.random_key(p.suite);
+    env.tx_keys[1] = key;
+    env.host.install(0, 1, key, 1, cycles);
+    env.rx_keys[1] = key;
+    env.host.install(1, 1, key, 1, cycles);
+    env.rx_installed[1] = 1;
+    env.peer_pn[1] = 1;
+    env.setup_port(0, 0);
+    env.setup_rules(1);
+
+    for (int sweep = 0; sweep < sweeps; sweep++) begin
+      int len = mid_beat_length(8 * (sweep % 2) + sweep / 2);
+      $display("%s: sweep %0d, %0d frames of %0d bytes, commit 0 to %0d cycles after the first is accepted",
+               env.test_name, sweep, frames, len, window - 1);
+      for (int delay = 0; delay < window; delay++) begin
+        bit [1:0] next_an = env.tx_an[0] ^ 2'd1;
+        int switch_at = 1 + (delay + sweep * window) % (frames - 1);
+        longint frames_before;
+
+        // Stage the AN and queue both bursts, the peer switching AN at one frame
+        env.axil.write_simple(`ORB_REG_TXSC_AN, {30'h0, next_an});
+        env.etx_source.hold = 1;
+        env.irx_source.hold = 1;
+        for (int i = 0; i < frames; i++) begin
+          env.etx_source.push(env.make_plain(len, 0));
+          env.irx_source.push(env.make_secured(0, i < switch_at ? peer_an : peer_an ^ 2'd1, len, IRX_GOOD));
+        end
+        peer_an ^= 2'd1;
+
+        // Release the bursts and commit a fixed number of cycles after the first egress frame
+        frames_before = env.etx_source.frames;
+        env.etx_source.hold = 0;
+        env.irx_source.hold = 0;
+        while (env.etx_source.frames == frames_before) @(sys.cb);
+        repeat (delay) @(sys.cb);
+        env.host.commit_encoding_an(0, next_an, response_cycle);
+        env.tx_an[0] = next_an;
+        env.drain();
+      end
+      $display("%s: after sweep %0d, frames of two ANs met in %0d s_etx, %0d m_etx and %0d s_irx beats",
+               env.test_name, sweep, env.an_switch_hits[0], env.an_switch_hits[1], env.an_switch_hits[2]);
+    end
+    check(env.an_switch_hits[0] > 0, "no s_etx beat held the tail of an old-AN frame and the start of a new-AN frame");
+    check(env.an_switch_hits[1] > 0, "no m_etx beat held frames of one SecY on two ANs");
+    check(env.an_switch_hits[2] > 0, "no s_irx beat held frames of one receive SC with two ANs");
+    env.check_counters(1, 1);
+  endtask
+
+  // Rule, encoding AN and SA disable commits with one, two and three frames of the SecY in flight
+  task test_commit_flight();
+    string names[3] = '{"rule", "TXSC_AN", "SA disable"};
+    int ops[3] = '{`ORB_TOK_RULE, `ORB_TOK_TXSC_AN, 17};
+    int passes = size > 0 ? size : 1;
+    int cycles;
+    sa_t key;
+
+    // SecY 0 with transmit SAs at AN 0 and AN 1, and SecY 1 as another target of its rule
+    for (int i = 0; i < 2; i++) env.setup_secy(i, env.random_policy(), 0);
+    key = env.random_key(env.secy_cfg[0].suite);
+    env.tx_keys[1] = key;
+    env.host.install(0, 1, key, 1, cycles);
+    env.setup_port(0, 0);
+    env.setup_rules(2);
+    env.etx_log = 1;
+
+    for (int pass = 0; pass < passes; pass++) begin
+      for (int o = 0; o < 3; o++) begin
+        for (int count = 1; count <= 3; count++) begin
+          longint response_cycle;
+          longint accept_cycle;
+          longint frames_before;
+          int in_flight = 0;
+          int slot = env.tx_an[0];
+          rule_t rule = '{default: 0};
+
+          // Stage the change before the frames go
+          if (o == 0) begin
+            rule.valid = 1;
+            rule.da = env.da_pool[0];
+            rule.da_mask = 48'hFFFF_FFFF_FFFF;
+            rule.action = count == 1 ? `ORB_ACT_BYPASS : count == 2 ? `ORB_ACT_DROP : `ORB_ACT_PROTECT;
+            rule.secy = 6'(count == 3);
+            env.host.stage_rule(rule);
+          end
+          if (o == 1) env.axil.write_simple(`ORB_REG_TXSC_AN, {30'h0, env.tx_an[0] ^ 2'd1});
+
+          // Commit once the last of the frames has started, and send as many behind it
+          env.etx_log_sc.delete();
+          env.etx_log_in.delete();
+          env.etx_log_out.delete();
+          frames_before = env.etx_source.frames;
+          for (int i = 0; i < count; i++) env.etx_source.push(env.make_plain($urandom_range(60, 300), 0));
+          while (env.etx_source.frames < frames_before + count) @(sys.cb);
+          case (o)
+            0: env.host.commit_rule(0, rule, response_cycle);
+            1: begin
+              env.host.commit_encoding_an(0, env.tx_an[0] ^ 2'd1, response_cycle);
+              env.tx_an[0] ^= 2'd1;
+            end
+            default: env.host.disable_begin(0, slot, accept_cycle, response_cycle);
+          endcase
+          for (int i = 0; i < count; i++) env.etx_source.push(env.make_plain($urandom_range(60, 300), 0));
+          if (o == 2) env.host.disable_end(0, accept_cycle);
+          env.drain();
+
+          // Count the frames of SecY 0 accepted by the response and not yet out at it
+          foreach (env.etx_log_sc[i])
+            if (env.etx_log_sc[i] == 0 && env.etx_log_in[i] <= response_cycle && env.etx_log_out[i] >= response_cycle)
+              in_flight++;
+          env.cov.commit_frames(ops[o], in_flight);
+          $display("%s: %s commit answered in cycle %0d with %0d frames of SecY 0 in flight (%0d sent before it)",
+                   env.test_name, names[o], response_cycle, in_flight, count);
+          check(in_flight == count, $sformatf("%s commit found %0d frames in flight, %0d were sent", names[o],
+                                              in_flight, count));
+
+          // Restore the rule or the SA
+          if (o == 0) env.set_da_rule(0, 0, `ORB_ACT_PROTECT);
+          if (o == 2) begin
+            key = env.random_key(env.secy_cfg[0].suite);
+            env.tx_keys[slot] = key;
+            env.host.install(0, slot, key, 1, cycles);
+          end
+        end
+      end
+      env.check_counters(2, 2);
+    end
+    env.etx_log = 0;
+  endtask
+
+  // Port activity while reset is high and right after it
+  int reset_faults;
+  int reset_offers;
+  longint reset_release;
+  longint first_accept[4];
+
+  function void reset_fault(string text);
+    reset_faults++;
+    check(0, text);
+  endfunction
+
+  // Watch every port: nothing accepted or offered by the engine during reset, and each output quiet
+  // after reset until its input has taken a beat
+  task watch_reset();
+    virtual orb_stream_if s_etx = env.etx_source.vif;
+    virtual orb_stream_if m_etx = env.etx_sink.vif;
+    virtual orb_stream_if s_irx = env.irx_source.vif;
+    virtual orb_stream_if m_irx = env.irx_sink.vif;
+    virtual orb_axil_if axil = env.axil.vif;
+    string names[4] = '{"s_etx", "s_irx", "AXI write", "AXI read"};
+    bit was_reset = 0;
+    bit quiet[2] = '{0, 0};
+    forever begin
+      bit accepted[4];
+      @(sys.cb);
+      accepted[0] = s_etx.monitor_cb.valid && s_etx.monitor_cb.ready;
+      accepted[1] = s_irx.monitor_cb.valid && s_irx.monitor_cb.ready;
+      accepted[2] = axil.monitor_cb.awvalid && axil.monitor_cb.awready;
+      accepted[3] = axil.monitor_cb.arvalid && axil.monitor_cb.arready;
+      if (sys.rst) begin
+        foreach (accepted[i]) if (accepted[i]) reset_fault({names[i], " accepted a transfer during reset"});
+        if (axil.monitor_cb.awready || axil.monitor_cb.wready || axil.monitor_cb.arready)
+          reset_fault("AXI ready high during reset");
+        if (m_etx.monitor_cb.valid) reset_fault("m_etx valid during reset");
+        if (m_irx.monitor_cb.valid) reset_fault("m_irx valid during reset");
+        if (axil.monitor_cb.bvalid || axil.monitor_cb.rvalid) reset_fault("AXI response valid during reset");
+        was_reset = 1;
+        continue;
+      end
+
+      // The counter sweep starts in the first cycle after reset, so nothing is accepted in it
+      if (was_reset) begin
+        was_reset = 0;
+        reset_release = sys.cb.cycle;
+        quiet = '{1, 1};
+        foreach (first_accept[i]) first_accept[i] = -1;
+        reset_offers = {axil.monitor_cb.arvalid, axil.monitor_cb.awvalid, s_irx.monitor_cb.valid,
+                        s_etx.monitor_cb.valid};
+        foreach (accepted[i]) if (accepted[i]) reset_fault({names[i], " accepted a transfer in the first cycle after reset"});
+      end
+      if (quiet[0] && m_etx.monitor_cb.valid) reset_fault("m_etx valid after reset before s_etx took a beat");
+      if (quiet[1] && m_irx.monitor_cb.valid) reset_fault("m_irx valid after reset before s_irx took a beat");
+      if (accepted[0]) quiet[0] = 0;
+      if (accepted[1]) quiet[1] = 0;
+      foreach (accepted[i]) if (accepted[i] && first_accept[i] < 0) first_accept[i] = sys.cb.cycle - reset_release;
+    end
+  endtask
+
+  // Reset with the ingress pipeline held full, then a beat on each input and an AXI read and write
+  // in the first cycle after reset
+  task test_reset_held();
+    int passes = size > 0 ? size : 4;
+    string shapes[4] = '{"the held beats", "a tail ending in segment 0 before a start",
+                         "a start in segment 0", "a beat of tail and a tail ending before a start"};
+    fork
+      watch_reset();
+    join_none
+    for (int pass = 0; pass < passes; pass++) begin
+      policy_t p = env.random_policy();
+      int shape = pass % 4;
+      int stalled = 0;
+      longint last_beats;
+      bit [31:0] status;
+      bit read_done;
+      bit write_done;
+      longint accept_cycle;
+      longint response_cycle;
+
+      p.validate = `ORB_VAL_STRICT;
+      env.setup_secy(0, p, 0);
+      env.setup_port(0, 0);
+      env.setup_rules(1);
+
+      // Fill the ingress pipeline behind m_irx_ready held low
+      env.irx_sink.ready_percent = 0;
+      last_beats = env.irx_source.beats;
+      for (int waited = 0; stalled < 40 && waited < 4000; waited++) begin
+        while (env.irx_source.queue.size() < 4)
+          env.irx_source.push(env.make_secured(0, 0, mid_beat_length($urandom_range(15)), IRX_GOOD));
+        while (env.etx_source.queue.size() < 2) env.etx_source.push(env.make_plain(mid_beat_length($urandom_range(15)), 0));
+        @(sys.cb);
+        stalled = env.irx_source.beats == last_beats ? stalled + 1 : 0;
+        last_beats = env.irx_source.beats;
+      end
+      check(stalled >= 40, "s_irx never stalled behind m_irx_ready held low");
+      $display("%s: pass %0d: s_irx stalled with %0d ingress frames held, reset with %s offered",
+               env.test_name, pass, env.irx_expected.size(), shapes[shape]);
+
+      // Reset, shaping the beats that wait at the inputs in its last cycle
+      sys.set_reset(1);
+      repeat ($urandom_range(0, 5)) @(sys.cb);
+      while (env.irx_source.queue.size() > 2) void'(env.irx_source.queue.pop_back());
+      while (env.etx_source.queue.size() > 2) void'(env.etx_source.queue.pop_back());
+      case (shape)
+        1: begin
+          env.irx_source.offer_tail(9);
+          env.etx_source.offer_tail(9);
+        end
+        2: begin
+          env.irx_source.offer_tail(0);
+          env.etx_source.offer_tail(0);
+        end
+        3: begin
+          env.irx_source.offer_tail(16 * num_seg + 9);
+          env.etx_source.offer_tail(16 * num_seg + 9);
+        end
+        default: ;
+      endcase
+      while (env.irx_source.queue.size() < 2) env.irx_source.push(env.make_plain(mid_beat_length($urandom_range(15)), 0));
+      while (env.etx_source.queue.size() < 2) env.etx_source.push(env.make_plain(mid_beat_length($urandom_range(15)), 0));
+      @(sys.cb);
+      env.forget_engine();
+
+      // Offer a read and a write so that both are seen in the first cycle after reset
+      read_done = 0;
+      write_done = 0;
+      fork
+        begin
+          env.axil.read(`ORB_REG_STATUS, status, 1);
+          read_done = 1;
+        end
+        begin
+          env.axil.write(`ORB_REG_IRQ_ENABLE, 32'h3, accept_cycle, response_cycle, 1);
+          write_done = 1;
+        end
+      join_none
+      sys.set_reset(0);
+      env.irx_sink.ready_percent = 100;
+      wait (read_done && write_done);
+      check(reset_offers == 4'hF, $sformatf("not every port was offered a transfer in the first cycle after reset (%b)",
+                                             reset_offers));
+      check(status[0], "STATUS.INIT_DONE clear in the read offered in the first cycle after reset");
+      check(first_accept[3] >= 0 && first_accept[3] <= 1024,
+            $sformatf("read offered in the first cycle after reset accepted %0d cycles later (sweep limit 1,024)",
+                      first_accept[3]));
+      env.drain();
+      $display("%s: pass %0d: first transfers after reset at s_etx +%0d, s_irx +%0d, AXI write +%0d, AXI read +%0d cycles",
+               env.test_name, pass, first_accept[0], first_accept[1], first_accept[2], first_accept[3]);
+
+      // Reprogram and run frames that end inside a beat through both directions
+      env.host.init();
+      p = env.random_policy();
+      p.validate = `ORB_VAL_STRICT;
+      env.setup_secy(0, p, 0);
+      env.setup_port(0, 0);
+      env.setup_rules(1);
+      env.irx_sink.ready_percent = 80;
+      for (int i = 0; i < 16; i++) begin
+        env.irx_source.push(env.make_secured(0, 0, mid_beat_length(i), IRX_GOOD));
+        env.etx_source.push(env.make_plain(mid_beat_length(i + 3), 0));
+      end
+      env.drain();
+      env.irx_sink.ready_percent = 100;
+      env.check_counters(1, 1);
+    end
+    $display("%s: %0d resets with the ingress pipeline held, %0d faults at the ports", env.test_name, passes,
+             reset_faults);
   endtask
 endclass
