@@ -291,7 +291,7 @@ of line in simulation, a change of pragmas that moves lines in
 | Code coverage leaves out the long runs and eight units | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. |
 | Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine, and ran out of its time-out in a trial CI run that ran the proofs beside the mutants, so CI now runs the proofs alone. In the last full CI run it took 102 s. |
-| Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and no test resets the validator with a beat held in the pre-check's look-up stage. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
+| Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and `tb_reset_held`, which resets the engine in both builds with the ingress pipeline held full, passes on it. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
