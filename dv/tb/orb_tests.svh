@@ -126,6 +126,7 @@ class orb_tests;
       "an_switch": test_an_switch();
       "commit_flight": test_commit_flight();
       "reset_held": test_reset_held();
+      "outcomes": test_outcomes();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
@@ -1505,5 +1506,107 @@ class orb_tests;
     end
     $display("%s: %0d resets with the ingress pipeline held, %0d faults at the ports", env.test_name, passes,
              reset_faults);
+  endtask
+
+  // Every ingress outcome under each suite and each validateFrames mode that allows it, short
+  // stripped frames behind frame ends, and port and disable commits with frames in flight
+  task test_outcomes();
+    bit [1:0] modes[3] = '{`ORB_VAL_STRICT, `ORB_VAL_CHECK, `ORB_VAL_DISABLED};
+    irx_kind_t kinds[9] = '{IRX_GOOD, IRX_BAD_ICV, IRX_LATE, IRX_UNKNOWN_SCI, IRX_UNTAGGED, IRX_EAPOL,
+                            IRX_V_BIT, IRX_NO_SA, IRX_IN_ERR};
+    int frames_before;
+    int cycles;
+    sa_t key;
+    policy_t p;
+
+    // One SecY and receive SC per suite
+    for (int s = 0; s < 4; s++) begin
+      p = env.random_policy();
+      p.suite = 2'(s);
+      p.window = 0;
+      env.setup_secy(s, p, 0);
+    end
+    env.setup_rules(4);
+
+    // Each mode with integrity only and replay protection, then with confidentiality and without it
+    for (int m = 0; m < 3; m++) begin
+      for (int conf = 0; conf < 2; conf++) begin
+        $display("%s: validateFrames %0d, C bit %0d, replayProtect %0d", env.test_name, modes[m], conf, !conf);
+        for (int s = 0; s < 4; s++) begin
+          p = env.secy_cfg[s];
+          p.validate = modes[m];
+          p.conf = conf;
+          p.replay = !conf;
+          env.secy_cfg[s] = p;
+          env.host.set_secy(s, p);
+        end
+
+        // Each SC with its SecY as the default one, for the cases without an SC
+        for (int s = 0; s < 4; s++) begin
+          env.setup_port(0, s);
+          for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(s, 0, $urandom_range(60, 200), IRX_GOOD));
+          foreach (kinds[k]) begin
+            bit [1:0] an = kinds[k] == IRX_NO_SA ? env.unused_an(s) : 2'd0;
+            env.irx_source.push(env.make_secured(s, an, $urandom_range(60, 120), kinds[k]));
+            env.irx_source.push(env.make_secured(s, 0, $urandom_range(60, 120), IRX_GOOD));
+          end
+          env.drain();
+        end
+      end
+    end
+    env.check_counters(4, 4);
+
+    // XPN frames whose low PN half is below that of a lowestPN with an upper half of all ones. The
+    // recovered upper half wraps to zero, so the PN is below lowestPN, late with replay protection
+    // and delayed without it.
+    $display("%s: XPN PNs below a lowestPN at the top of the PN space", env.test_name);
+    for (int s = 2; s < 4; s++) begin
+      int slot = 4 * s + 2;
+      key = env.random_key(env.secy_cfg[s].suite);
+      env.rx_keys[slot] = key;
+      env.host.install(1, slot, key, 64'hFFFF_FFFF_FFFF_FF00, cycles);
+      env.rx_installed[slot] = 1;
+      for (int replay = 1; replay >= 0; replay--) begin
+        p = env.secy_cfg[s];
+        p.validate = `ORB_VAL_STRICT;
+        p.replay = replay;
+        env.secy_cfg[s] = p;
+        env.host.set_secy(s, p);
+        env.peer_pn[slot] = 64'($urandom_range(1, 1000));
+        for (int i = 0; i < 3; i++) env.irx_source.push(env.make_secured(s, 2, $urandom_range(60, 120), IRX_GOOD, 0));
+        env.drain();
+      end
+    end
+
+    // Send a frame that ends in segment 0, one of 14 to 16 bytes once stripped that starts behind
+    // it, and one that would end in its own first beat once stripped
+    $display("%s: frames stripped to one segment behind a frame end", env.test_name);
+    env.setup_port(0, 0);
+    for (int r = 0; r < 16; r++) begin
+      env.irx_source.push(env.make_secured(0, 0, r % 2 == 0 ? 110 : 125, IRX_GOOD, 1));
+      env.irx_source.push(env.make_secured(0, 0, $urandom_range(14, 16), IRX_GOOD, 1));
+      env.irx_source.push(env.make_secured(0, 0, $urandom_range(60, 64), IRX_GOOD, 1));
+    end
+    env.drain();
+
+    // A port commit with two frames in flight
+    $display("%s: port commit with frames in flight", env.test_name);
+    for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(1, 0, 300, IRX_GOOD));
+    env.setup_port(0, 1);
+    env.drain();
+
+    // Disable the transmit SA of SecY 1 with many frames in flight, then install it again
+    $display("%s: SA disable with frames in flight", env.test_name);
+    frames_before = env.etx_source.frames;
+    for (int i = 0; i < 12; i++) env.etx_source.push(env.make_plain(64, 1));
+    while (env.etx_source.frames < frames_before + 6) @(sys.cb);
+    env.host.disable_sa(0, 4);
+    env.drain();
+    key = env.random_key(env.secy_cfg[1].suite);
+    env.tx_keys[4] = key;
+    env.host.install(0, 4, key, 1, cycles);
+    for (int i = 0; i < 4; i++) env.etx_source.push(env.make_plain(64, 1));
+    env.drain();
+    env.check_counters(4, 4);
   endtask
 endclass
