@@ -1514,7 +1514,6 @@ class orb_tests;
     bit [1:0] modes[3] = '{`ORB_VAL_STRICT, `ORB_VAL_CHECK, `ORB_VAL_DISABLED};
     irx_kind_t kinds[9] = '{IRX_GOOD, IRX_BAD_ICV, IRX_LATE, IRX_UNKNOWN_SCI, IRX_UNTAGGED, IRX_EAPOL,
                             IRX_V_BIT, IRX_NO_SA, IRX_IN_ERR};
-    int frames_before;
     int cycles;
     sa_t key;
     policy_t p;
@@ -1589,17 +1588,23 @@ class orb_tests;
     end
     env.drain();
 
-    // A port commit with two frames in flight
-    $display("%s: port commit with frames in flight", env.test_name);
-    for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(1, 0, 300, IRX_GOOD));
-    env.setup_port(0, 1);
-    env.drain();
+    // Port, SecY and receive SC commits with two frames in flight, the SecY and SC unchanged
+    $display("%s: port, SecY and receive SC commits with frames in flight", env.test_name);
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(1, 0, 300, IRX_GOOD));
+      while (env.irx_expected.size() == 0) @(sys.cb);
+      case (k)
+        0: env.setup_port(0, 1);
+        1: env.host.set_secy(1, env.secy_cfg[1]);
+        default: env.host.set_rxsc(1, env.rxsc_cfg[1]);
+      endcase
+      env.drain();
+    end
 
     // Disable the transmit SA of SecY 1 with many frames in flight, then install it again
     $display("%s: SA disable with frames in flight", env.test_name);
-    frames_before = env.etx_source.frames;
     for (int i = 0; i < 12; i++) env.etx_source.push(env.make_plain(64, 1));
-    while (env.etx_source.frames < frames_before + 6) @(sys.cb);
+    while (env.etx_expected.size() < 6) @(sys.cb);
     env.host.disable_sa(0, 4);
     env.drain();
     key = env.random_key(env.secy_cfg[1].suite);
