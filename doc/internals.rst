@@ -103,6 +103,8 @@ Egress receives ``RULE``, ``SECY``, ``TXSC_AN``, ``PORT`` and the transmit
 the selection stage pulse ``tok_ack_valid`` with ``tok_ack_src`` equal to the
 token's ``SRC`` in the cycle it applies the token. Each source has at most one
 acknowledged token in flight per direction.
+The other fields of a token word mean nothing while ``ORB_T_VALID`` is clear,
+and no stage may act on them.
 
 The validator applies ``LOWPN`` at its pre-check and parks it at the
 evaluate stage while a frame of the same SA is open there (design review R8).

@@ -293,7 +293,9 @@ module tb_etx_tx_sa;
     int same = pick_secy();
     bit [DESC_W-1:0] full;
     bit [DESC_W-1:0] first = '0;
-    if ($urandom % 3 == 0) t = make_token();
+    // Leave stale fields in the token word of a beat without a token
+    t = make_token();
+    if ($urandom % 3 != 0) t[`ORB_T_VALID] = 1'b0;
     valid = t[`ORB_T_VALID] || ($urandom % 6 != 0);
     model_token(t);
     for (int s = 0; s < MAX_SOF && valid; s++) begin
