@@ -120,8 +120,8 @@ netlist, and count the flip-flops reached from the copy through logic within
 one cycle. Where the enable is an input port, the port is counted. A unit
 without a hold enable shows a dash. Rows with `SYNTH_HIERARCHICAL=1` were
 synthesized hierarchically. Every row was taken before the enable copies
-moved into `orb_copy_reg`, except the rows whose `FILELISTS` names
-`rtl/common.f`. A unit that copies an enable needs `rtl/common.f` in
+moved into `orb_copy_reg`, except the small `orb_ghash` row and the rows
+whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/common.f` in
 `FILELISTS` now.
 
 | Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Fanout of each enable | Set |
@@ -157,7 +157,7 @@ moved into `orb_copy_reg`, except the rows whose `FILELISTS` names
 | `orb_aes_lane` | either | 133,303 | 11,414 | +1,399.9 | 20 | one copy for the first stage and one per round (RTL) | `FILELISTS=rtl/aes.f` |
 | `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | not counted (hierarchical netlist) | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
 | `orb_aes_farm` | large | not timed | | | | | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
-| `orb_ghash` | small | 179,006 | 8,563 | +1,252.0 | 6 | 47 copies of 1 to 636 (n) | |
+| `orb_ghash` | small | 178,826 | 8,563 | +1,246.6 | 6 | 48 copies of 1 to 636 (n) | |
 | `orb_ghash` | large | 515,215 | 22,726 | +515.4 | 21 | not counted (hierarchical netlist) | `SYNTH_HIERARCHICAL=1` |
 | `orb_gcm_core` | small | 497,349 | 46,715 | +1,409.7 | 22 | 227 copies of 43 to 1,024 | `FILELISTS="rtl/aes.f rtl/gcm.f"` |
 | `orb_key_store` | small | 71,318 | 7,164 | +1,133.8 | 9 | - | `ORB_RAMS="fakeram7_64x256 fakeram7_256x256"` |
@@ -217,8 +217,9 @@ own. The pack stage has no copy of its own, because its enable is the tail's
 
 The flat netlists of the small units hold every copy that the RTL asks for.
 The flip-flops were counted by instance name (`copies.q[`) and their loads
-taken with `syn/fanout.py`. The loads and the flip-flop counts of the four
-blocks are the same as before the copies moved into `orb_copy_reg`.
+taken with `syn/fanout.py`. The loads and the flip-flop counts of the framer,
+tail, input stage and parser are the same as before the copies moved into
+`orb_copy_reg`.
 
 | Block | Copy register | Copies in the RTL | Copies in the netlist | Flip-flops of each copy (n) |
 |---|---|---|---|---|
@@ -228,6 +229,7 @@ blocks are the same as before the copies moved into `orb_copy_reg`.
 | `orb_etx_tail` | `adv_copies` | 4 | 4 | 135, 135, 1,225, and the `adv` port |
 | `orb_irx_input` | `adv_copies` | 2 | 2 | 1,680, 827 |
 | `orb_irx_parser` | `adv_copies` | 5 | 5 | 1,634, 1,634, 2,352, 822, 875 |
+| `orb_ghash` | `adv_copies` and `adv_copy` of the unit, its alignment, multipliers and delay lines | 48 | 48 | 1 to 636 |
 
 Before the move, the small core's netlist held all 227 copies of the GCM
 core, and the large framer held nine middle-advance copies each in the scan
