@@ -9,7 +9,8 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 #                 the waiver covers the shared include file, which holds no module
 #   UNUSEDPARAM   build parameters are passed to every unit of both builds and
 #                 some units use only a subset of them
-VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
+#   dv/lint/waivers.vlt  the reset port of an orb_regfile built without reset
+VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM dv/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants mutants-draw regs-header synth pnr coverage clean
 

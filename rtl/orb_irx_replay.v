@@ -63,9 +63,11 @@ module orb_irx_replay #(
   localparam JUDGE_W = `ORB_OUTCOME_W + 1;
   localparam SA_W = `ORB_SA_W;
 
-  // Lowest and next PN per receive SA
-  reg [            63:0] low_mem             [0:NUM_RXSA-1];
-  reg [            63:0] next_mem            [0:NUM_RXSA-1];
+  // Table ports. The lowestPN table is read by the lanes, the pre-check and
+  // the register read, the nextPN table by the lanes and the register read.
+  localparam LOW_RD = 2 * MAX_SOF + 1;
+  localparam NEXT_RD = MAX_SOF + 1;
+  localparam TABLE_WR = MAX_SOF + 1;
 
   // Parked token for the SA of the frame open at the evaluate stage
   reg                    park_valid_reg;
@@ -156,6 +158,78 @@ module orb_irx_replay #(
   reg [MAX_SOF*MAX_SOF-1:0] eval_fwd_lane;
   reg [MAX_SOF-1:0] eval_fwd_tok;
 
+  // Read and write addresses of both tables
+  wire [MAX_SOF*IDX_W-1:0] lane_idx;
+  wire [MAX_SOF*IDX_W-1:0] pre_idx;
+  wire [TABLE_WR-1:0] low_wr_en;
+  wire [TABLE_WR-1:0] next_wr_en;
+  wire [TABLE_WR*IDX_W-1:0] wr_idx;
+  wire [TABLE_WR*64-1:0] low_wr_data;
+  wire [TABLE_WR*64-1:0] next_wr_data;
+
+  // The token takes write port 0 and lane k port k+1. The highest port wins,
+  // so a lane of the same SA overwrites the token, and a later lane an earlier
+  // one.
+  assign low_wr_en[0] = adv && wb_tok_reg;
+  assign next_wr_en[0] = adv && wb_tok_reg && wb_tok_set_next_reg;
+  assign wr_idx[0+:IDX_W] = wb_tok_sa_reg[IDX_W-1:0];
+  assign low_wr_data[0+:64] = wb_tok_pn_reg;
+  assign next_wr_data[0+:64] = wb_tok_pn_reg;
+
+  genvar port;
+  generate
+    for (port = 0; port < MAX_SOF; port = port + 1) begin : g_port
+      assign lane_idx[port*IDX_W+:IDX_W] = lane_sa[port*SA_W+:IDX_W];
+      assign pre_idx[port*IDX_W+:IDX_W] = pre_sa[port*SA_W+:IDX_W];
+      assign low_wr_en[port+1] = adv && wb_write_reg[port];
+      assign next_wr_en[port+1] = adv && wb_write_reg[port];
+      assign wr_idx[(port+1)*IDX_W+:IDX_W] = wb_sa_reg[port*SA_W+:IDX_W];
+      assign low_wr_data[(port+1)*64+:64] = wb_state_reg[port*128+64+:64];
+      assign next_wr_data[(port+1)*64+:64] = wb_state_reg[port*128+:64];
+    end
+  endgenerate
+
+  // Lowest and next PN per receive SA. The tables have no reset, because the
+  // SA_VALID token of an install loads both before the SA is used.
+  wire [MAX_SOF*64-1:0] lane_low_rd;
+  wire [MAX_SOF*64-1:0] lane_next_rd;
+  wire [63:0] reg_low_rd;
+  wire [63:0] reg_next_rd;
+
+  orb_regfile #(
+      .DEPTH   (NUM_RXSA),
+      .WIDTH   (64),
+      .ADDR_W  (IDX_W),
+      .RD_PORTS(LOW_RD),
+      .WR_PORTS(TABLE_WR),
+      .RESET   (0)
+  ) u_low_table (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr({sa_rd_addr[IDX_W-1:0], pre_idx, lane_idx}),
+      .rd_data({reg_low_rd, pre_low, lane_low_rd}),
+      .wr_en  (low_wr_en),
+      .wr_addr(wr_idx),
+      .wr_data(low_wr_data)
+  );
+
+  orb_regfile #(
+      .DEPTH   (NUM_RXSA),
+      .WIDTH   (64),
+      .ADDR_W  (IDX_W),
+      .RD_PORTS(NEXT_RD),
+      .WR_PORTS(TABLE_WR),
+      .RESET   (0)
+  ) u_next_table (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_addr({sa_rd_addr[IDX_W-1:0], lane_idx}),
+      .rd_data({reg_next_rd, lane_next_rd}),
+      .wr_en  (next_wr_en),
+      .wr_addr(wr_idx),
+      .wr_data(next_wr_data)
+  );
+
   // Read stage: table read with the write-back bypassed, and the frame terms
   // that do not depend on the state
   reg [MAX_SOF*128-1:0] read_state;
@@ -171,7 +245,7 @@ module orb_irx_replay #(
     for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin
       read_sa = lane_sa[lane*SA_W+:SA_W];
       read_pn = lane_pn[lane*64+:64];
-      read_state[lane*128+:128] = {low_mem[read_sa[IDX_W-1:0]], next_mem[read_sa[IDX_W-1:0]]};
+      read_state[lane*128+:128] = {lane_low_rd[lane*64+:64], lane_next_rd[lane*64+:64]};
       if (wb_tok_reg && (wb_tok_sa_reg == read_sa)) begin
         read_state[lane*128+64+:64] = wb_tok_pn_reg;
         if (wb_tok_set_next_reg) read_state[lane*128+:64] = wb_tok_pn_reg;
@@ -434,23 +508,6 @@ module orb_irx_replay #(
     end
   end
 
-  // Write the table, later lanes over earlier ones and over the token
-  integer write_lane;
-  always @(posedge clk) begin
-    if (adv) begin
-      if (wb_tok_reg) begin
-        low_mem[wb_tok_sa_reg[IDX_W-1:0]] <= wb_tok_pn_reg;
-        if (wb_tok_set_next_reg) next_mem[wb_tok_sa_reg[IDX_W-1:0]] <= wb_tok_pn_reg;
-      end
-      for (write_lane = 0; write_lane < MAX_SOF; write_lane = write_lane + 1) begin
-        if (wb_write_reg[write_lane]) begin
-          low_mem[wb_sa_reg[write_lane*SA_W+:IDX_W]]  <= wb_state_reg[write_lane*128+64+:64];
-          next_mem[wb_sa_reg[write_lane*SA_W+:IDX_W]] <= wb_state_reg[write_lane*128+:64];
-        end
-      end
-    end
-  end
-
   // Park a token for the open frame, release it after that frame's update
   always @(posedge clk) begin
     if (rst) begin
@@ -496,16 +553,14 @@ module orb_irx_replay #(
   genvar read;
   generate
     for (read = 0; read < MAX_SOF; read = read + 1) begin : g_pre
-      wire [IDX_W-1:0] read_idx = pre_sa[read*SA_W+:IDX_W];
-      assign pre_low[read*64+:64] = low_mem[read_idx];
       assign wb_lane_low[read*64+:64] = wb_state_reg[read*128+64+:64];
     end
   endgenerate
 
   // Register read
   always @(posedge clk) begin
-    sa_rd_next_pn   <= next_mem[sa_rd_addr[IDX_W-1:0]];
-    sa_rd_lowest_pn <= low_mem[sa_rd_addr[IDX_W-1:0]];
+    sa_rd_next_pn   <= reg_next_rd;
+    sa_rd_lowest_pn <= reg_low_rd;
   end
 
 endmodule

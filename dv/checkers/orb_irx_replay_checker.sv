@@ -17,8 +17,8 @@ module orb_irx_replay_checker #(
     input logic [  MAX_SOF-1:0] lane_icv_ok,
     input logic [  MAX_SOF-1:0] lane_in_err,
     input logic [  MAX_SOF-1:0] lane_late,
-    input logic [         63:0] low_mem    [NUM_RXSA],
-    input logic [         63:0] next_mem   [NUM_RXSA]
+    input logic [NUM_RXSA*64-1:0] low_table,
+    input logic [NUM_RXSA*64-1:0] next_table
 );
 
   localparam int IDX_W = $clog2(NUM_RXSA);
@@ -42,12 +42,12 @@ module orb_irx_replay_checker #(
     bad_decrease <= 1'b0;
     if (primed) begin
       for (int s = 0; s < NUM_RXSA; s++) begin
-        if (low_mem[s] !== low_prev[s] || next_mem[s] !== next_prev[s]) begin
+        if (low_table[s*64+:64] !== low_prev[s] || next_table[s*64+:64] !== next_prev[s]) begin
           if (!committed[s] && !updated[s]) begin
             bad_move <= 1'b1;
             bad_sa   <= s;
           end
-          if (!committed[s] && updated[s] && (low_mem[s] < low_prev[s] || next_mem[s] < next_prev[s])) begin
+          if (!committed[s] && updated[s] && (low_table[s*64+:64] < low_prev[s] || next_table[s*64+:64] < next_prev[s])) begin
             bad_decrease <= 1'b1;
             bad_sa <= s;
           end
@@ -55,8 +55,8 @@ module orb_irx_replay_checker #(
       end
     end
     for (int s = 0; s < NUM_RXSA; s++) begin
-      low_prev[s]  <= low_mem[s];
-      next_prev[s] <= next_mem[s];
+      low_prev[s]  <= low_table[s*64+:64];
+      next_prev[s] <= next_table[s*64+:64];
       committed[s] <= 1'b0;
       updated[s]   <= 1'b0;
     end
@@ -108,6 +108,6 @@ bind orb_irx_replay orb_irx_replay_checker #(
     .lane_icv_ok(eval_icv_ok),
     .lane_in_err(eval_in_err),
     .lane_late  (eval_late),
-    .low_mem    (low_mem),
-    .next_mem   (next_mem)
+    .low_table  (u_low_table.entry_reg),
+    .next_table (u_next_table.entry_reg)
 );

@@ -21,8 +21,8 @@ module orb_irx_replay_update_sva #(
     input logic [MAX_SOF*`ORB_SA_W-1:0] lane_sa,
     input logic                         park_valid,
     input logic [        `ORB_SA_W-1:0] park_sa,
-    input logic [                 63:0] low_mem    [NUM_RXSA],
-    input logic [                 63:0] next_mem   [NUM_RXSA]
+    input logic [NUM_RXSA*64-1:0] low_table,
+    input logic [NUM_RXSA*64-1:0] next_table
 );
 
   // Events of a beat per SA at the ports: a good frame or a commit token
@@ -89,15 +89,15 @@ module orb_irx_replay_update_sva #(
     good_prev <= good_write;
     commit_prev <= commit_write;
     for (int s = 0; s < NUM_RXSA; s++) begin
-      low_prev[s]  <= low_mem[s];
-      next_prev[s] <= next_mem[s];
+      low_prev[s]  <= low_table[s*64+:64];
+      next_prev[s] <= next_table[s*64+:64];
     end
   end
 
   always_comb begin
     for (int s = 0; s < NUM_RXSA; s++) begin
-      moved[s] = low_mem[s] != low_prev[s] || next_mem[s] != next_prev[s];
-      fell[s]  = low_mem[s] < low_prev[s] || next_mem[s] < next_prev[s];
+      moved[s] = low_table[s*64+:64] != low_prev[s] || next_table[s*64+:64] != next_prev[s];
+      fell[s]  = low_table[s*64+:64] < low_prev[s] || next_table[s*64+:64] < next_prev[s];
     end
   end
 
@@ -131,6 +131,6 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .lane_sa    (lane_sa),
     .park_valid (park_valid_reg),
     .park_sa    (park_sa_reg),
-    .low_mem    (low_mem),
-    .next_mem   (next_mem)
+    .low_table  (u_low_table.entry_reg),
+    .next_table (u_next_table.entry_reg)
 );

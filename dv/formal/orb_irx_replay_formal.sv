@@ -231,8 +231,8 @@ module orb_irx_replay_formal #(
   // is within the table, the frame closing at the evaluate stage is the open
   // one, and the state a lane of the watched SA starts from is the table row
   // with the pending write-back applied.
-  wire [63:0] table_low = dut.low_mem[watch[IDX_W-1:0]];
-  wire [63:0] table_next = dut.next_mem[watch[IDX_W-1:0]];
+  wire [63:0] table_low = dut.u_low_table.entry_reg[watch[IDX_W-1:0]*64+:64];
+  wire [63:0] table_next = dut.u_next_table.entry_reg[watch[IDX_W-1:0]*64+:64];
   reg [63:0] after_low;
   reg [63:0] after_next;
   reg stage_ok;

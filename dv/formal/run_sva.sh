@@ -38,7 +38,7 @@ run install_large -C "$ROOT/dv/unit/install" run BUILD_NAME=large SEED=large_bac
 # Replay update checker in irx_validator_mixed_l
 run irx_validator_mixed_l -C "$ROOT/dv/unit/irx_validator" run BUILD=large SCEN=mixed SEED=mixed_traffic FRAMES=3000 \
   OBJ="$OUT/irx_validator_mixed_l" \
-  SOURCES="$(sed -n "s|^rtl/|$ROOT/rtl/|p" "$ROOT/rtl/irx.f" | grep -v 'orb_irx\.v$' | tr '\n' ' ') $ROOT/dv/checkers/orb_irx_validator_checker.sv $ROOT/dv/checkers/orb_irx_replay_checker.sv $ROOT/dv/checkers/orb_irx_replay_update_sva.sv $ROOT/dv/unit/irx_validator/tb_irx_validator.sv"
+  SOURCES="$(cat "$ROOT/rtl/common.f" "$ROOT/rtl/irx.f" | sed -n "s|^rtl/|$ROOT/rtl/|p" | grep -v 'orb_irx\.v$' | tr '\n' ' ') $ROOT/dv/checkers/orb_irx_validator_checker.sv $ROOT/dv/checkers/orb_irx_replay_checker.sv $ROOT/dv/checkers/orb_irx_replay_update_sva.sv $ROOT/dv/unit/irx_validator/tb_irx_validator.sv"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -17,7 +17,7 @@ endif
 # Lists that run in parallel build in their own folders
 OBJ_DIR ?= irx
 OBJ     := $(ROOT)/build/$(OBJ_DIR)/irx_top_$(BUILD)
-RTL     := $(shell cat $(ROOT)/rtl/irx_front.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/irx.f | sed 's|^rtl/|$(ROOT)/rtl/|')
+RTL     := $(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/irx_front.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/irx.f | sed 's|^rtl/|$(ROOT)/rtl/|')
 SOURCES := $(RTL) \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_checker.sv \

@@ -13,7 +13,7 @@ PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_RXSA=512
 endif
 
 OBJ     := $(ROOT)/build/irx/irx_validator_$(BUILD)_$(GCM_LAT)
-SOURCES := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/irx.f | grep -v 'orb_irx\.v$$') \
+SOURCES := $(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/irx.f | sed -n 's|^rtl/|$(ROOT)/rtl/|p' | grep -v 'orb_irx\.v$$') \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_update_sva.sv \

@@ -102,7 +102,7 @@ stall of any length holds a stale read and no depth of induction closes.
 |---|---|
 | `tx_sa_*` | `next_pn_reg`, `in_use_reg`, `exhausted_reg`, `policy_reg`, `pol_tok_reg`, `rd_valid_reg`, `rd_tok_reg`, `rd_secy_reg`, `rd_pol_reg`, `al_valid_reg`, `al_tok_reg`, `al_secy_reg`, `al_pol_reg`, `al_sa`, `al_pn_reg`, `al_in_use_reg`, `al_exhausted_reg`, and the forwarding registers `fw_alloc_reg`, `fw_sa_reg`, `fw_pn_reg`, `fw_exhausted_reg`, `fw_tok_reg`, `fw_tok_setpn_reg`, `fw_tok_sa_reg`, `fw_tok_pn_reg` |
 | `key_store_*` | `gen_dir[*].count_reg`, `sel_valid_reg`, `sel_sa_reg`, `ret_valid_reg`, `ret_sa_reg`, `wr_en_dir`, `wr_addr_dir`, and the engine's `state_reg`, `slot_reg`, `op_reg`, `calc_done_reg` |
-| `irx_replay_*` | `low_mem`, `next_mem`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
+| `irx_replay_*` | `u_low_table.entry_reg`, `u_next_table.entry_reg`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
 
 When a unit is rewritten, these names are the part of a harness that you
 update. The rules themselves use only ports.
