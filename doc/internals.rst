@@ -413,8 +413,24 @@ travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
 Ingress replay stages
 ---------------------
 
-The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in flops
-and checks replay twice. The pre-check, before the GCM core, recovers the
+The validator is split into the following units, in pipeline order. The GCM
+core sits between the pre-check and the segment walk.
+
+==================== ==========================================================
+Unit                 Work
+==================== ==========================================================
+``orb_irx_precheck`` Token queue, replay pre-check and XPN recovery
+``orb_irx_walk``     Tag compare, segment walk and the per-lane fields of the
+                     final stage
+``orb_irx_replay``   Replay read, evaluate and write-back stages
+``orb_irx_verdict``  Outcome of each frame, records, slot retirement and the
+                     marking of segments for the strip stage
+``orb_irx_strip``    SecTAG and ICV strip
+``orb_irx_outbuf``   Output skid buffer and ``adv``
+==================== ==========================================================
+
+The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in two
+``orb_regfile`` instances and checks replay twice. The pre-check, before the GCM core, recovers the
 XPN upper half and marks a frame late against its view of ``lowestPN``.
 After the core, the frames that end in a beat (one per lane, at most
 ``MAX_SOF``) pass three stages.
