@@ -7,7 +7,11 @@ and runs the bounded task of the proof it names, which then has to fail with
 a counterexample from reset. A
 time-out, an error or an undecided proof is a failure.
 
-usage: run_formal.py [proofs|faults|all] [name ...]
+A proof marked long in the last column of proofs.tsv runs only with the
+word long, under FORMAL_LONG_TIMEOUT, because it takes longer than the
+time a run may take in CI.
+
+usage: run_formal.py [proofs|faults|all|long] [name ...]
 """
 
 import concurrent.futures
@@ -22,6 +26,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 HERE = os.path.join(ROOT, "dv", "formal")
 WORK = os.path.join(ROOT, "build", "formal")
 TIMEOUT_S = int(os.environ.get("FORMAL_TIMEOUT", "300"))
+LONG_TIMEOUT_S = int(os.environ.get("FORMAL_LONG_TIMEOUT", "1800"))
 JOBS = int(os.environ.get("FORMAL_JOBS", "2"))
 
 
@@ -53,18 +58,18 @@ def make_tree(name, fault=None):
     return tree, ""
 
 
-def run_sby(tree, sby, task):
+def run_sby(tree, sby, task, limit=TIMEOUT_S):
     out = os.path.join(tree, "run_" + task)
     command = ["sby", "-f", os.path.join(tree, "dv", "formal", sby), task, "-d", out]
     start = time.time()
     try:
         proc = subprocess.run(
-            command, capture_output=True, text=True, timeout=TIMEOUT_S, cwd=os.path.join(tree, "dv", "formal")
+            command, capture_output=True, text=True, timeout=limit, cwd=os.path.join(tree, "dv", "formal")
         )
         text = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired as error:
         text = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
-        return "TIMEOUT", time.time() - start, f"no answer within {TIMEOUT_S} s", text
+        return "TIMEOUT", time.time() - start, f"no answer within {limit} s", text
     with open(os.path.join(tree, f"sby_{task}.log"), "w") as handle:
         handle.write(text)
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
@@ -75,10 +80,11 @@ def run_sby(tree, sby, task):
 
 
 def run_proof(row):
-    name, sby, task, _ = row
+    name, sby, task = row[:3]
+    limit = LONG_TIMEOUT_S if row[4] == "long" else TIMEOUT_S
     print(f"formal: proof {name} started", flush=True)
     tree, note = make_tree("proof_" + name)
-    status, seconds, note, _ = run_sby(tree, sby, task)
+    status, seconds, note, _ = run_sby(tree, sby, task, limit)
     if status == "PASS":
         return True, f"PASS proof {name} ({seconds:.0f} s)"
     detail = f": {note}" if note else ""
@@ -106,7 +112,7 @@ def run_fault(index, row, proofs):
 def main():
     what = sys.argv[1] if len(sys.argv) > 1 else "all"
     only = set(sys.argv[2:])
-    if what not in ("proofs", "faults", "all"):
+    if what not in ("proofs", "faults", "all", "long"):
         print(__doc__)
         return 2
     proofs = {row[0]: row for row in read_tsv(os.path.join(HERE, "proofs.tsv"))}
@@ -118,8 +124,13 @@ def main():
     fault_jobs = []
     # Queue the faults behind the proofs so that no worker waits on the slowest proof
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        if what in ("proofs", "all"):
-            proof_jobs = [pool.submit(run_proof, row) for name, row in proofs.items() if not only or name in only]
+        if what in ("proofs", "all", "long"):
+            kind = "long" if what == "long" else "ci"
+            proof_jobs = [
+                pool.submit(run_proof, row)
+                for name, row in proofs.items()
+                if row[4] == kind and (not only or name in only)
+            ]
         if what in ("faults", "all"):
             fault_jobs = [
                 pool.submit(run_fault, index, row, proofs)

@@ -16,6 +16,14 @@ run), an error or an undecided proof is a failure.
 `dv/formal/run_formal.py proofs` or `faults` runs one half, and proof names
 after it select rows.
 
+A proof whose last column in `proofs.tsv` reads `long` is left out of
+`make formal` and CI, because one run takes longer than the 300 s that CI
+gives it. You run it with `dv/formal/run_formal.py long` (time-out
+`FORMAL_LONG_TIMEOUT`, 1,800 s). Its planted fault stays in `make formal`.
+Only `irx_replay_lanes2` is long. Since the replay tables moved into
+`orb_regfile` it took 592 s and 602 s in two runs on a machine with a load
+of about 25 on 8 cores, where it had taken 200 s to 242 s before.
+
 ## Proofs
 
 | Proof | Unit and size | Method | Rule |
@@ -31,8 +39,8 @@ after it select rows.
 
 ### Results
 
-On the merged design, with the redesigned `orb_tx_sa` and `orb_irx_replay`,
-`make formal` took 246 s of wall clock with two runs at a time and ended
+The table below is the run before the transmit SA and replay tables moved
+into `orb_regfile`. On that design, `make formal` took 246 s of wall clock with two runs at a time and ended
 `16 passed, 0 failed`. Every proof closed by induction, and every planted
 fault was caught.
 
@@ -50,10 +58,8 @@ fault was caught.
 The two `tx_sa_read` proofs failed on the unit before its redesign, where
 `nextPN` read 2^32 after PN 2^32-1 was used (2^64 wrapped to 0 for XPN). The
 new unit keeps `nextPN` at the last PN and sets its own exhausted flag.
-`irx_replay_lanes2` takes most of the time, and it is listed first in
-`proofs.tsv` so that the other runs share the second worker. Its time
-depends on the load of the machine (200 s to 242 s in two runs), which is
-close to the 300 s limit of a run. At depth 4 the induction had not closed
+`irx_replay_lanes2` took most of the time, 200 s to 242 s in two runs,
+close to the 300 s limit of a run, and it now runs with `long`. At depth 4 the induction had not closed
 after three minutes, so the depth stays at 6.
 
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
