@@ -66,8 +66,9 @@ regs-header:
 coverage:
 	@scripts/run_coverage.sh
 
+# Both build tops, bottom-up, timed whole
 synth:
-	@scripts/run_synth.sh
+	@scripts/synth_top.sh small large
 
 pnr:
 	@scripts/run_pnr.sh
