@@ -133,6 +133,7 @@ time_top() {
   for value in "$setup" "$hold" "$levels" "$start" "$end" "$cells"; do
     [ -n "$value" ] || { fail "unparsed figure in $report or $work/stat_$label.txt"; return 1; }
   done
+  [ "$cells" -gt 0 ] || { fail "no cells counted in $work/stat_$label.txt"; return 1; }
   echo "$label $design: $cells cells, $flops flip-flops, $macros macros, setup $setup ps ($levels levels, $start to $end), hold $hold ps, OpenSTA $(usage "$work/time_sta_$label.txt")" >"$work/result_$label.txt"
   log "$(cat "$work/result_$label.txt")"
 }

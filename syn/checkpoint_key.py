@@ -5,7 +5,8 @@ import re
 import sys
 
 # Auto-generated names carry a design-wide counter, so renumber them in order
-# of appearance, and drop source locations and the counter itself.
+# of appearance, and drop source locations, the directories of the sources
+# named in auto-generated names, and the counter itself.
 numbers = {}
 
 
@@ -17,4 +18,5 @@ with open(sys.argv[1]) as checkpoint:
     for line in checkpoint:
         if line.startswith("autoidx") or "attribute \\src" in line:
             continue
+        line = re.sub(r"/[^\s$:]*/([\w.]+\.s?vh?:)", r"\1", line)
         sys.stdout.write(re.sub(r"\$\d+(?!\d)", renumber, line))

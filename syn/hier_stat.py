@@ -7,14 +7,15 @@ from functools import lru_cache
 
 top, stat_files = sys.argv[1], sys.argv[2:]
 
-# Read the local counts of each module, kept modules below it included
+# Read the local counts of each module, kept modules below it included. A
+# module of kept modules only has no area column.
 local, area = {}, {}
 for path in stat_files:
     module = None
     with open(path) as stat:
         for line in stat:
             header = re.match(r"=== \\?(\S+) ===", line)
-            count = re.match(r"\s+(\d+)\s+\S+\s+(\S+)$", line)
+            count = re.match(r"\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
             chip = re.match(r"\s*Chip area for module '\\?(\S+)': (\S+)", line)
             if header:
                 module = header.group(1)
