@@ -25,7 +25,7 @@ You synthesize a block with
     scripts/run_synth.sh [BLOCK] [large|small]
 
 The default is `orb_gcm_core` of the large build. `make synth` runs the
-default. The script passes each build parameter that the block declares
+build tops instead (see [Build tops](#build-tops)). The script passes each build parameter that the block declares
 (`NUM_SEG`, `MAX_SOF`, `NUM_SECY`, `NUM_RXSC`, `NUM_RULE` and `ENCRYPT=1`) as a
 top-level parameter, so no wrapper is needed.
 
@@ -82,6 +82,160 @@ reached from it through logic within one cycle.
 Note that `rst` is left out of this timing only. The reset net has no buffer
 tree before placement, so its delay there means nothing. The layout run times
 it after repair.
+
+## Build tops
+
+`make synth` synthesizes both build tops, `orb_macsec_100g` and
+`orb_macsec_400g`, bottom-up, and times each stitched netlist whole at the
+slow corner. You run one build or both with
+
+    scripts/synth_top.sh [small] [large]
+
+A flat run of a build top does not finish, so each kept module is mapped on
+its own, once per parameter set, and the netlists are stitched under the top.
+
+The sources are read by the Yosys native Verilog reader. It derives one module
+per distinct parameter set, so the eight data pipes of the large AES farm are
+one module, and so are the lanes of both GCM cores and the farm that the two
+GCM cores share. The slang front end elaborates every instance as a module of
+its own, which would map the same logic up to eight times. `make elab` still
+uses slang, and `syn/reader_check.py` checks that both readers give the same
+design (see below).
+
+The run has four steps:
+
+1. Elaboration. The flow's canonicalize step reads the RTL with the native
+   reader, with `ORB_FAKERAM` defined and all four RAM macros listed, so the
+   key store maps to `fakeram7_64x256` and `fakeram7_256x256` and the
+   statistics block to `fakeregfile_64x64` and `fakeregfile_128x64`.
+   `syn/split.tcl` runs inside that step and renames each derived kept module
+   after its base name and a hash of its parameters (`orb_aes_data_pipe_e2bbc7a5`).
+   `syn/split.py` then writes one checkpoint per kept module, holding the
+   module, every module below it that is not kept, and the kept modules
+   directly below it as black boxes.
+2. Mapping. Each checkpoint goes through the flow's own synthesis script
+   (`make do-yosys`, `$FLOW_HOME/scripts/synth.tcl`) with `syn/config.mk`,
+   so the ABC script, liberty files, dont-use list and the 2,500 ps ABC clock
+   are those of a block run. Two modules are mapped at a time, largest first,
+   each with its own time limit. A run that infers a latch or a logic loop
+   fails.
+3. Stitching. The module netlists are concatenated into
+   `build/syn/top_<build>/netlist.v`. Cells, flip-flops and macros are added
+   up from each module's statistics, once per instance (`syn/hier_stat.py`).
+4. Timing. OpenSTA links the stitched netlist and runs `syn/timing.tcl`
+   with `syn/constraint.sdc` at WC, with an ideal clock and reset left out of
+   timing, as for a block. Paths between units are timed like any other. The
+   large AES farm and both GCM cores of each build are then timed as their own
+   tops from the same netlist, their ports taking the input and output delays
+   of the SDC.
+
+The kept modules are listed at the top of `scripts/synth_top.sh`. Every other
+module is flattened into the kept module above it. Note that constants and
+unused outputs do not cross a kept module's boundary, so a bottom-up netlist
+can hold slightly more cells than a flat run of the same unit.
+
+A mapped module is stored in `build/syn/parts/` under a hash of its
+checkpoint and of the flow setup (`syn/config.mk`, the flow's `synth.tcl` and
+the platform configuration). The hash leaves out source locations and
+renumbers Yosys's automatic names (`syn/checkpoint_key.py`), because both
+depend on the rest of the design. A module whose elaborated RTL has not
+changed is therefore not mapped again, and modules that both builds share
+are mapped once. The run prints the stored wall time and memory of such a
+module.
+
+| Variable | Meaning | Default |
+|---|---|---|
+| `ORB_SYNTH_JOBS` | Modules mapped at a time | 2 |
+| `ORB_PART_TIME_LIMIT` | Wall-clock limit of one module, in seconds | 3,600 |
+| `ORB_STA_TIME_LIMIT` | Wall-clock limit of one OpenSTA run, in seconds | 3,600 |
+| `ORB_STA_MEMORY_WAIT` | Longest wait for free memory before an OpenSTA run, in seconds | 1,800 |
+| `ORB_MIN_FREE_GB` | Free memory needed before each Yosys start, in GB | 5 |
+| `ORB_KEEP_MODULES` | Modules mapped on their own | the list in the script |
+| `ORB_SKIP_MODULES` | Kept modules left unmapped, for a trial run (the top is then not timed) | none |
+| `ORB_SYNTH_FRESH` | 1 maps every module again | 0 |
+
+Before each OpenSTA run the script waits until the memory it expects is free
+(3.2 kB per cell, measured on the small AES farm). The run fails when a
+module does not map, when a report section or figure is missing, and when a
+top misses 2,500 ps. It ends with one line per top and unit timed and a
+summary.
+
+### Results
+
+Each row was timed at WC from a stitched netlist with `syn/timing.tcl`. The
+levels count every cell between launch and capture, a macro included. The
+OpenSTA column gives the wall time and peak memory of the timing run on a
+shared machine.
+
+| Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst hold slack (ps) | OpenSTA |
+|---|---|---|---|---|---|---|---|---|
+| `orb_macsec_100g` | small | 1,873,345 | 219,605 | 111 | +766.6 | 23 | +32.6 | 3:49, 5.0 GB |
+| `orb_aes_farm` | small | 306,497 | 26,157 | 0 | +1,446.8 | 20 | +32.6 | 0:57, 0.9 GB |
+| `orb_gcm_core`, egress | small | 559,707 | 49,981 | 0 | +1,446.8 | 20 | +32.6 | 1:33, 1.5 GB |
+| `orb_gcm_core`, ingress | small | 629,042 | 62,924 | 0 | +1,446.8 | 20 | +32.6 | 1:43, 1.7 GB |
+| `orb_aes_farm` | large | 1,034,250 | 62,612 | 0 | +1,403.9 | 12 | +32.6 | 1:59, 2.8 GB |
+| `orb_gcm_core`, egress | large | 1,793,570 | 139,274 | 0 | +1,007.6 | 19 | +32.6 | 4:09, 4.8 GB |
+| `orb_gcm_core`, ingress | large | 1,932,903 | 165,289 | 0 | not timed | | | stopped by the out-of-memory killer at 4.1 GB |
+| `orb_macsec_400g` | large | not timed | | | | | | |
+
+The worst path of the small top runs inside the statistics block, from the
+read data of a `fakeregfile_128x64` macro of an ingress bank
+(`u_macsec/u_stats/u_irx.gen_mem[2].gen_bank[0].u_bank`) through the counter
+update to `update_word_reg[250]` of the same bank. No path between units is
+worse. The worst path of the small AES farm and of both small GCM cores runs
+from the round-12 mix register of a data pipe through the round-13 S-boxes
+to the round-13 state register (`gen_lane[0].data_pipe`).
+
+The large farm and GCM cores were timed from a netlist of their own modules,
+stitched by hand from the stored module netlists of the large build. The
+worst path of the large farm runs from `s0_sop_reg[1]` to the output
+`key_rd_en[1]` (596.1 ps before the 500 ps output delay). The worst path of
+the large egress GCM core crosses units. It starts at
+`u_ks_side_delay.g_stage[32].pipe_reg[238]` of the core, runs through the
+H-power address logic of `u_ghash/u_align` (17 of its 19 cells) and ends at
+the output `hpw_rd_addr[0]`.
+
+The large ingress GCM core was ended by the out-of-memory killer when other
+layout runs took the machine's memory, and the large build top has not been
+timed. All its modules are mapped except those of the split validator, and
+its timing run is expected to need about 13 GB (2.8 kB per cell measured on
+the small top).
+
+### Reader check
+
+You compare the two readers on one unit with
+
+    syn/reader_check.py UNIT FILE... [--param NAME=VALUE ...] [--cycles N]
+
+The script reads the unit with slang and with the native reader, builds a
+miter of the two in Yosys, and simulates it in Icarus with every input at
+random and reset held for the first 8 cycles. It fails on any cycle where
+the outputs differ. A copy of `orb_irx_strip` with one comparison changed
+(`count > 1` to `count > 0`) gave 1,917 mismatches in 3,000 cycles, so the
+check does see a difference in the read design. The following units passed
+at small-build parameters with no mismatch:
+
+| Unit | Parameters | Cycles |
+|---|---|---|
+| `orb_irx_strip` | `NUM_SEG=2` | 3,000 |
+| `orb_etx_expand` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
+| `orb_etx_scan` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
+| `orb_irx_input` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
+| `orb_irx_parser` with its SC CAM | `NUM_SEG=2 MAX_SOF=1 NUM_SECY=16 NUM_RXSC=32` | 2,000 |
+| `orb_tx_sa` with its register files | `NUM_SEG=2 MAX_SOF=1 NUM_SECY=16` | 2,000 |
+| `orb_ghash_align` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
+
+The check of `orb_aes_data_pipe` (`NUM_KEY=2 SELECT_W=1`) did not finish in
+1,800 s on a shared machine.
+
+The bottom-up netlists also agree with the slang block runs above. The small
+`orb_irx_strip` maps to 4,932 cells and 869 flip-flops (4,934 and 869 in the
+unit table), and the small `orb_etx_classifier`, `orb_irx_precheck` and
+`orb_key_store` with its two install engines keep exactly the flip-flop
+counts of their rows (6,223, 6,050 and 7,164) with cell counts within 2 %.
+The large `orb_irx_strip` keeps its 3,443 flip-flops but maps to 21,918
+cells against 16,704 in its row, so cell counts of the two readers can
+differ by more than the boundary effect.
 
 ## Layout
 
