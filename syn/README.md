@@ -137,8 +137,9 @@ can hold slightly more cells than a flat run of the same unit.
 A mapped module is stored in `build/syn/parts/` under a hash of its
 checkpoint and of the flow setup (`syn/config.mk`, the flow's `synth.tcl` and
 the platform configuration). The hash leaves out source locations and
-renumbers Yosys's automatic names (`syn/checkpoint_key.py`), because both
-depend on the rest of the design. A module whose elaborated RTL has not
+the counters in Yosys's automatic names, and sorts the lines, because the
+counters and the line order depend on the rest of the design
+(`syn/checkpoint_key.py`). A module whose elaborated RTL has not
 changed is therefore not mapped again, and modules that both builds share
 are mapped once. The run prints the stored wall time and memory of such a
 module.
