@@ -1,104 +1,216 @@
 #!/usr/bin/env bash
-# Block layout and routed checks
-set -euo pipefail
+# Block layouts and routed checks
+#
+# Usage: scripts/run_pnr.sh [NAME ...]
+#        scripts/run_pnr.sh MODULE large|small
+#
+# With no argument every block of syn/blocks.tsv is laid out in turn. A NAME
+# picks rows of the list, and a MODULE and build lay out a module that the
+# list does not hold, with its build parameters and nothing else.
+set -uo pipefail
 
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+LIST="${ORB_BLOCKS:-$ROOT/syn/blocks.tsv}"
 STDCELL_MODELS="$FLOW_HOME/platforms/asap7/verilog/stdcell"
-LARGE_UNITS="orb_etx orb_irx orb_key_store orb_stats orb_regs"
+TIME_LIMIT="${ORB_PNR_TIME_LIMIT:-7200}"
+MIN_FREE_GB="${ORB_PNR_MIN_FREE_GB:-5}"
+export NUM_CORES="${NUM_CORES:-4}"
 
-fail() {
-  echo "run_pnr: FAIL: $*" >&2
-  exit 1
+for tool in iverilog vvp python3 yosys verilator; do
+  command -v "$tool" >/dev/null || { echo "run_pnr: FAIL: $tool is not on PATH" >&2; exit 1; }
+done
+[ -f "$LIST" ] || { echo "run_pnr: FAIL: no block list $LIST" >&2; exit 1; }
+
+# Read the block list (name, module, build, file lists, parameters, RAM
+# macros, cut, flow settings, reset check, netlist test)
+declare -A ROW
+NAMES=()
+while IFS=$'\t' read -r name rest; do
+  case "$name" in "" | "#"*) continue ;; esac
+  fields=$(awk -F'\t' '{print NF}' <<<"$name"$'\t'"$rest")
+  if [ "$fields" -ne 10 ]; then
+    echo "run_pnr: FAIL: $LIST row $name has $fields fields, not 10" >&2
+    exit 1
+  fi
+  [ -z "${ROW[$name]:-}" ] || { echo "run_pnr: FAIL: $LIST holds $name twice" >&2; exit 1; }
+  ROW[$name]="$rest"
+  NAMES+=("$name")
+done <"$LIST"
+
+value() {
+  [ "$1" = "-" ] && echo "" || echo "$1"
 }
 
-for tool in iverilog vvp python3; do
-  command -v "$tool" >/dev/null || fail "$tool is not on PATH"
+# Wait for memory before a layout
+wait_for_memory() {
+  local available waited=0
+  while true; do
+    available=$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
+    [ "$available" -ge "$MIN_FREE_GB" ] && return 0
+    [ "$waited" -ge 3600 ] && return 1
+    echo "run_pnr: $available GB available, waiting for $MIN_FREE_GB GB"
+    sleep 60
+    waited=$((waited + 60))
+  done
+}
+
+# Lay out one block and check it. Prints its result line last.
+run_block() {
+  local name="$1" module build lists params rams cut settings reset test
+  IFS=$'\t' read -r module build lists params rams cut settings reset test <<<"${ROW[$name]}"
+  local work="$ROOT/build/syn/$name"
+  local results="$work/results/asap7/$name/base"
+  local start rc=0 status="pass" reason="" reset_result="none" test_result="none"
+  start=$(date +%s)
+  mkdir -p "$work"
+  rm -f "$work/figures.json" "$work/result.txt"
+  echo "run_pnr: $name ($module, $build build) at $(date -u +%H:%M:%S)"
+
+  # Apply the flow settings of the row
+  local setting
+  for setting in $(value "$settings"); do
+    case "$setting" in
+      [A-Z]*=*) export "${setting?}" ;;
+      *)
+        result_line "$name" "$build" fail "bad flow setting '$setting'" "$start"
+        return 1
+        ;;
+    esac
+  done
+
+  if [ -z "${ORB_PNR_CHECK_ONLY:-}" ]; then
+    wait_for_memory || { result_line "$name" "$build" fail "no memory" "$start"; return 1; }
+
+    # Synthesize and time before placement
+    FILELISTS="$(value "$lists")" ORB_RAMS="$(value "$rams")" ORB_PARAMS="$(value "$params")" \
+      ORB_CUT="$(value "$cut")" ORB_LABEL="$name" \
+      "$ROOT/scripts/run_synth.sh" "$module" "$build" >"$work/run_synth.log" 2>&1 || rc=$?
+    grep -E "^run_synth: (parameters|cut|[0-9]|.* cells,|FAIL|PASS)|^cut_block" "$work/run_synth.log"
+    if [ "$rc" -eq 2 ]; then
+      echo "run_pnr: $name misses setup before placement, laying it out to see whether repair closes it"
+    elif [ "$rc" -ne 0 ]; then
+      result_line "$name" "$build" fail "synthesis" "$start"
+      return 1
+    fi
+
+    # Place and route
+    # shellcheck source=/dev/null
+    source "$work/flow.env"
+    echo "run_pnr: layout started at $(date -u +%H:%M:%S), time limit $TIME_LIMIT s"
+    rc=0
+    (cd "$work" && timeout --kill-after=60 "$TIME_LIMIT" \
+      make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" finish) \
+      >"$work/flow_pnr.log" 2>&1 || rc=$?
+    if [ "$rc" -ne 0 ]; then
+      tail -n 15 "$work/flow_pnr.log"
+      [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ] && reason="layout time limit" || reason="layout"
+      result_line "$name" "$build" fail "$reason" "$start"
+      return 1
+    fi
+    echo "run_pnr: layout done at $(date -u +%H:%M:%S)"
+  else
+    # shellcheck source=/dev/null
+    source "$work/flow.env" || { result_line "$name" "$build" fail "no layout" "$start"; return 1; }
+  fi
+
+  # Time the routed block at both corners with extracted parasitics
+  (cd "$work" && timeout --kill-after=30 1800 make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$ROOT/syn/config.mk" run RUN_SCRIPT="$ROOT/syn/signoff.tcl" \
+    RUN_LOG_NAME_STEM=signoff) >"$work/signoff.log" 2>&1 ||
+    echo "run_pnr: routed timing of $name stopped, see $work/signoff.log"
+  python3 "$ROOT/syn/check_block.py" "$work" "$name" --json "$work/figures.json" || status="fail"
+  [ "$status" = "pass" ] || reason="routed checks"
+
+  # Leave reset from X in Icarus
+  if [ "$reset" = "yes" ]; then
+    local gate="$work/gate_reset"
+    reset_result="fail"
+    mkdir -p "$gate"
+    if python3 "$ROOT/syn/gate_reset_tb.py" "$results/6_final.v" "$module" "$gate/tb.v" \
+      ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"} &&
+      iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$results/6_final.v" \
+        "$STDCELL_MODELS"/*RVT*.v "$STDCELL_MODELS/empty.v" >"$gate/compile.log" 2>&1 &&
+      timeout 1800 vvp -n "$gate/tb.vvp" >"$gate/run.log" 2>&1; then
+      grep -q "^gate_reset: PASS" "$gate/run.log" && reset_result="pass"
+    fi
+    grep "^gate_reset: [0-9P]" "$gate/run.log" 2>/dev/null
+    [ "$reset_result" = "pass" ] || { status="fail"; reason="${reason:+$reason, }reset from X"; }
+  elif [ "$reset" != "no" ]; then
+    status="fail"
+    reason="${reason:+$reason, }reset column '$reset'"
+  fi
+
+  # Run the unit test on the routed netlist
+  if [ "$test" != "-" ]; then
+    test_result="fail"
+    if timeout 3600 "$ROOT/syn/netlist_test.sh" "$work" "$module" "$build" "$test" \
+      >"$work/netlist_test.log" 2>&1; then
+      test_result="pass"
+    fi
+    grep "^netlist_test:" "$work/netlist_test.log"
+    [ "$test_result" = "pass" ] || { status="fail"; reason="${reason:+$reason, }netlist test"; }
+  fi
+
+  RESET_RESULT="$reset_result" TEST_RESULT="$test_result" result_line "$name" "$build" "$status" "$reason" "$start"
+  [ "$status" = "pass" ]
+}
+
+# One line per block, kept in the work area for the summary
+result_line() {
+  local name="$1" build="$2" status="$3" reason="$4" start="$5" line
+  local work="$ROOT/build/syn/$name"
+  line=$(python3 - "$work/figures.json" <<EOF
+import json, sys
+try:
+    f = json.load(open(sys.argv[1]))
+except (OSError, ValueError):
+    f = {}
+def slack(corner, kind):
+    pair = f.get("slack", {}).get(corner)
+    return "-" if not pair else "%+.1f" % pair[kind]
+print(" ".join([
+    "cells %s" % f.get("cells", "-"),
+    "area %s" % ("%.1f" % f["area"] if "area" in f else "-"),
+    "util %s" % ("%.1f%%" % (100 * f["utilization"]) if "utilization" in f else "-"),
+    "drv %s" % f.get("violations", "-"),
+    "unrouted %s" % f.get("unrouted", "-"),
+    "setup %s/%s" % (slack("WC", 0), slack("BC", 0)),
+    "hold %s/%s" % (slack("WC", 1), slack("BC", 1)),
+]))
+EOF
+)
+  line="$name $build ${status^^} $line reset ${RESET_RESULT:-none} test ${TEST_RESULT:-none} time $(($(date +%s) - start)) s${reason:+ ($reason)}"
+  echo "$line" >"$work/result.txt"
+  echo "run_pnr: $line"
+}
+
+# Pick the rows
+selected=()
+if [ $# -eq 2 ] && [ -z "${ROW[$1]:-}" ] && [[ "$2" =~ ^(large|small)$ ]]; then
+  ROW["$1_$2"]="$1"$'\t'"$2"$'\t-\t-\t-\t-\t-\tyes\t-'
+  selected=("$1_$2")
+elif [ $# -gt 0 ]; then
+  for name in "$@"; do
+    [ -n "${ROW[$name]:-}" ] || { echo "run_pnr: FAIL: $name is not in $LIST" >&2; exit 1; }
+    selected+=("$name")
+  done
+else
+  selected=("${NAMES[@]}")
+fi
+
+passed=0
+failed=0
+lines=()
+for name in "${selected[@]}"; do
+  if (run_block "$name"); then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  lines+=("$(cat "$ROOT/build/syn/$name/result.txt" 2>/dev/null || echo "$name FAIL (no result)")")
 done
 
-run_block() {
-  local block="$1" build="$2" rc=0
-  local work="$ROOT/build/syn/${block}_${build}"
-  echo "run_pnr: $block, $build build"
-
-  # Synthesize and time before placement
-  "$ROOT/scripts/run_synth.sh" "$block" "$build" || rc=$?
-  if [ "$rc" -eq 2 ]; then
-    echo "run_pnr: $block misses setup before placement, laying it out to see whether repair closes it"
-  elif [ "$rc" -ne 0 ]; then
-    fail "synthesis of $block failed"
-  fi
-  # shellcheck source=/dev/null
-  source "$work/flow.env"
-  local results="$work/results/asap7/${block}_${build}/base"
-  local logs="$work/logs/asap7/${block}_${build}/base"
-
-  # Place and route
-  echo "run_pnr: layout of $block started at $(date -u +%H:%M:%S)"
-  local start
-  start=$(date +%s)
-  if ! (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" finish) \
-    >"$work/flow_pnr.log" 2>&1; then
-    tail -n 30 "$work/flow_pnr.log" >&2
-    fail "layout of $block failed, see $work/flow_pnr.log"
-  fi
-  echo "run_pnr: layout of $block done in $(($(date +%s) - start)) s"
-
-  # Check the router's own violation count
-  local violations
-  violations=$(grep -ho "Number of violations = [0-9]*" "$logs"/5_*route*.log 2>/dev/null |
-    tail -n 1 | awk '{print $NF}')
-  [ -n "$violations" ] || fail "no detailed routing violation count in $logs"
-  echo "run_pnr: detailed routing violations $violations"
-  [ "$violations" -eq 0 ] || fail "$block has $violations routing violations"
-
-  # Check routing and slack at both corners
-  local signoff="$work/signoff.log"
-  (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" \
-    run RUN_SCRIPT="$ROOT/syn/signoff.tcl" RUN_LOG_NAME_STEM=signoff) >"$signoff" 2>&1 ||
-    fail "routed checks of $block could not run, see $signoff"
-  grep -q "^signoff: done" "$signoff" || fail "routed checks of $block stopped early, see $signoff"
-  local unrouted
-  unrouted=$(awk '/^signoff: unrouted nets/ {print $NF}' "$signoff")
-  [ -n "$unrouted" ] || fail "no unrouted net count in $signoff"
-  echo "run_pnr: unrouted nets $unrouted"
-  [ "$unrouted" -eq 0 ] || fail "$block has $unrouted unrouted nets"
-  local corner line setup hold
-  for corner in WC BC; do
-    line=$(grep "^signoff: corner $corner " "$signoff" || true)
-    [ -n "$line" ] || fail "no slack at corner $corner in $signoff"
-    setup=$(echo "$line" | awk '{print $5}')
-    hold=$(echo "$line" | awk '{print $7}')
-    echo "run_pnr: corner $corner setup slack $setup ps, hold slack $hold ps"
-    if ! awk -v setup="$setup" -v hold="$hold" \
-      'BEGIN {exit !(setup ~ /^-?[0-9.]+$/ && hold ~ /^-?[0-9.]+$/ && setup >= 0 && hold >= 0)}'; then
-      fail "$block has negative or missing slack at corner $corner"
-    fi
-  done
-
-  # Leave reset from X in the routed netlist
-  echo "run_pnr: gate-level reset check of $block"
-  local gate="$work/gate_reset"
-  mkdir -p "$gate"
-  python3 "$ROOT/syn/gate_reset_tb.py" "$results/6_final.v" "$block" "$gate/tb.v" \
-    ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"}
-  if ! iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$results/6_final.v" \
-    "$STDCELL_MODELS"/*RVT*.v "$STDCELL_MODELS/empty.v" >"$gate/compile.log" 2>&1; then
-    tail -n 20 "$gate/compile.log" >&2
-    fail "the routed netlist of $block does not compile in Icarus"
-  fi
-  vvp -n "$gate/tb.vvp" | tee "$gate/run.log"
-  grep -q "^gate_reset: PASS" "$gate/run.log" || fail "$block leaves reset with unknown control outputs"
-
-  echo "run_pnr: $block ($build) routed clean"
-}
-
-# Lay out the small build whole and the large build unit by unit
-if [ $# -gt 0 ]; then
-  run_block "$1" "${2:-small}"
-else
-  run_block orb_macsec_100g small
-  for unit in $LARGE_UNITS; do
-    run_block "$unit" large
-  done
-fi
-echo "run_pnr: PASS"
+echo "run_pnr: summary"
+printf '%s\n' "${lines[@]}"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -53,20 +53,31 @@ for list in $FILELISTS; do
 done
 SOURCES="$(echo "$SOURCES" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' ')"
 
-# Keep the parameters the block declares
+# Keep the parameters the block declares, then apply ORB_PARAMS (NAME=VALUE)
 BLOCK_FILE="$(grep -l "^module $BLOCK\b" $SOURCES | head -1 || true)"
 [ -n "$BLOCK_FILE" ] || fail "no source declares module $BLOCK"
+for setting in ${ORB_PARAMS:-}; do
+  case "$setting" in
+    [A-Z]*=*) ;;
+    *) fail "ORB_PARAMS takes NAME=VALUE, not '$setting'" ;;
+  esac
+  grep -Eq "parameter[^;,=]*\b${setting%%=*}\b" "$BLOCK_FILE" ||
+    fail "$BLOCK declares no parameter ${setting%%=*}"
+done
 TOP_PARAMS=""
 set -- $BUILD_PARAMS
 while [ $# -gt 1 ]; do
-  if grep -Eq "parameter[^;,=]*\b$1\b" "$BLOCK_FILE"; then
+  if grep -Eq "parameter[^;,=]*\b$1\b" "$BLOCK_FILE" && ! [[ " ${ORB_PARAMS:-} " == *" $1="* ]]; then
     TOP_PARAMS="$TOP_PARAMS $1 $2"
   fi
   shift 2
 done
+for setting in ${ORB_PARAMS:-}; do
+  TOP_PARAMS="$TOP_PARAMS ${setting%%=*} ${setting#*=}"
+done
 TOP_PARAMS="${TOP_PARAMS# }"
 
-NICKNAME="${BLOCK}_${BUILD}"
+NICKNAME="${ORB_LABEL:-${BLOCK}_${BUILD}}"
 WORK="$ROOT/build/syn/$NICKNAME"
 RESULTS="$WORK/results/asap7/$NICKNAME/base"
 REPORTS="$WORK/reports/asap7/$NICKNAME/base"
@@ -75,6 +86,7 @@ mkdir -p "$WORK"
 
 echo "run_synth: block $BLOCK, $BUILD build"
 echo "run_synth: parameters: ${TOP_PARAMS:-none}"
+[ -z "${ORB_CUT:-}" ] || echo "run_synth: cut out: $ORB_CUT"
 echo "run_synth: $(echo $SOURCES | wc -w) source files from $FILELISTS"
 echo "run_synth: work area $WORK"
 
@@ -89,6 +101,14 @@ SNAPSHOT=""
 for source in $SOURCES; do
   SNAPSHOT="$SNAPSHOT $WORK/src/$(basename "$source")"
 done
+
+# Cut the listed submodules out of the block for a layout of the rest
+if [ -n "${ORB_CUT:-}" ]; then
+  "$ROOT/syn/cut_block.sh" "$WORK/cut" "$BLOCK" "$TOP_PARAMS" "$ORB_CUT" $SNAPSHOT ||
+    fail "cannot cut $ORB_CUT out of $BLOCK"
+  SNAPSHOT="$WORK/cut/$BLOCK.v"
+  TOP_PARAMS=""
+fi
 
 export ORB_ROOT="$ROOT"
 export ORB_INCLUDE_DIR="$WORK/src"

@@ -39,3 +39,16 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# Allow more hold buffers in the repair after clock tree synthesis and after
+# global routing (syn/repair_hold.tcl)
+export ORB_HOLD_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL = $(ORB_ROOT)/syn/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ORB_ROOT)/syn/repair_hold.tcl
+
+# Let timing repair use the ASAP7 hold buffers (HB1xp67 to HB4xp67), which the
+# platform leaves out with every other xp cell. HB4xp67 gives 34 ps at the
+# fast corner against 13 ps for BUFx2, so a hold chain needs a third of the
+# cells. Every other xp cell stays out.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* I*xp*_ASAP7* \
+  M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*

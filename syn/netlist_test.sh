@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Unit test on a routed netlist
+#
+# Usage: syn/netlist_test.sh WORK MODULE BUILD TEST
+#
+# Yosys reads the cell functions of the ASAP7 libraries (flip-flops included)
+# and writes the routed netlist of WORK as a flat model of plain logic. The
+# unit testbench TEST is then built with the model in place of the module's
+# RTL and run.
+set -euo pipefail
+
+ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+work="$1"
+module="$2"
+build="$3"
+test="$4"
+
+fail() {
+  echo "netlist_test: FAIL: $*"
+  exit 1
+}
+
+# shellcheck source=/dev/null
+source "$work/flow.env"
+netlist="$work/results/asap7/$ORB_NICKNAME/base/6_final.v"
+[ -s "$netlist" ] || fail "no routed netlist at $netlist"
+case "$build" in
+  small | large) ;;
+  *) fail "build must be large or small, not '$build'" ;;
+esac
+out="$work/netlist_test"
+rm -rf "$out"
+mkdir -p "$out"
+model="$out/${module}_model.v"
+
+# Pick the testbench build. Registers that a testbench reads inside the block
+# are listed in aliases and rebuilt in the model from their flip-flops.
+dir="$ROOT/dv/unit/$test"
+aliases=""
+case "$test" in
+  etx_classifier)
+    args=(BUILD="$build" SEED=rule_priority_and_tokens RTL="$model" OUT="$out/tb")
+    ;;
+  install)
+    # The interlock assertions read a register inside the engine, so the key
+    # store checker and the testbench's own model judge the engine alone
+    dir="$ROOT/dv/unit/install"
+    rtl=$(sed -n "s|^rtl/|$ROOT/rtl/|p" "$ROOT/rtl/ctrl.f" | grep -v "/$module\.v$" | tr '\n' ' ')
+    args=(BUILD_NAME="$build" SEED="${build}_back_to_back" BUILD="$out/tb"
+      SOURCES="$rtl $model $ROOT/dv/checkers/orb_key_store_checker.sv $ROOT/dv/unit/install/tb_install.sv $ROOT/dv/common/orb_openssl_dpi.c")
+    ;;
+  irx_front_buf)
+    dir="$ROOT/dv/unit/irx_parser"
+    aliases="count_reg"
+    args=(BUILD="$build" UNIT=buf SEED=random OBJ="$out/tb"
+      SOURCES="$model $ROOT/dv/unit/irx_parser/tb_irx_front_buf.sv")
+    ;;
+  *) fail "no netlist run is defined for unit test $test" ;;
+esac
+[ -f "$dir/Makefile" ] || fail "no unit test in $dir"
+
+# Read the cell functions of the libraries the flow mapped to
+libs=$(cd "$work" && make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" \
+  print-WC_LIB_FILES 2>/dev/null | sed -n "s/^WC_LIB_FILES: //p")
+[ -n "$libs" ] || fail "could not read the library list from the flow"
+{
+  for lib in $libs; do
+    case "$lib" in
+      */fakeram* | */fakeregfile*) fail "macro $lib has no cell function" ;;
+    esac
+    echo "read_liberty -ignore_miss_func $lib"
+  done
+  echo "read_verilog $netlist"
+  echo "hierarchy -check -top $module"
+  echo "flatten"
+  echo "select -assert-none t:* t:\$* %d"
+  echo "opt_clean"
+  echo "write_verilog -noattr $out/flat.v"
+} >"$out/model.ys"
+echo "netlist_test: writing a flat model of $netlist"
+TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
+  fail "yosys could not model the netlist, see $out/model.log"
+
+# Give the model the parameters the block was built with, and stop the
+# testbench when it asks for other values
+python3 "$ROOT/syn/netlist_model.py" "$out/flat.v" "$model" "$module" \
+  --params "$ORB_TOP_PARAMS" --aliases "$aliases" || fail "cannot finish the model"
+
+# Build and run the unit test on the model
+echo "netlist_test: make -C $dir run ${args[*]}"
+if ! timeout 3000 make --no-print-directory -C "$dir" run "${args[@]}" >"$out/test.log" 2>&1; then
+  tail -n 20 "$out/test.log"
+  fail "unit test $test fails on the netlist of $module, see $out/test.log"
+fi
+tail -n 3 "$out/test.log"
+echo "netlist_test: PASS ($test on the routed $module)"

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/orb_aes_sbox.v
+syn/orb_aes_sbox_layout.v
