@@ -85,28 +85,122 @@ it after repair.
 
 ## Layout
 
-You lay out a block with
+Neither build top can be laid out whole on a 24 GB machine, because a layout
+of 60,000 ASAP7 cells takes about 18 GB. The design is therefore laid out
+block by block. A unit of 40,000 cells or fewer is laid out as it is, and a
+larger unit through its parts. `syn/blocks.tsv` lists the blocks, and
 
-    scripts/run_pnr.sh [BLOCK] [large|small]
+    scripts/run_pnr.sh [NAME ...]
 
-With no arguments (`make pnr`), the small build top `orb_macsec_100g` is laid
-out whole, and the large build unit by unit (`orb_etx`, `orb_irx`,
-`orb_key_store`, `orb_stats`, `orb_regs`). Each block is synthesized first
-and then taken through the flow to `finish`. The block passes when all of the
-following hold:
+lays out the named blocks, or every block of the list in its order when you
+give none (`make pnr`). Each block is synthesized with
+`scripts/run_synth.sh`, taken through the flow to `finish` and checked. The
+script ends with one line per block and a count such as `17 passed, 0
+failed`, and its exit status is non-zero when a block fails. You can still
+lay out a module that the list does not hold with
+`scripts/run_pnr.sh MODULE large|small`, which uses its build parameters
+and the reset check only.
+
+| Column of `syn/blocks.tsv` | Meaning |
+|---|---|
+| name | Name of the block and of its work area `build/syn/<name>/` |
+| module | Top module |
+| build | `large` or `small` build parameters |
+| lists | File lists to read (`FILELISTS`), or `-` for the build's top list |
+| params | `NAME=VALUE` parameters beyond the build's own (`ORB_PARAMS`) |
+| rams | RAM macros (`ORB_RAMS`) |
+| cut | Submodules cut out of the block, then `-PATTERN` ports dropped (`ORB_CUT`) |
+| flow | `NAME=VALUE` flow settings of the block, such as `CORE_UTILIZATION` |
+| reset | `yes` for the reset check, `no` for a block without a reset input |
+| test | Unit test run on the routed netlist, or `-` |
+
+Columns are separated by tabs, and `-` marks an empty field.
+
+| Variable | Meaning | Default |
+|---|---|---|
+| `ORB_PNR_TIME_LIMIT` | Wall-clock limit of one layout in seconds | 7,200 |
+| `NUM_CORES` | Threads for OpenROAD | 4 |
+| `ORB_PNR_MIN_FREE_GB` | Available memory that a layout waits for | 5 |
+| `ORB_PNR_CHECK_ONLY` | Set to 1 to check an existing layout again without running the flow | unset |
+| `ORB_CONTROL_PATTERN` | Names of the wide outputs that the reset check watches | see below |
+| `ORB_HOLD_BUFFER_PERCENT` | Hold buffers that timing repair may insert, in percent of the instances | 60 |
+
+### Checks
+
+A block passes when all of the following hold:
 
 - the detailed router reports no violation,
 - every signal net with two or more pins has wires,
-- the setup and hold slack is not negative at WC and BC, using the extracted
-  parasitics,
+- the setup and hold slack is not negative at WC and BC, using the
+  parasitics extracted from the routed layout,
 - the routed netlist, simulated in Icarus with the PDK's RVT cell models from
   X, leaves 16 cycles of reset with every control output known for the next
-  8 cycles.
+  8 cycles,
+- the block's unit test, where the list names one, passes on the routed
+  netlist.
+
+The router's count is the last `Number of violations` of `5_2_route.log`.
+`syn/signoff.tcl` runs in the flow on `6_final.odb` with `6_final.spef` and
+prints the unrouted nets and the worst setup and hold slack of each corner.
+`syn/check_block.py` reads these reports and the cell count, area and
+utilization of `5_1_grt.json`, and fails when a report is missing or when a
+line of the sign-off output does not parse.
 
 Control outputs are the 1-bit outputs and the outputs whose names end in
-`valid`, `ready`, `sop`, `eop`, `err`, `irq`, `resp` or `_en`. You can
-replace the name pattern with `ORB_CONTROL_PATTERN`. The testbench is written
-by `syn/gate_reset_tb.py` from the netlist ports into the work area.
+`valid`, `ready`, `sop`, `eop`, `err`, `irq`, `resp` or `_en`. The testbench
+is written by `syn/gate_reset_tb.py` from the netlist ports. Blocks without
+a reset input (the AES round stages and the GF(2^128) multiplier) skip this
+check, and the table below says so.
+
+### Unit tests on the routed netlist
+
+`syn/netlist_test.sh` reads the ASAP7 libraries with `read_liberty`, which
+turns every cell, flip-flops included, into logic, then reads `6_final.v`,
+flattens it and writes a plain Verilog model. The model declares the
+parameters that the block was built with and stops the simulation when the
+testbench asks for other values. The unit testbench is then built with
+Verilator on the model in place of the RTL. A register that a testbench reads
+inside the block is rebuilt in the model from its flip-flops, and the run
+fails when a bit of it was optimized away.
+
+| Test | Block | How the netlist is used |
+|---|---|---|
+| `etx_classifier` | `orb_etx_classifier` | In place of the RTL |
+| `install` | `orb_install_engine` | Both engines of the key store RTL are the netlist. The interlock assertions read a register inside the engine and are left out, so the key store checker and the testbench's own model judge it. |
+| `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
+
+### Cut blocks
+
+A block whose module is too large is laid out without some of its
+submodules, which are laid out as blocks of their own. `syn/cut_block.sh`
+elaborates the module with its hierarchy, removes every instance of the
+listed submodules with the Yosys `expose -evert` command and turns their
+pins into ports named after the instance and pin
+(`gen_lane_0_data_pipe_in_block`). Ports given as `-PATTERN` are dropped
+again, which is how the copies of the clock and the wires that ran from one
+cut instance straight to another are removed. The flattened, unmapped netlist
+is written to `build/syn/<name>/cut/` and synthesized in place of the RTL, so
+no netlist is kept in the repository.
+
+### Hold repair
+
+Every input that a flip-flop captures directly needs hold buffers for the
+whole clock insertion delay (about 300 ps on a block of 25,000 cells),
+because the ports keep their 50 ps minimum delay against the ideal clock.
+The configuration changes two things for this.
+
+- The platform leaves out every `xp` cell, the hold buffers `HB1xp67` to
+  `HB4xp67` included, so repair built each hold chain from `BUFx2` (13 ps at
+  the fast corner). `syn/config.mk` lets timing repair use the hold buffers
+  (34 ps for `HB4xp67`) and keeps every other `xp` cell out.
+- Repair may insert hold buffers up to 20 % of the instances by default.
+  `syn/repair_hold.tcl` runs before clock tree synthesis and before global
+  routing and raises that to `ORB_HOLD_BUFFER_PERCENT`.
+
+On the first layout of the small `orb_etx_input`, with neither change, repair
+after clock tree synthesis inserted 5,394 `BUFx2` cells and stopped with
+`RSZ-0060 Max buffer count reached` at -128.9 ps. With the allowance alone it
+needed 8,097 buffers for its 1,154 endpoints.
 
 ## Measured results
 
@@ -222,14 +316,27 @@ runs from the key-length bit of round 12 of a key pipe through the round-13
 word select and S-box to its word register (22 cells). The flow's synthesis
 step took 80 minutes on a shared machine.
 
-`scripts/run_pnr.sh` has not laid out the build tops or the large build
-units. It was run on one small unit, with
-`NUM_CORES=4 ORB_CONTROL_PATTERN=count scripts/run_pnr.sh orb_sync_fifo small`
-(default parameters, 4,857 cells), and passed every check.
+### Layouts
 
-| Block | Router violations | Unrouted nets | Setup slack WC / BC | Hold slack WC / BC | Reset from X |
-|---|---|---|---|---|---|
-| `orb_sync_fifo` | 0 | 0 | +985.6 / +1,507.3 ps | +12.3 / +26.3 ps | pass |
+Each block below was laid out with `NUM_CORES=4 scripts/run_pnr.sh NAME`
+from `syn/blocks.tsv` on a machine shared with other synthesis and
+simulation runs, so the wall time (synthesis, layout and checks) mostly shows
+the load. Cells, area and utilization are taken after global routing, hold
+buffers included.
+
+| Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
+
+The small `orb_irx_outbuf` fails the reset check only. Its `m_sop`, `m_eop`
+and `m_err` outputs are read from the buffer array, which has no reset, so
+they stay unknown while `m_valid` is low after reset. The fix belongs in the
+RTL (reset the sideband of the array, or clear it with `m_valid`).
+
+Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
+orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
+with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
++12.3 / +26.3 ps hold slack.
 
 ## Known limitations
 
