@@ -322,11 +322,19 @@ Each block below was laid out with `NUM_CORES=4 scripts/run_pnr.sh NAME`
 from `syn/blocks.tsv` on a machine shared with other synthesis and
 simulation runs, so the wall time (synthesis, layout and checks) mostly shows
 the load. Cells, area and utilization are taken after global routing, hold
-buffers included.
+buffers included. `orb_etx_pack_small` and `orb_irx_outbuf_small` reached
+clock tree synthesis before the hold buffers were allowed, so their hold
+chains are built from `BUFx2`.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
+| `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
+
+The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
+loaded with the data registers, which have no reset, while `out_sop` and
+`out_eop` are reset, so `out_err` stays unknown until the first advance. The
+fix belongs in the RTL (move `out_err` into the reset group).
 
 The small `orb_irx_outbuf` fails the reset check only. Its `m_sop`, `m_eop`
 and `m_err` outputs are read from the buffer array, which has no reset, so
