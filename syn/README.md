@@ -201,6 +201,7 @@ build's parameters only.
 | `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
 | `orb_etx_scan`, `orb_etx_expand`, `orb_etx_tail` | not in the list yet (their enable copies move into `orb_copy_reg`) | none of their own |
 | `orb_etx_pack` | `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
+| `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_etx_pack_small` | none of its own |
 | `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_ghash_delay` | none |
 | `orb_aes_farm`, `orb_aes_delay` | not in the list yet (enable copies) | none |
