@@ -13,6 +13,7 @@ def main():
     parser.add_argument("module")
     parser.add_argument("--params", default="", help="NAME VALUE pairs the block was built with")
     parser.add_argument("--aliases", default="", help="registers to rebuild from flip-flops")
+    parser.add_argument("--rtl", help="source of the module, for the defaults of other parameters")
     args = parser.parse_args()
 
     text = open(args.flat, encoding="utf-8").read()
@@ -21,6 +22,19 @@ def main():
         sys.exit(f"netlist_model: no module {args.module} in {args.flat}")
     pairs = args.params.split()
     values = dict(zip(pairs[0::2], pairs[1::2]))
+
+    # Keep the defaults of the parameters that the build left alone
+    if args.rtl:
+        source = open(args.rtl, encoding="utf-8").read()
+        module = re.search(r"^module\s+" + re.escape(args.module) + r"\s*#\((.*?)\)\s*\(", source, re.S | re.M)
+        if module:
+            for name, default in re.findall(
+                r"parameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n]+?)\s*(?:,|$)", module.group(1), re.M
+            ):
+                if name not in values:
+                    if not re.fullmatch(r"\d+", default):
+                        sys.exit(f"netlist_model: default of {name} is not a number ({default})")
+                    values[name] = default
 
     # Declare the build parameters and stop on any other value
     lines = [f"  parameter {name} = {value};" for name, value in values.items()]

@@ -49,6 +49,10 @@ case "$test" in
     args=(BUILD_NAME="$build" SEED="${build}_back_to_back" BUILD="$out/tb"
       SOURCES="$rtl $model $ROOT/dv/checkers/orb_key_store_checker.sv $ROOT/dv/unit/install/tb_install.sv $ROOT/dv/common/orb_openssl_dpi.c")
     ;;
+  regs)
+    args=(BUILD_NAME="$build" SEED="$([ "$build" = small ] && echo regs_small || echo regs_default)" BUILD="$out/tb"
+      SOURCES="$model $ROOT/dv/checkers/orb_axil_checker.sv $ROOT/dv/checkers/orb_regs_checker.sv $ROOT/dv/unit/regs/tb_regs.sv")
+    ;;
   irx_front_buf)
     dir="$ROOT/dv/unit/irx_parser"
     aliases="count_reg"
@@ -84,7 +88,8 @@ TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
 # Give the model the parameters the block was built with, and stop the
 # testbench when it asks for other values
 python3 "$ROOT/syn/netlist_model.py" "$out/flat.v" "$model" "$module" \
-  --params "$ORB_TOP_PARAMS" --aliases "$aliases" || fail "cannot finish the model"
+  --params "$ORB_TOP_PARAMS" --aliases "$aliases" --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
+  fail "cannot finish the model"
 
 # Build and run the unit test on the model
 echo "netlist_test: make -C $dir run ${args[*]}"
