@@ -168,6 +168,7 @@ fails when a bit of it was optimized away.
 | `etx_classifier` | `orb_etx_classifier` | In place of the RTL |
 | `install` | `orb_install_engine` | Both engines of the key store RTL are the netlist. The interlock assertions read a register inside the engine and are left out, so the key store checker and the testbench's own model judge it. |
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
+| `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
 ### Cut blocks
 
@@ -195,37 +196,41 @@ build's parameters only.
 |---|---|---|
 | `orb_macsec_100g`, `orb_macsec_400g`, `orb_macsec` | Through `orb_etx`, `orb_irx`, `orb_key_store`, `orb_stats` and `orb_regs` | none |
 | `orb_etx` | Through its units | none |
-| `orb_etx_input` | `orb_etx_input_small` | none of its own |
+| `orb_etx_input` | `orb_etx_input_small` | none |
 | `orb_etx_classifier` | `orb_etx_classifier_small` | `etx_classifier` |
-| `orb_tx_sa` | not in the list yet (its tables move into `orb_regfile`) | `etx_tx_sa` |
+| `orb_tx_sa` | `orb_tx_sa_small` | not set up (its checkers read signals inside the unit) |
 | `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
-| `orb_etx_scan`, `orb_etx_expand`, `orb_etx_tail` | not in the list yet (their enable copies move into `orb_copy_reg`) | none of their own |
-| `orb_etx_pack` | `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
-| `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
-| `orb_etx_pack_small` | none of its own |
+| `orb_etx_scan` | `orb_etx_scan_small` | none |
+| `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
+| `orb_etx_tail` | `orb_etx_tail_small` | none |
+| `orb_etx_pack` | `orb_etx_pack_small` | none |
 | `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_ghash_delay` | none |
-| `orb_aes_farm`, `orb_aes_delay` | not in the list yet (enable copies) | none |
+| `orb_aes_farm`, `orb_aes_delay` | `orb_aes_farm_ctrl_small` (key and data pipes cut out) | none |
 | `orb_aes_lane`, `orb_aes_key_pipe`, `orb_aes_data_pipe` | Through `orb_aes_key_round`, `orb_aes_round_sub` and `orb_aes_round_mix` | none |
-| `orb_aes_key_round` | `orb_aes_key_round_small` | none of its own |
-| `orb_aes_round_sub` | `orb_aes_round_sub_small` | none of its own |
-| `orb_aes_round_mix` | `orb_aes_round_mix_small` | none of its own |
+| `orb_aes_key_round` | `orb_aes_key_round_small` | none |
+| `orb_aes_round_sub` | `orb_aes_round_sub_small` | none |
+| `orb_aes_round_mix` | `orb_aes_round_mix_small` | none |
 | `orb_aes_sbox` | `orb_aes_sbox_layout_small` (`syn/orb_aes_sbox_layout.v`, for layout only) | none |
-| `orb_ghash`, `orb_ghash_align`, `orb_ghash_delay`, `orb_gf128_mul_pipe` | not in the list yet (enable copies) | none |
+| `orb_ghash` | Through `orb_ghash_align`, `orb_gf128_mul_pipe`, `orb_gf128_mul`, `orb_gf128_reduce` and `orb_ghash_delay` | none |
+| `orb_ghash_align` | `orb_ghash_align_small` | none |
+| `orb_ghash_delay` | `orb_ghash_delay_small` | none |
+| `orb_gf128_mul_pipe` | `orb_gf128_mul_pipe_small` (`REDUCE=1`) | none |
 | `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
 | `orb_irx` | Through its units | none |
-| `orb_irx_input`, `orb_irx_parser`, `orb_irx_sc_cam` | not in the list yet (enable copies) | none |
+| `orb_irx_input` | `orb_irx_input_small` | not set up |
+| `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | not set up |
 | `orb_irx_front_buf` | `orb_irx_front_buf_small` | `irx_parser` with `UNIT=buf` |
 | `orb_irx_validator`, `orb_irx_replay` | not in the list yet (the validator is split and the replay tables move into `orb_regfile`) | none |
-| `orb_irx_precheck` | `orb_irx_precheck_small` | none of its own |
-| `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none of its own |
-| `orb_irx_outbuf` | `orb_irx_outbuf_small` | none of its own |
+| `orb_irx_precheck` | `orb_irx_precheck_small` | none |
+| `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none |
+| `orb_irx_outbuf` | `orb_irx_outbuf_small` | none |
 | `orb_key_store`, `orb_ram_sp`, `orb_ram_sp_macro` | `orb_key_store_ctrl_small` (install engines cut out, with its RAM macros) and the install engine | none |
 | `orb_install_engine`, `orb_aes_iter`, `orb_gf128_mul_serial` | `orb_install_engine_small`, `orb_install_engine_large` | `install` |
 | `orb_stats` | Through `orb_sync_fifo` and `orb_stats_dir` | none |
 | `orb_stats_dir` | `orb_stats_dir_ctrl_small` (banks cut out) and the bank | none |
 | `orb_stats_bank`, `orb_ram_1r1w`, `orb_ram_1r1w_macro` | `orb_stats_bank_small` (with its RAM macros) | none |
 | `orb_sync_fifo` | `orb_sync_fifo_small` | none |
-| `orb_regs`, `orb_regs_stage` | not in the list yet (the block is split) | `regs` |
+| `orb_regs`, `orb_regs_stage`, `orb_regs_decode`, `orb_regs_commit` | `orb_regs_small`, `orb_regs_large` | `regs` |
 | `orb_regfile`, `orb_copy_reg` | inside the blocks that instantiate them | none |
 
 ### Hold repair
@@ -398,6 +403,8 @@ chains are built from `BUFx2`.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
+| `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
+| `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
 
