@@ -405,6 +405,7 @@ chains are built from `BUFx2`.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
+| `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
 
