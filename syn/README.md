@@ -407,12 +407,18 @@ chains are built from `BUFx2`.
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
+| `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
 
 The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
 loaded with the data registers, which have no reset, while `out_sop` and
 `out_eop` are reset, so `out_err` stays unknown until the first advance. The
 fix belongs in the RTL (move `out_err` into the reset group).
+
+The small `orb_irx_strip` fails the reset check only, for the same reason as
+the output buffer below. Its `out_sop`, `out_eop` and `out_err` outputs are
+decoded from the head entry of its queue (`q_sop`, `q_ends`, `q_frame_err`),
+which has no reset.
 
 The small `orb_irx_outbuf` fails the reset check only. Its `m_sop`, `m_eop`
 and `m_err` outputs are read from the buffer array, which has no reset, so
