@@ -406,6 +406,7 @@ chains are built from `BUFx2`.
 | `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
+| `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
@@ -433,7 +434,7 @@ than an hour to reach detailed routing, so none of them was finished.
 |---|---|
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. A small layout took up to 3.6 GB in detailed routing, so this block is expected to need about 8 to 10 GB. |
 | `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis. |
-| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small`, `orb_aes_sbox_layout_small`, `orb_sync_fifo_small`, `orb_ghash_delay_small` | Not started for lack of machine time. |
+| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small`, `orb_sync_fifo_small`, `orb_ghash_delay_small` | Not started for lack of machine time. |
 | `orb_irx_validator`, `orb_irx_replay` | Not in the list. The validator is being split and the replay tables are moving into `orb_regfile`, so their blocks wait for that RTL. |
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
