@@ -240,28 +240,173 @@ differ by more than the boundary effect.
 
 ## Layout
 
-You lay out a block with
+Neither build top can be laid out whole on a 24 GB machine, because a layout
+of 60,000 ASAP7 cells takes about 18 GB. The design is therefore laid out
+block by block. A unit of 40,000 cells or fewer is laid out as it is, and a
+larger unit through its parts. `syn/blocks.tsv` lists the blocks, and
 
-    scripts/run_pnr.sh [BLOCK] [large|small]
+    scripts/run_pnr.sh [NAME ...]
 
-With no arguments (`make pnr`), the small build top `orb_macsec_100g` is laid
-out whole, and the large build unit by unit (`orb_etx`, `orb_irx`,
-`orb_key_store`, `orb_stats`, `orb_regs`). Each block is synthesized first
-and then taken through the flow to `finish`. The block passes when all of the
-following hold:
+lays out the named blocks, or every block of the list in its order when you
+give none (`make pnr`). Each block is synthesized with
+`scripts/run_synth.sh`, taken through the flow to `finish` and checked. The
+script ends with one line per block and a count such as `17 passed, 0
+failed`, and its exit status is non-zero when a block fails. You can still
+lay out a module that the list does not hold with
+`scripts/run_pnr.sh MODULE large|small`, which uses its build parameters
+and the reset check only.
+
+| Column of `syn/blocks.tsv` | Meaning |
+|---|---|
+| name | Name of the block and of its work area `build/syn/<name>/` |
+| module | Top module |
+| build | `large` or `small` build parameters |
+| lists | File lists to read (`FILELISTS`), or `-` for the build's top list |
+| params | `NAME=VALUE` parameters beyond the build's own (`ORB_PARAMS`) |
+| rams | RAM macros (`ORB_RAMS`) |
+| cut | Submodules cut out of the block, then `-PATTERN` ports dropped (`ORB_CUT`) |
+| flow | `NAME=VALUE` flow settings of the block, such as `CORE_UTILIZATION` |
+| reset | `yes` for the reset check, `no` for a block without a reset input |
+| test | Unit test run on the routed netlist, or `-` |
+
+Columns are separated by tabs, and `-` marks an empty field.
+
+| Variable | Meaning | Default |
+|---|---|---|
+| `ORB_PNR_TIME_LIMIT` | Wall-clock limit of one layout in seconds | 7,200 |
+| `NUM_CORES` | Threads for OpenROAD | 4 |
+| `ORB_PNR_MIN_FREE_GB` | Available memory that a layout waits for | 5 |
+| `ORB_PNR_CHECK_ONLY` | Set to 1 to check an existing layout again without running the flow | unset |
+| `ORB_CONTROL_PATTERN` | Names of the wide outputs that the reset check watches | see below |
+| `ORB_HOLD_BUFFER_PERCENT` | Hold buffers that timing repair may insert, in percent of the instances | 60 |
+
+### Checks
+
+A block passes when all of the following hold:
 
 - the detailed router reports no violation,
 - every signal net with two or more pins has wires,
-- the setup and hold slack is not negative at WC and BC, using the extracted
-  parasitics,
+- the setup and hold slack is not negative at WC and BC, using the
+  parasitics extracted from the routed layout,
 - the routed netlist, simulated in Icarus with the PDK's RVT cell models from
   X, leaves 16 cycles of reset with every control output known for the next
-  8 cycles.
+  8 cycles,
+- the block's unit test, where the list names one, passes on the routed
+  netlist.
+
+The router's count is the last `Number of violations` of `5_2_route.log`.
+`syn/signoff.tcl` runs in the flow on `6_final.odb` with `6_final.spef` and
+prints the unrouted nets and the worst setup and hold slack of each corner.
+`syn/check_block.py` reads these reports and the cell count, area and
+utilization of `5_1_grt.json`, and fails when a report is missing or when a
+line of the sign-off output does not parse.
 
 Control outputs are the 1-bit outputs and the outputs whose names end in
-`valid`, `ready`, `sop`, `eop`, `err`, `irq`, `resp` or `_en`. You can
-replace the name pattern with `ORB_CONTROL_PATTERN`. The testbench is written
-by `syn/gate_reset_tb.py` from the netlist ports into the work area.
+`valid`, `ready`, `sop`, `eop`, `err`, `irq`, `resp` or `_en`. The testbench
+is written by `syn/gate_reset_tb.py` from the netlist ports. Blocks without
+a reset input (the AES round stages and the GF(2^128) multiplier) skip this
+check, and the table below says so.
+
+### Unit tests on the routed netlist
+
+`syn/netlist_test.sh` reads the ASAP7 libraries with `read_liberty`, which
+turns every cell, flip-flops included, into logic, then reads `6_final.v`,
+flattens it and writes a plain Verilog model. The model declares the
+parameters that the block was built with and stops the simulation when the
+testbench asks for other values. The unit testbench is then built with
+Verilator on the model in place of the RTL. A register that a testbench reads
+inside the block is rebuilt in the model from its flip-flops, and the run
+fails when a bit of it was optimized away.
+
+| Test | Block | How the netlist is used |
+|---|---|---|
+| `etx_classifier` | `orb_etx_classifier` | In place of the RTL |
+| `install` | `orb_install_engine` | Both engines of the key store RTL are the netlist. The interlock assertions read a register inside the engine and are left out, so the key store checker and the testbench's own model judge it. |
+| `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
+| `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
+
+### Cut blocks
+
+A block whose module is too large is laid out without some of its
+submodules, which are laid out as blocks of their own. `syn/cut_block.sh`
+elaborates the module with its hierarchy, removes every instance of the
+listed submodules with the Yosys `expose -evert` command and turns their
+pins into ports named after the instance and pin
+(`gen_lane_0_data_pipe_in_block`). Ports given as `-PATTERN` are dropped
+again, which is how the copies of the clock and the wires that ran from one
+cut instance straight to another are removed. The flattened, unmapped netlist
+is written to `build/syn/<name>/cut/` and synthesized in place of the RTL, so
+no netlist is kept in the repository.
+
+### Modules and their blocks
+
+Every RTL module is laid out in at least one block of the list, directly or
+through all of its parts. A module laid out through its parts keeps its own
+glue logic (wiring, selects and the enable copies between the parts) out of
+every layout, except the AES farm, whose control is laid out with its lanes
+cut out. The large build's units above 40,000 cells are laid out at the small
+build's parameters only.
+
+| Module | Laid-out block | Unit test on the netlist |
+|---|---|---|
+| `orb_macsec_100g`, `orb_macsec_400g`, `orb_macsec` | Through `orb_etx`, `orb_irx`, `orb_key_store`, `orb_stats` and `orb_regs` | none |
+| `orb_etx` | Through its units | none |
+| `orb_etx_input` | `orb_etx_input_small` | none |
+| `orb_etx_classifier` | `orb_etx_classifier_small` | `etx_classifier` |
+| `orb_tx_sa` | `orb_tx_sa_small` | not set up (its checkers read signals inside the unit) |
+| `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
+| `orb_etx_scan` | `orb_etx_scan_small` | none |
+| `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
+| `orb_etx_tail` | `orb_etx_tail_small` | none |
+| `orb_etx_pack` | `orb_etx_pack_small` | none |
+| `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_ghash_delay` | none |
+| `orb_aes_farm`, `orb_aes_delay` | `orb_aes_farm_ctrl_small` (key and data pipes cut out) | none |
+| `orb_aes_lane`, `orb_aes_key_pipe`, `orb_aes_data_pipe` | Through `orb_aes_key_round`, `orb_aes_round_sub` and `orb_aes_round_mix` | none |
+| `orb_aes_key_round` | `orb_aes_key_round_small` | none |
+| `orb_aes_round_sub` | `orb_aes_round_sub_small` | none |
+| `orb_aes_round_mix` | `orb_aes_round_mix_small` | none |
+| `orb_aes_sbox` | `orb_aes_sbox_layout_small` (`syn/orb_aes_sbox_layout.v`, for layout only) | none |
+| `orb_ghash` | Through `orb_ghash_align`, `orb_gf128_mul_pipe`, `orb_gf128_mul`, `orb_gf128_reduce` and `orb_ghash_delay` | none |
+| `orb_ghash_align` | `orb_ghash_align_small` | none |
+| `orb_ghash_delay` | `orb_ghash_delay_small` | none |
+| `orb_gf128_mul_pipe` | `orb_gf128_mul_pipe_small` (`REDUCE=1`) | none |
+| `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
+| `orb_irx` | Through its units | none |
+| `orb_irx_input` | `orb_irx_input_small` | not set up |
+| `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | not set up |
+| `orb_irx_front_buf` | `orb_irx_front_buf_small` | `irx_parser` with `UNIT=buf` |
+| `orb_irx_validator`, `orb_irx_replay` | not in the list yet (the validator is split and the replay tables move into `orb_regfile`) | none |
+| `orb_irx_precheck` | `orb_irx_precheck_small` | none |
+| `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none |
+| `orb_irx_outbuf` | `orb_irx_outbuf_small` | none |
+| `orb_key_store`, `orb_ram_sp`, `orb_ram_sp_macro` | `orb_key_store_ctrl_small` (install engines cut out, with its RAM macros) and the install engine | none |
+| `orb_install_engine`, `orb_aes_iter`, `orb_gf128_mul_serial` | `orb_install_engine_small`, `orb_install_engine_large` | `install` |
+| `orb_stats` | Through `orb_sync_fifo` and `orb_stats_dir` | none |
+| `orb_stats_dir` | `orb_stats_dir_ctrl_small` (banks cut out) and the bank | none |
+| `orb_stats_bank`, `orb_ram_1r1w`, `orb_ram_1r1w_macro` | `orb_stats_bank_small` (with its RAM macros) | none |
+| `orb_sync_fifo` | `orb_sync_fifo_small` | none |
+| `orb_regs`, `orb_regs_stage`, `orb_regs_decode`, `orb_regs_commit` | `orb_regs_small`, `orb_regs_large` | `regs` |
+| `orb_regfile`, `orb_copy_reg` | inside the blocks that instantiate them | none |
+
+### Hold repair
+
+Every input that a flip-flop captures directly needs hold buffers for the
+whole clock insertion delay (about 300 ps on a block of 25,000 cells),
+because the ports keep their 50 ps minimum delay against the ideal clock.
+The configuration changes two things for this.
+
+- The platform leaves out every `xp` cell, the hold buffers `HB1xp67` to
+  `HB4xp67` included, so repair built each hold chain from `BUFx2` (13 ps at
+  the fast corner). `syn/config.mk` lets timing repair use the hold buffers
+  (34 ps for `HB4xp67`) and keeps every other `xp` cell out.
+- Repair may insert hold buffers up to 20 % of the instances by default.
+  `syn/repair_hold.tcl` runs before clock tree synthesis and before global
+  routing and raises that to `ORB_HOLD_BUFFER_PERCENT`.
+
+On the first layout of the small `orb_etx_input`, with neither change, repair
+after clock tree synthesis inserted 5,394 `BUFx2` cells and stopped with
+`RSZ-0060 Max buffer count reached` at -128.9 ps. With the allowance alone it
+needed 8,097 buffers for its 1,154 endpoints.
 
 ## Measured results
 
@@ -401,14 +546,56 @@ runs from the key-length bit of round 12 of a key pipe through the round-13
 word select and S-box to its word register (22 cells). The flow's synthesis
 step took 80 minutes on a shared machine.
 
-`scripts/run_pnr.sh` has not laid out the build tops or the large build
-units. It was run on one small unit, with
-`NUM_CORES=4 ORB_CONTROL_PATTERN=count scripts/run_pnr.sh orb_sync_fifo small`
-(default parameters, 4,857 cells), and passed every check.
+### Layouts
 
-| Block | Router violations | Unrouted nets | Setup slack WC / BC | Hold slack WC / BC | Reset from X |
-|---|---|---|---|---|---|
-| `orb_sync_fifo` | 0 | 0 | +985.6 / +1,507.3 ps | +12.3 / +26.3 ps | pass |
+Each block below was laid out with `NUM_CORES=4 scripts/run_pnr.sh NAME`
+from `syn/blocks.tsv` on a machine shared with other synthesis and
+simulation runs, so the wall time (synthesis, layout and checks) mostly shows
+the load. Cells, area and utilization are taken after global routing, hold
+buffers included. `orb_etx_pack_small` and `orb_irx_outbuf_small` reached
+clock tree synthesis before the hold buffers were allowed, so their hold
+chains are built from `BUFx2`.
+
+| Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `orb_aes_key_round_small` (`ROUND=9`) | 4,752 | 616.6 | 52.0 % | 0 | 0 | +940.9 / +1,531.9 | +11.5 / +24.1 | no reset input | none | 52 min |
+| `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
+| `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
+| `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
+| `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
+| `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
+| `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
+
+The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
+loaded with the data registers, which have no reset, while `out_sop` and
+`out_eop` are reset, so `out_err` stays unknown until the first advance. The
+fix belongs in the RTL (move `out_err` into the reset group).
+
+The small `orb_irx_strip` fails the reset check only, for the same reason as
+the output buffer below. Its `out_sop`, `out_eop` and `out_err` outputs are
+decoded from the head entry of its queue (`q_sop`, `q_ends`, `q_frame_err`),
+which has no reset.
+
+The small `orb_irx_outbuf` fails the reset check only. Its `m_sop`, `m_eop`
+and `m_err` outputs are read from the buffer array, which has no reset, so
+they stay unknown while `m_valid` is low after reset. The fix belongs in the
+RTL (reset the sideband of the array, or clear it with `m_valid`).
+
+The other blocks of the list have no layout yet. A block of more than 15,000
+cells is laid out alone, and on the shared machine one such block took more
+than an hour to reach detailed routing, so none of them was finished.
+
+| Block | Status |
+|---|---|
+| `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. A small layout took up to 3.6 GB in detailed routing, so this block is expected to need about 8 to 10 GB. |
+| `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis. |
+| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small`, `orb_sync_fifo_small`, `orb_ghash_delay_small` | Not started for lack of machine time. |
+| `orb_irx_validator`, `orb_irx_replay` | Not in the list. The validator is being split and the replay tables are moving into `orb_regfile`, so their blocks wait for that RTL. |
+
+Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
+orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
+with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
++12.3 / +26.3 ps hold slack.
 
 ## Known limitations
 
