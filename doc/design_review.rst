@@ -139,11 +139,11 @@ First review
      - ``irx_validator_pairs_l``, ``irx_validator_pairs_wrap_l``,
        ``irx_validator_xpn_wrap_*``. Timing: the replay check now runs in
        read, evaluate and write-back stages, and the small-build
-       ``orb_irx_validator`` meets 2,500 ps with +706.3 ps
+       ``orb_irx_validator`` meets 2,500 ps with +748.0 ps
        (``scripts/run_synth.sh orb_irx_validator small``, see
        ``syn/README.md``). The large-build validator has no figure, because
-       both of its synthesis runs were stopped in ABC on the replay module
-       (README, known issues).
+       every synthesis run of it so far was stopped in ABC, lately on its
+       lowestPN register file (README, known issues).
 
    * - Id
      - Failing case

@@ -57,7 +57,8 @@ parallel, at most one per core and one per 3 GB of memory, longest first by
 the `# minutes` line of each list. CI runs lint and elaboration beside the
 tests, and the proofs alone after the mutants. Runs too long for CI (the
 20,000-event reconfiguration runs, the back-to-back pairs, most performance
-runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`.
+runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`,
+and the two-lane replay proof runs with `dv/formal/run_formal.py long`.
 
 A full `.ci/run` of this design took 1,372 s on a machine with 8 cores and
 24 GB (the tests 790 s with five lists at a time, then the mutants and the
@@ -79,13 +80,14 @@ of `dv/lists/long.list`) or the make target that measured it.
 |---|---|---|---|---|
 | First-segment latency, egress | 96 cycles | 69 | 74 | `tb_smoke_400g`, `tb_smoke_100g` |
 | First-segment latency, ingress | 96 cycles | 61 | 62 | `tb_smoke_400g`, `tb_smoke_100g` |
-| Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 99.93, 99.79, 100, 99.67% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
+| Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 100, 99.79, 100, 99.82% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
 | Key install on an idle link, at the ports | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, final design) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
-| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +515.4 ps or more | +706.3 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
+| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +515.4 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | not timed (known issues) | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 16 passed, 0 failed (246 s) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 
@@ -288,13 +290,14 @@ below include those processes and `orb_copy_reg.v` has no row.
 
 | Issue | Reason |
 |---|---|
-| Some units have no timing figure | Each of these had two runs that did not give a figure, so they are listed here instead of being timed. The large `orb_tx_sa` (flat, a single module) was stopped twice in ABC, after about an hour and then at the 75-minute limit of `scripts/run_synth.sh`. The large `orb_irx_validator` with `orb_irx_replay` was stopped twice in ABC on the replay module, after about an hour flat and after more than 50 minutes hierarchical. The small build top `orb_macsec_100g` failed twice, once on the flow's array limit and once on out-of-memory after 54 minutes (4.8 GB in Yosys, other builds sharing the machine), and was not run a third time. The large `orb_aes_farm` (stopped twice in ABC, after 125 modules at a 1,361 s limit and after 21 modules at 20 minutes of a second hierarchical run, for lack of session time) and the large `orb_gcm_core` (not run) have no figure either. Their parts that were timed all meet 2,500 ps: one `orb_aes_lane` with +1,399.9 ps, the large `orb_ghash` with +515.4 ps, the small `orb_aes_farm` with +1,443.8 ps, the small `orb_gcm_core` with +1,409.7 ps, and the large `orb_irx_precheck` and `orb_irx_strip` (`syn/README.md`). Every unit that was timed meets 2,500 ps. |
-| The small-build top has no timing figure | Two runs of `scripts/run_synth.sh orb_macsec_100g small` failed. The first stopped on the flow's 4,096-bit array limit, which the replay tables exceed (the configuration now raises it). The second was ended by the out-of-memory killer after 54 minutes, with 4.8 GB in Yosys, while other builds shared the machine. The small GCM core alone (497,349 cells) meets 2,500 ps with +1,409.7 ps. |
-| `make pnr` has not been run on the design | Only `orb_sync_fifo` went through the flow. Every block that holds a GCM core is far past 40,000 cells, so the reduced sizes or unit split for layout are still to be chosen, and no top-level test runs on a netlist yet. |
-| Code coverage leaves out the long runs and eight units | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. |
-| Functional cover points left unhit | 297 of 316 bins over the large-build runs and 279 of 316 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). Bins that the specification rules out stay unhit (Late or Delayed with an XPN suite, nine outcome and validateFrames pairs such as NoTag under Check, three or more frame ends in one `m_etx` beat, segments 2 to 7 in the small build). The feasible bins never hit are an AN switch inside one `m_etx` beat, disable commits with frames in flight, and rule and `TXSC_AN` commits with one to three frames in flight. |
-| The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 200 to 242 s of its 300 s time-out on a loaded machine, and ran out of its time-out in a trial CI run that ran the proofs beside the mutants, so CI now runs the proofs alone. In the last full CI run it took 102 s. |
-| Three mutants survive (M11, M23, M33) | M11 is most likely equivalent, but its eqy run did not finish. M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and `tb_reset_held`, which resets the engine in both builds with the ingress pipeline held full, passes on it. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). All three are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. |
+| The large validator and the large build top have no timing figure | The large `orb_irx_validator` with `orb_irx_replay`, and the large `orb_irx_replay` alone, have had no figure in any run. In the last three runs, after the replay tables moved into `orb_regfile`, the flat replay stopped at the 4,500 s limit in ABC, the hierarchical validator stopped at the 4,500 s limit after ABC had run 39 minutes on the lowestPN register file (`u_low_table`, 512 entries with five read ports), and a hierarchical run with the flow's area script (`ABC_AREA=1`) mapped every other module of the validator, the replay logic included, and stopped at its 3,600 s limit on the same register file. A flat replay run with the area script was ended by the out-of-memory killer in ABC. The best figure is the small `orb_irx_validator` on the new structure, +748.0 ps. Because that register file is part of the large build top, `make synth` has timed the large top only up to its parts: the large `orb_aes_farm` (+1,403.9 ps) and the large egress `orb_gcm_core` (+1,007.6 ps) from the stitched netlist, while the large ingress `orb_gcm_core` was ended by the out-of-memory killer in OpenSTA when layouts shared the machine. Splitting the lowestPN and nextPN tables into banks, or moving them to RAM macros, is the next step. |
+| The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
+| `make pnr` covers few blocks | Of the 31 blocks of `syn/blocks.tsv`, seven have been laid out (`syn/README.md`). All seven route with no violation and meet setup and hold at WC and BC. The other blocks were not started, or not finished, for lack of machine time, and the validator and replay blocks are not in the list yet. No top-level test has been run on a netlist. |
+| Control outputs unknown after reset in three routed blocks | The routed small `orb_etx_pack`, `orb_irx_strip` and `orb_irx_outbuf`, started from X, leave reset with `sop`, `eop` or `err` outputs unknown while their `valid` is low, because those outputs come from data registers or queue entries without reset. A receiver that follows the bus rules ignores them while `valid` is low, but the layout check requires every control output known. The fix is to reset those sideband registers. |
+| Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
+| Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
+| The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
+| Two mutants survive (M23, M33) | M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and `tb_reset_held`, which resets the engine in both builds with the ingress pipeline held full, passes on it. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |

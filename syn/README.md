@@ -430,8 +430,8 @@ whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/
 | `orb_etx_input` | large | 63,124 | 17,155 | +1,403.2 | 4 | 1,399 (n, port `adv`) | |
 | `orb_etx_classifier` | small | 24,998 | 6,223 | +1,573.1 | 10 | 1,976 | |
 | `orb_etx_classifier` | large | 106,536 | 22,027 | +1,534.8 | 10 | 5,061 | |
-| `orb_tx_sa` | small | 43,559 | 7,377 | +1,099.5 | 17 | 1,958 | |
-| `orb_tx_sa` | large | not timed | | | | | |
+| `orb_tx_sa` | small | 56,450 | 7,377 | +1,228.1 | 14 | 7,301 (n) | |
+| `orb_tx_sa` | large | 268,002 | 27,392 | +1,031.4 | 16 | 27,306 (n, from the flattened netlist) | `SYNTH_HIERARCHICAL=1` |
 | `orb_etx_scan` | small | 13,938 | 3,053 | +1,311.7 | 5 | middle 142 and 149 per lane, 335, load 136 per lane, 209 (n) | `FILELISTS=rtl/etx.f` |
 | `orb_etx_scan` | large | 36,234 | 7,943 | +1,207.3 | 7 | middle 142 to 155 per lane, 657, load 136 per lane, 418 (n) | `FILELISTS=rtl/etx.f` |
 | `orb_etx_expand` | small | 4,425 | 993 | +1,043.8 | 10 | 295 per lane, 363 (n) | `FILELISTS=rtl/etx.f` |
@@ -449,14 +449,15 @@ whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/
 | `orb_irx_parser` with its SC CAM | large | 126,356 | 22,267 | +1,312.5 | 15 | 2,026 to 9,562 (5 copies) | `FILELISTS=rtl/irx_front.f` |
 | `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | 1,309 gate loads | |
 | `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
-| `orb_irx_validator` with `orb_irx_replay` | small | 220,190 | 26,987 | +706.3 | 25 | 3,640 gate loads | `SYNTH_MEMORY_MAX_BITS=65536` |
+| `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | 26,807 (n) | |
 | `orb_irx_validator` with `orb_irx_replay` | large | not timed | | | | | `SYNTH_HIERARCHICAL=1` |
+| `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | 4,326 (n, port `in_valid`) | |
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
 | `orb_aes_sbox`, composite field | either | 361 | 0 | +780.5 | 16 | - | `FILELISTS=rtl/aes.f` |
 | `orb_aes_lane` | either | 133,303 | 11,414 | +1,399.9 | 20 | one copy for the first stage and one per round (RTL) | `FILELISTS=rtl/aes.f` |
 | `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | not counted (hierarchical netlist) | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
-| `orb_aes_farm` | large | not timed | | | | | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
+| `orb_aes_farm` | large | 1,034,250 | 62,612 | +1,403.9 | 12 | not counted (stitched netlist) | `make synth` (see Build tops) |
 | `orb_ghash` | small | 178,826 | 8,563 | +1,246.6 | 6 | 48 copies of 1 to 636 (n) | |
 | `orb_ghash` | large | 515,215 | 22,726 | +515.4 | 21 | not counted (hierarchical netlist) | `SYNTH_HIERARCHICAL=1` |
 | `orb_gcm_core` | small | 497,349 | 46,715 | +1,409.7 | 22 | 227 copies of 43 to 1,024 | `FILELISTS="rtl/aes.f rtl/gcm.f"` |
@@ -466,8 +467,11 @@ whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/
 | `orb_install_engine` | large | 26,178 | 2,702 | +1,225.9 | 7 | - | |
 | `orb_stats` | small | 154,739 | 28,193 | +1,001.7 | 22 | - | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
 | `orb_stats` | large | 126,505 | 19,362 | +911.4 | 21 | - | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
-| `orb_regs` | small | 14,389 | 2,419 | +950.5 | 11 | - | |
-| `orb_regs` | large | 16,610 | 2,419 | +998.1 | 11 | - | |
+| `orb_regs` | small | 13,900 | 2,419 | +943.6 | 10 | - | |
+| `orb_regs` | large | 16,294 | 2,419 | +1,039.1 | 8 | - | |
+| `orb_regs_decode` | small | 1,190 | 0 | +1,010.6 | 9 | - | |
+| `orb_regs_decode` | large | 1,226 | 0 | +967.7 | 10 | - | |
+| `orb_regs_commit` | either | 3,005 | 47 | +1,255.6 | 6 | - | |
 
 Every unit that was timed meets 2,500 ps. The small statistics block is
 larger than the large one because its arrays of 4,096 bits or less (the
@@ -487,16 +491,21 @@ cells), flat in 560 s. The worst path of the small `orb_aes_farm` runs from the 
 bit of round 10 of the key pipe through the round-11 key word logic to its
 word register (22 cells).
 
-The following have no figure yet, and the README's known-issues list carries
-them.
+The rows of the register block, the transmit SA state, the output buffer and
+the validator were taken after the tables moved into `orb_regfile` and the
+validator and register block were split, with `NUM_CORES=2` on a machine
+shared with other runs. The small `orb_tx_sa` was 43,559 cells with its
+tables inline. The large `orb_tx_sa` worst path runs from `al_secy_reg[6]` to
+the output `sel_valid[1]`, and the small validator's from `p_desc[35]` to the
+queued-token match of the pre-check. The following have no figure yet, and
+the README's known-issues list carries them.
 
 | Unit | Build | Run | Reason |
 |---|---|---|---|
-| `orb_tx_sa` | large | flat, 4,500 s | Stopped at the time limit after about 71 minutes in ABC. The unit is one module, so hierarchical synthesis cannot split it. |
-| `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s | Stopped at the time limit after more than 50 minutes in ABC on the `orb_irx_replay` module. `orb_irx_precheck` and `orb_irx_strip` are timed alone, but the large `orb_irx_replay` and `orb_irx_outbuf` are not. |
-| `orb_aes_farm` | large | hierarchical, 1,361 s, then 20 minutes | Stopped in ABC at a limit cut to the machine time that was left, after 125 modules. A second run was stopped after 21 modules for lack of session time. |
-| `orb_gcm_core` | large | not run | No machine time was left. It contains the large `orb_aes_farm` and `orb_ghash`. |
-| `orb_macsec_100g` (small build top) | small | not run | It must run alone on the machine, and no such window was left. |
+| `orb_tx_sa` | large | flat, 4,500 s, twice | Stopped at the time limit in ABC, before and after the tables moved into `orb_regfile`. The hierarchical run above gives its figure. |
+| `orb_irx_replay` | large | flat, 4,500 s | Stopped at the time limit in ABC after the tables moved into `orb_regfile`. A flat run with `ABC_AREA=1` was ended by the out-of-memory killer in ABC while layouts shared the machine. |
+| `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s, then 3,600 s with `ABC_AREA=1` | Both stopped at the time limit in ABC on the lowestPN register file of the replay unit (`u_replay.u_low_table`). Every other module of the validator mapped. |
+| `orb_gcm_core`, ingress | large | `make synth` | Its timing run was ended by the out-of-memory killer (see Build tops). |
 
 The two earlier runs of the small build top stopped on the flow's array
 limit (before `SYNTH_MEMORY_MAX_BITS` was raised for the replay tables) and
