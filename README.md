@@ -67,9 +67,11 @@ proofs), and ended with 243 passed, 0 failed and 3 skipped. The runs used
 75 minutes, which was not measured.
 
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
-line and branch coverage per unit and build, `make synth` and
-`scripts/run_synth.sh` synthesize and time a block (`syn/README.md`), and
-`scripts/run_tests.sh dv/lists/long.list` runs the long runs.
+line and branch coverage per unit and build, `make synth` synthesizes both
+build tops bottom-up and times them whole, `scripts/run_synth.sh` synthesizes
+and times one block, `make pnr` lays out the blocks of `syn/blocks.tsv`
+(`syn/README.md`), and `scripts/run_tests.sh dv/lists/long.list` runs the
+long runs.
 
 ## Measured results
 

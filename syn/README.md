@@ -174,10 +174,10 @@ shared machine.
 | `orb_aes_farm` | small | 306,497 | 26,157 | 0 | +1,446.8 | 20 | +32.6 | 0:57, 0.9 GB |
 | `orb_gcm_core`, egress | small | 559,707 | 49,981 | 0 | +1,446.8 | 20 | +32.6 | 1:33, 1.5 GB |
 | `orb_gcm_core`, ingress | small | 629,042 | 62,924 | 0 | +1,446.8 | 20 | +32.6 | 1:43, 1.7 GB |
-| `orb_aes_farm` | large | 1,034,250 | 62,612 | 0 | +1,403.9 | 12 | +32.6 | 1:59, 2.8 GB |
-| `orb_gcm_core`, egress | large | 1,793,570 | 139,274 | 0 | +1,007.6 | 19 | +32.6 | 4:09, 4.8 GB |
-| `orb_gcm_core`, ingress | large | 1,932,903 | 165,289 | 0 | not timed | | | stopped by the out-of-memory killer at 4.1 GB |
-| `orb_macsec_400g` | large | not timed | | | | | | |
+| `orb_aes_farm` | large | 1,034,250 | 62,612 | 0 | +1,403.9 | 12 | +32.6 | 2:31, 2.8 GB |
+| `orb_gcm_core`, egress | large | 1,793,570 | 139,274 | 0 | +1,007.6 | 19 | +32.6 | 3:41, 4.7 GB |
+| `orb_gcm_core`, ingress | large | 1,932,903 | 165,289 | 0 | +1,007.6 | 19 | +32.6 | 4:46, 5.0 GB |
+| `orb_macsec_400g` | large | 5,998,763 | 557,460 | 204 | not timed | | | needs about 16.5 GB |
 
 The worst path of the small top runs inside the statistics block, from the
 read data of a `fakeregfile_128x64` macro of an ingress bank
@@ -191,16 +191,20 @@ The large farm and GCM cores were timed from a netlist of their own modules,
 stitched by hand from the stored module netlists of the large build. The
 worst path of the large farm runs from `s0_sop_reg[1]` to the output
 `key_rd_en[1]` (596.1 ps before the 500 ps output delay). The worst path of
-the large egress GCM core crosses units. It starts at
-`u_ks_side_delay.g_stage[32].pipe_reg[238]` of the core, runs through the
+each large GCM core crosses units. It starts at
+`u_ks_side_delay.g_stage[32].pipe_reg[238]` of the egress core (`[843]` in
+the ingress core), runs through the
 H-power address logic of `u_ghash/u_align` (17 of its 19 cells) and ends at
 the output `hpw_rd_addr[0]`.
 
-The large ingress GCM core was ended by the out-of-memory killer when other
-layout runs took the machine's memory, and the large build top has not been
-timed. All its modules are mapped except those of the split validator, and
-its timing run is expected to need about 13 GB (2.8 kB per cell measured on
-the small top).
+Every module of the large build top is mapped, but the top has not been
+timed whole. OpenSTA on its stitched netlist needs about 16.5 GB, and no more
+than 14 GB was ever free on the shared machine, so `make synth` fails on the
+large top until it runs on a machine with that much free memory. The
+mapping of each module, with its wall time and memory, is printed in the log
+of the run. The longest were the two replay register files of the large
+build (43 and 37 minutes), the large data pipe (45 minutes) and the large
+key store (45 minutes), at a machine load of about 22 on 8 cores.
 
 ### Reader check
 
