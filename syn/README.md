@@ -409,6 +409,7 @@ chains are built from `BUFx2`.
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
+| `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
 
 The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
