@@ -170,6 +170,11 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
+Of these, only the front buffer has a routed netlist so far. The
+`etx_classifier`, `install` and `regs` runs were tried on the synthesized
+netlists of their blocks (`1_2_yosys.v`) in place of `6_final.v` and passed
+there.
+
 ### Cut blocks
 
 A block whose module is too large is laid out without some of its
