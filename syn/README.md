@@ -329,6 +329,11 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
+Of these, only the front buffer has a routed netlist so far. The
+`etx_classifier`, `install` and `regs` runs were tried on the synthesized
+netlists of their blocks (`1_2_yosys.v`) in place of `6_final.v` and passed
+there.
+
 ### Cut blocks
 
 A block whose module is too large is laid out without some of its
@@ -577,6 +582,7 @@ chains are built from `BUFx2`.
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
+| `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
 | `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
 
 The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
@@ -602,7 +608,11 @@ than an hour to reach detailed routing, so none of them was finished.
 |---|---|
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. A small layout took up to 3.6 GB in detailed routing, so this block is expected to need about 8 to 10 GB. |
 | `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis. |
-| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small`, `orb_sync_fifo_small`, `orb_ghash_delay_small` | Not started for lack of machine time. |
+| `orb_regs_small` | Reached detailed routing (2,543 violations at 60 % of the first pass, 4.7 GB) and was ended, because it could not finish in the time left and its memory held back the smaller layouts. |
+| `orb_etx_expand_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,855 pins on a 170 um perimeter that holds 1,708). The second runs with `CORE_UTILIZATION=35`. |
+| `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,874 pins on a 129.8 um perimeter that holds 1,288). The second runs with `CORE_UTILIZATION=18`. |
+| `orb_stats_bank_small` | The first attempt stopped in clock tree synthesis (`DPL-0036`, the clock tree's dummy load `clkload1` could not be placed beside the nine macros). The second runs with `CORE_UTILIZATION=35`. |
+| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small`, `orb_ghash_delay_small` | Not started for lack of machine time. |
 | `orb_irx_validator`, `orb_irx_replay` | Not in the list. The validator is being split and the replay tables are moving into `orb_regfile`, so their blocks wait for that RTL. |
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
