@@ -459,7 +459,7 @@ whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/
 | `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | 1,309 gate loads | |
 | `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
 | `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | 26,807 (n) | |
-| `orb_irx_validator` with `orb_irx_replay` | large | not timed | | | | | `SYNTH_HIERARCHICAL=1` |
+| `orb_irx_validator` with `orb_irx_replay` | large | 1,011,893 | 89,042 | +601.7 | 36 | not counted (stitched netlist) | `make synth` modules, timed alone (see below) |
 | `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | 4,326 (n, port `in_valid`) | |
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
@@ -506,14 +506,22 @@ validator and register block were split, with `NUM_CORES=2` on a machine
 shared with other runs. The small `orb_tx_sa` was 43,559 cells with its
 tables inline. The large `orb_tx_sa` worst path runs from `al_secy_reg[6]` to
 the output `sel_valid[1]`, and the small validator's from `p_desc[35]` to the
-queued-token match of the pre-check. The following have no figure yet, and
-the README's known-issues list carries them.
+queued-token match of the pre-check. The large
+`orb_irx_validator` was timed with `syn/timing.tcl` and the block SDC from
+the netlists of its own modules, taken from the module netlists of the large
+build that `make synth` maps (the validator, pre-check, replay with its two
+register files, walk, verdict, strip and output buffer), in 6 minutes and
+3.1 GB of OpenSTA. Its worst path runs from the replay's
+`eval_tok_sa_reg[8]` to `c_err[6]` of the verdict unit (36 cells), and its
+worst hold slack is +60.7 ps. The register files hold 867,595 of its cells.
+The following have no figure yet, and the README's known-issues list carries
+them.
 
 | Unit | Build | Run | Reason |
 |---|---|---|---|
 | `orb_tx_sa` | large | flat, 4,500 s, twice | Stopped at the time limit in ABC, before and after the tables moved into `orb_regfile`. The hierarchical run above gives its figure. |
 | `orb_irx_replay` | large | flat, 4,500 s | Stopped at the time limit in ABC after the tables moved into `orb_regfile`. A flat run with `ABC_AREA=1` was ended by the out-of-memory killer in ABC while layouts shared the machine. |
-| `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s, then 3,600 s with `ABC_AREA=1` | Both stopped at the time limit in ABC on the lowestPN register file of the replay unit (`u_replay.u_low_table`). Every other module of the validator mapped. |
+| `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s, then 3,600 s with `ABC_AREA=1` | Both stopped at the time limit in ABC on the lowestPN register file of the replay unit (`u_replay.u_low_table`). The figure above comes from the modules that `make synth` mapped one at a time, where the two register files took 43 and 37 minutes. |
 | `orb_gcm_core`, ingress | large | `make synth` | Its timing run was ended by the out-of-memory killer (see Build tops). |
 
 The two earlier runs of the small build top stopped on the flow's array
