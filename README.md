@@ -292,7 +292,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 
 | Issue | Reason |
 |---|---|
-| The large build top is not timed whole, and the large validator only from its module netlists | Every module of the large build top is mapped by `make synth` (5,998,763 cells), but OpenSTA on the stitched top needs about 16.5 GB and no more than 14 GB was free on the shared machine, so the large top has no figure and `make synth` fails on it. Its units that hold most of it meet 2,500 ps from the same module netlists: the large `orb_aes_farm` (+1,403.9 ps), both large `orb_gcm_core` (+1,007.6 ps) and the large `orb_irx_validator` with `orb_irx_replay` (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files). Block runs of the large validator and replay with `scripts/run_synth.sh` still stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large build top is not timed whole, and the large validator only from its module netlists | Every module of the large build top is mapped by `make synth` (5,998,763 cells), but OpenSTA on the stitched top needs about 16.5 GB and no more than 14 GB was free on the shared machine, so the large top has no figure and `make synth` fails on it. Its units that hold most of it meet 2,500 ps from the same module netlists: the large `orb_aes_farm` (+1,403.9 ps), both large `orb_gcm_core` (+1,007.6 ps) and the large `orb_irx_validator` with `orb_irx_replay` (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` still stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 31 blocks of `syn/blocks.tsv`, eight have been laid out (`syn/README.md`). All eight route with no violation and meet setup and hold at WC and BC, and the ingress front buffer also passes its unit test on the routed netlist. The other blocks were not started, or not finished, for lack of machine time, and the validator and replay blocks are not in the list yet. No top-level test has been run on a netlist. |
 | Control outputs unknown after reset in three routed blocks | The routed small `orb_etx_pack`, `orb_irx_strip` and `orb_irx_outbuf`, started from X, leave reset with `sop`, `eop` or `err` outputs unknown while their `valid` is low, because those outputs come from data registers or queue entries without reset. A receiver that follows the bus rules ignores them while `valid` is low, but the layout check requires every control output known. The fix is to reset those sideband registers. |

@@ -460,6 +460,7 @@ whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/
 | `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
 | `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | 26,807 (n) | |
 | `orb_irx_validator` with `orb_irx_replay` | large | 1,011,893 | 89,042 | +601.7 | 36 | not counted (stitched netlist) | `make synth` modules, timed alone (see below) |
+| `orb_irx_replay` | large | 891,762 | 66,923 | +326.6 | 31 | not counted (stitched netlist) | `make synth` modules, timed alone (see below) |
 | `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | 4,326 (n, port `in_valid`) | |
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
@@ -513,7 +514,11 @@ build that `make synth` maps (the validator, pre-check, replay with its two
 register files, walk, verdict, strip and output buffer), in 6 minutes and
 3.1 GB of OpenSTA. Its worst path runs from the replay's
 `eval_tok_sa_reg[8]` to `c_err[6]` of the verdict unit (36 cells), and its
-worst hold slack is +60.7 ps. The register files hold 867,595 of its cells.
+worst hold slack is +60.7 ps. The register files hold 867,595 of its cells. The
+large `orb_irx_replay` was timed the same way from its own module and its two
+register files (3 minutes, 2.8 GB). Its worst path runs from
+`eval_tok_sa_reg[8]` to the output `lane_update[1]` (31 cells) against the
+500 ps output delay, and its worst hold slack is +63.5 ps.
 The following have no figure yet, and the README's known-issues list carries
 them.
 
