@@ -60,11 +60,15 @@ tests, and the proofs alone after the mutants. Runs too long for CI (the
 runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`,
 and the two-lane replay proof runs with `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of this design took 1,372 s on a machine with 8 cores and
-24 GB (the tests 790 s with five lists at a time, then the mutants and the
-proofs), and ended with 243 passed, 0 failed and 3 skipped. The runs used
-141 minutes of processor time in all, so a 2-core machine should need about
-75 minutes, which was not measured.
+A full `.ci/run` of this design, from a fresh clone with an empty HOME,
+took 4,248 s on a machine with 8 cores and 24 GB that layout and synthesis
+runs were sharing at a load of about 20 to 29 (the tests 3,521 s with five
+lists at a time, then the mutants and the proofs). It ended with 258 passed,
+0 failed and 2 skipped, and used 189 minutes of processor time in all, of
+which the tests took 119. The earlier run on an idle machine had used 141
+minutes, so part of this figure is the load, but the run is at the edge of
+the 180 minutes that a 2-core machine allows within CI's time, and a 2-core
+run was not measured.
 
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
 line and branch coverage per unit and build, `make synth` synthesizes both
@@ -90,7 +94,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, final design) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | not timed (known issues) | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
-| Proofs and planted faults | all pass | 16 passed, 0 failed (246 s) | | `make formal` |
+| Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
