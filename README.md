@@ -304,6 +304,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Two mutants survive (M23, M33) | M23 is equivalent on valid beats only (`scripts/mutants.py equiv M23`), and `tb_reset_held`, which resets the engine in both builds with the ingress pipeline held full, passes on it. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
+| CI processor time at its limit | The last full `.ci/run` used 189 processor-minutes on a loaded machine, against about 180 that a 2-core machine can spend within CI's 120 minutes. It was not measured on an idle or a 2-core machine. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
