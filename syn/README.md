@@ -412,6 +412,8 @@ chains are built from `BUFx2`.
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
+| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,217 | 841.8 | 44.4 % | 0 | 0 | +825.2 / +1,192.5 | +16.4 / +21.0 | fail | none | 75 min |
+| `orb_ghash_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 4 min |
 | `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
 | `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
 | `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
@@ -421,6 +423,11 @@ The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
 loaded with the data registers, which have no reset, while `out_sop` and
 `out_eop` are reset, so `out_err` stays unknown until the first advance. The
 fix belongs in the RTL (move `out_err` into the reset group).
+
+The small `orb_etx_expand` was laid out on its second attempt, after the
+first stopped in pin placement (`PPL-0024`, 1,855 pins on a 170 um perimeter
+that holds 1,708). It fails the reset check only, on its 1-bit `xa_ret`
+output, which is unknown in 2 of the 8 cycles after reset.
 
 The small `orb_irx_strip` fails the reset check only, for the same reason as
 the output buffer below. Its `out_sop`, `out_eop` and `out_err` outputs are
@@ -441,7 +448,6 @@ than an hour to reach detailed routing, so none of them was finished.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. A small layout took up to 3.6 GB in detailed routing, so this block is expected to need about 8 to 10 GB. |
 | `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis. |
 | `orb_regs_small` | Reached detailed routing (2,543 violations at 60 % of the first pass, 4.7 GB) and was ended, because it could not finish in the time left and its memory held back the smaller layouts. |
-| `orb_etx_expand_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,855 pins on a 170 um perimeter that holds 1,708). The second, with `CORE_UTILIZATION=35`, was still in detailed routing when machine time ran out. |
 | `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,874 pins on a 129.8 um perimeter that holds 1,288). The second, with `CORE_UTILIZATION=18`, reached detailed routing and was ended when machine time ran out. |
 | `orb_stats_bank_small` | The first attempt stopped in clock tree synthesis (`DPL-0036`, the clock tree's dummy load `clkload1` could not be placed beside the nine macros). The second, with `CORE_UTILIZATION=35`, was ended during floorplanning when machine time ran out. |
 | `orb_sync_fifo_small` | Reached detailed routing and was ended when machine time ran out. |
