@@ -445,7 +445,7 @@ than an hour to reach detailed routing, so none of them was finished.
 
 | Block | Status |
 |---|---|
-| `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. A small layout took up to 3.6 GB in detailed routing, so this block is expected to need about 8 to 10 GB. |
+| `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. Detailed routing took 3.6 GB for the packer (9,233 cells) and 5.8 GB for the front buffer (12,454 cells), so this block is expected to need 10 GB or more, above the 9 GB that one engineer may use. |
 | `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis, those of the multiplier, the alignment and the farm control from before the enable copies moved into `orb_copy_reg`. |
 | `orb_regs_small` | Reached detailed routing (2,543 violations at 60 % of the first pass, 4.7 GB) and was ended, because it could not finish in the time left and its memory held back the smaller layouts. |
 | `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,874 pins on a 129.8 um perimeter that holds 1,288). The second, with `CORE_UTILIZATION=18`, reached detailed routing and was ended when machine time ran out. |
