@@ -298,8 +298,8 @@ below include those processes and `orb_copy_reg.v` has no row.
 |---|---|
 | The large build top is not timed whole, and the large validator only from its module netlists | Every module of the large build top is mapped by `make synth` (5,998,763 cells), but OpenSTA on the stitched top needs about 16.5 GB and no more than 14 GB was free on the shared machine, so the large top has no figure and `make synth` fails on it. Its units that hold most of it meet 2,500 ps from the same module netlists: the large `orb_aes_farm` (+1,403.9 ps), both large `orb_gcm_core` (+1,007.6 ps) and the large `orb_irx_validator` with `orb_irx_replay` (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` still stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
-| `make pnr` covers few blocks | Of the 31 blocks of `syn/blocks.tsv`, eight have been laid out (`syn/README.md`). All eight route with no violation and meet setup and hold at WC and BC, and the ingress front buffer also passes its unit test on the routed netlist. The other blocks were not started, or not finished, for lack of machine time, and the validator and replay blocks are not in the list yet. No top-level test has been run on a netlist. |
-| Control outputs unknown after reset in three routed blocks | The routed small `orb_etx_pack`, `orb_irx_strip` and `orb_irx_outbuf`, started from X, leave reset with `sop`, `eop` or `err` outputs unknown while their `valid` is low, because those outputs come from data registers or queue entries without reset. A receiver that follows the bus rules ignores them while `valid` is low, but the layout check requires every control output known. The fix is to reset those sideband registers. |
+| `make pnr` covers few blocks | Of the 31 blocks of `syn/blocks.tsv`, ten have been laid out (`syn/README.md`). All ten route with no violation and meet setup and hold at WC and BC, and the ingress front buffer also passes its unit test on the routed netlist. The other blocks were not started, or not finished, for lack of machine time, and the validator and replay blocks are not in the list yet. No top-level test has been run on a netlist. |
+| Control outputs unknown after reset in four routed blocks | The routed small `orb_etx_pack`, `orb_irx_strip` and `orb_irx_outbuf`, started from X, leave reset with `sop`, `eop` or `err` outputs unknown while their `valid` is low, because those outputs come from data registers or queue entries without reset, and the small `orb_etx_expand` leaves its 1-bit `xa_ret` output unknown in 2 of the 8 cycles after reset. A receiver that follows the bus rules ignores them while `valid` is low, but the layout check requires every control output known. The fix is to reset those sideband registers. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
