@@ -308,7 +308,15 @@ module orb_etx_expand #(
       xa_total <= a_total;
       xa_desc  <= a_desc;
       xa_rec   <= end_rec;
-      xa_ret   <= end_ret;
+    end
+  end
+
+  // Return flags are control, so they leave reset known
+  always @(posedge clk) begin
+    if (rst) begin
+      xa_ret <= {MAX_SOF{1'b0}};
+    end else if (mid_adv) begin
+      xa_ret <= end_ret;
     end
   end
 

@@ -216,12 +216,14 @@ module orb_etx_pack #(
       out_valid <= 1'b0;
       out_sop   <= {NUM_SEG{1'b0}};
       out_eop   <= {NUM_SEG{1'b0}};
+      out_err   <= {NUM_SEG{1'b0}};
       out_dlast <= {NUM_SEG{1'b0}};
       out_ret   <= {MAX_SOF{1'b0}};
     end else if (adv) begin
       out_valid <= take != {CNT_W{1'b0}};
       out_sop   <= pack_sop;
       out_eop   <= pack_eop;
+      out_err   <= pack_err;
       out_dlast <= pack_dlast;
       out_ret   <= pack_ret;
     end
@@ -231,7 +233,6 @@ module orb_etx_pack #(
     if (adv) begin
       out_data      <= pack_data;
       out_empty     <= pack_empty;
-      out_err       <= pack_err;
       out_dlast_pos <= pack_dlast_pos;
       out_desc      <= pack_desc;
       out_rec       <= pack_rec;

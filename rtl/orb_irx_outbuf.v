@@ -70,7 +70,17 @@ module orb_irx_outbuf #(
     if (push) mem[wr_ptr] <= {in_err & in_eop, in_empty & eop_empty_mask, in_eop, in_sop, in_data};
   end
 
+  // The array has no reset, so the frame marks are cleared while no beat is
+  // held, and leave reset known
+  wire [NUM_SEG-1:0] head_err;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] head_empty;
+  wire [NUM_SEG-1:0] head_eop;
+  wire [NUM_SEG-1:0] head_sop;
   assign m_valid = (count != 3'd0);
-  assign {m_err, m_empty, m_eop, m_sop, m_data} = mem[rd_ptr];
+  assign {head_err, head_empty, head_eop, head_sop, m_data} = mem[rd_ptr];
+  assign m_err = head_err & {NUM_SEG{m_valid}};
+  assign m_empty = head_empty & {`ORB_EMPTY_W * NUM_SEG{m_valid}};
+  assign m_eop = head_eop & {NUM_SEG{m_valid}};
+  assign m_sop = head_sop & {NUM_SEG{m_valid}};
 
 endmodule

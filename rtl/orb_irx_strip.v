@@ -122,6 +122,14 @@ module orb_irx_strip #(
         out_err[seg] = q_eop[0][seg] && q_frame_err[0][seg];
       end
     end
+
+    // The queue has no reset, so the frame marks are cleared while it is
+    // empty, and leave reset known
+    if (count == 2'd0) begin
+      out_sop = {NUM_SEG{1'b0}};
+      out_eop = {NUM_SEG{1'b0}};
+      out_err = {NUM_SEG{1'b0}};
+    end
   end
 
   // Release the head once its last segment and verdicts are known

@@ -93,7 +93,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, final design) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | not timed (known issues) | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 
@@ -296,7 +296,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 
 | Issue | Reason |
 |---|---|
-| The large build top is not timed whole, and the large validator only from its module netlists | Every module of the large build top is mapped by `make synth` (5,998,763 cells), but OpenSTA on the stitched top needs about 16.5 GB and no more than 14 GB was free on the shared machine, so the large top has no figure and `make synth` fails on it. Its units that hold most of it meet 2,500 ps from the same module netlists: the large `orb_aes_farm` (+1,403.9 ps), both large `orb_gcm_core` (+1,007.6 ps) and the large `orb_irx_validator` with `orb_irx_replay` (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` still stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +413.0 ps, 5,998,763 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 31 blocks of `syn/blocks.tsv`, ten have been laid out (`syn/README.md`). All ten route with no violation and meet setup and hold at WC and BC, and the ingress front buffer also passes its unit test on the routed netlist. The other blocks were not started, or not finished, for lack of machine time, and the validator and replay blocks are not in the list yet. No top-level test has been run on a netlist. |
 | Control outputs unknown after reset in four routed blocks | The routed small `orb_etx_pack`, `orb_irx_strip` and `orb_irx_outbuf`, started from X, leave reset with `sop`, `eop` or `err` outputs unknown while their `valid` is low, because those outputs come from data registers or queue entries without reset, and the small `orb_etx_expand` leaves its 1-bit `xa_ret` output unknown in 2 of the 8 cycles after reset. A receiver that follows the bus rules ignores them while `valid` is low, but the layout check requires every control output known. The fix is to reset those sideband registers. |

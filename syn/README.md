@@ -177,7 +177,7 @@ shared machine.
 | `orb_aes_farm` | large | 1,034,250 | 62,612 | 0 | +1,403.9 | 12 | +32.6 | 2:31, 2.8 GB |
 | `orb_gcm_core`, egress | large | 1,793,570 | 139,274 | 0 | +1,007.6 | 19 | +32.6 | 3:41, 4.7 GB |
 | `orb_gcm_core`, ingress | large | 1,932,903 | 165,289 | 0 | +1,007.6 | 19 | +32.6 | 4:46, 5.0 GB |
-| `orb_macsec_400g` | large | 5,998,763 | 557,460 | 204 | not timed | | | needs about 16.5 GB |
+| `orb_macsec_400g` | large | 5,998,763 | 557,460 | 204 | +413.0 | 7 | +32.6 | 11:40, 16.1 GB |
 
 The worst path of the small top runs inside the statistics block, from the
 read data of a `fakeregfile_128x64` macro of an ingress bank
@@ -197,14 +197,23 @@ the ingress core), runs through the
 H-power address logic of `u_ghash/u_align` (17 of its 19 cells) and ends at
 the output `hpw_rd_addr[0]`.
 
-Every module of the large build top is mapped, but the top has not been
-timed whole. OpenSTA on its stitched netlist needs about 16.5 GB, and no more
-than 14 GB was ever free on the shared machine, so `make synth` fails on the
-large top until it runs on a machine with that much free memory. The
-mapping of each module, with its wall time and memory, is printed in the log
-of the run. The longest were the two replay register files of the large
-build (43 and 37 minutes), the large data pipe (45 minutes) and the large
-key store (45 minutes), at a machine load of about 22 on 8 cores.
+The large top was timed whole from the stitched netlist of the same
+`make synth` run, with `syn/timing.tcl` and the same libraries, on a machine
+with no other jobs (OpenSTA took 16.1 GB). Its worst path runs from the input
+`m_etx_ready` through the egress tail's advance logic to the enable copies of
+the egress AES farm (`u_macsec/u_etx/u_gcm/u_farm/adv_copies`). The last
+gate of that path drives 340 pins with no buffer tree before placement
+(1,146 ps of the 1,344 ps between the ports), so the layout's repair
+decides its real margin. The mapping of each module, with its wall time and
+memory, is printed in the log of the run. The longest were the two replay
+register files of the large build (43 and 37 minutes), the large data pipe
+(45 minutes) and the large key store (45 minutes), at a machine load of
+about 22 on 8 cores.
+
+These figures come from the RTL before the frame marks of the pipeline
+stages were reset (see the known issues of the README). Modules whose RTL
+changed since are mapped again by the next `make synth`, and the others are
+taken from the store.
 
 ### Reader check
 
