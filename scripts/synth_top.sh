@@ -102,10 +102,10 @@ time_top() {
   local work="$1" design="$2" label="$3" report rc=0
   report="$work/timing_$label.rpt"
 
-  # OpenSTA took about 3.2 kB per cell on the small AES farm. Wait for that
-  # much memory, and give up when it does not come.
+  # OpenSTA took about 3.2 kB per cell on the small AES farm and 2.8 kB on the
+  # large top. Wait for that much memory, and give up when it does not come.
   local need waited=0
-  need=$(awk '{print int($2 * 3.2 / 1048576) + 1}' "$work/stat_$label.txt")
+  need=$(awk '{print int($2 * ($2 > 3000000 ? 2.9 : 3.2) / 1048576) + 1}' "$work/stat_$label.txt")
   while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do
     [ "$waited" -lt "$STA_MEMORY_WAIT" ] ||
       { fail "OpenSTA on $label needs about $need GB, which was not free within $STA_MEMORY_WAIT s"; return 1; }

@@ -156,7 +156,7 @@ module.
 | `ORB_SYNTH_FRESH` | 1 maps every module again | 0 |
 
 Before each OpenSTA run the script waits until the memory it expects is free
-(3.2 kB per cell, measured on the small AES farm). The run fails when a
+(3.2 kB per cell, measured on the small AES farm, and 2.9 kB per cell above three million cells, from the large top's 16.1 GB). The run fails when a
 module does not map, when a report section or figure is missing, and when a
 top misses 2,500 ps. It ends with one line per top and unit timed and a
 summary.
