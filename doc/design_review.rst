@@ -29,8 +29,10 @@ First review
      - A front hold domain (input stage to expander buffer) driven by the
        buffer's registered room, with four beats (large) or five (small).
      - ``tb_perf_*`` (segment use at 64, 65, 1,518, 9,216 and a mix, both
-       builds, in ``long.list``), ``etx_framer_*_sat*``, and the framer
-       checker that the buffer never overflows
+       builds, with ``tb_perf_1518_100g`` and ``tb_perf_64_400g`` in
+       ``make test`` and the others in ``long.list``),
+       ``etx_framer_*_sat*``, and the framer checker that the buffer never
+       overflows
    * - R2
      - Small build, back-to-back 65-byte frames: the fourth segment of a
        frame that starts at segment 1 lies two beats later, SL is never
@@ -82,8 +84,8 @@ First review
      - A ``lowestPN`` commit reaches the final stage inside a long frame of
        the same SA and marks that good frame late.
      - Serious
-     - The token is parked until the frame's update, and the pre-check sees
-       parked tokens.
+     - The token is parked in ``orb_irx_replay`` until the frame's update,
+       and the pre-check (``orb_irx_precheck``) sees parked tokens.
      - ``make model`` (``orb_replay``), ``irx_validator_lowpn_long_*``
        (fails unless a token was parked and applied), ``tb_lowpn_*``
    * - R9
@@ -93,19 +95,22 @@ First review
      - Serious
      - The engine samples the count only after the selection stage
        acknowledges the not-valid token.
-     - ``make model`` (``orb_interlock``), ``install_*`` (acknowledgement
-       delayed with frames in flight), ``tb_corners_*`` (install into an
-       AN whose frames are held)
+     - ``make model`` (``orb_interlock``), ``key_store_write``
+       (``make formal``), ``install_*`` (acknowledgement delayed with frames
+       in flight), ``tb_corners_*`` (install into an AN whose frames are
+       held)
    * - R10
      - A transmit SA exhausts with two starts in one beat. Frames dropped
        after selection never decrement the in-flight count, and a later
        install waits forever.
      - Serious
-     - One retirement point per direction that every counted frame passes.
-       Frames dropped at selection are never counted.
-     - ``make model`` (``orb_interlock``), ``tb_corners_*`` (exhaustion
-       with frames in flight, then an install into the same AN),
-       key-store checker on the counts
+     - One retirement point per direction that every counted frame passes
+       (``orb_etx_tail`` and ``orb_irx_verdict``). Frames dropped at
+       selection are never counted.
+     - ``make model`` (``orb_interlock``), ``key_store_response``
+       (``make formal``), ``tb_corners_*`` (exhaustion with frames in
+       flight, then an install into the same AN), key-store checker on the
+       counts
    * - R11
      - An ICV that starts in segment 7 of beat N, with ``s_irx`` paused after
        N+1, reaches the compare after its frame was marked. SL 47 on a
@@ -134,16 +139,27 @@ First review
      - XPN at 64-byte frames of one SA chains two frames' recovery and check
        in one cycle.
      - Minor
-     - Replay state in flops and both candidate states evaluated in
-       parallel.
+     - Replay state in flops (two ``orb_regfile`` tables in
+       ``orb_irx_replay``) and both candidate states evaluated in parallel.
      - ``irx_validator_pairs_l``, ``irx_validator_pairs_wrap_l``,
-       ``irx_validator_xpn_wrap_*``. Timing: the replay check now runs in
-       read, evaluate and write-back stages, and the small-build
-       ``orb_irx_validator`` meets 2,500 ps with +748.0 ps
-       (``scripts/run_synth.sh orb_irx_validator small``, see
-       ``syn/README.md``). The large-build validator has no figure, because
-       every synthesis run of it so far was stopped in ABC, lately on its
-       lowestPN register file (README, known issues).
+       ``irx_validator_xpn_wrap_*``, ``irx_replay_lanes2``
+       (``dv/formal/run_formal.py long``). Timing: the replay check runs in the read, evaluate and
+       write-back stages of ``orb_irx_replay``. The small
+       ``orb_irx_validator`` with ``orb_irx_replay`` meets 2,500 ps with
+       +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The
+       large one meets it with +601.7 ps, and the large ``orb_irx_replay``
+       alone with +326.6 ps, both timed from the module netlists that
+       ``make synth`` maps, and the large build top meets it whole with
+       +413.0 ps (``make synth``, see ``syn/README.md``). A block run of the
+       large validator with ``scripts/run_synth.sh`` still stops in ABC on
+       its lowestPN register file (README, known issues).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
 
    * - Id
      - Failing case
@@ -173,8 +189,8 @@ First review
      - A receive SC whose SCI or SecY is changed under continuous traffic
        never drains, so the write never completes.
      - Serious
-     - The commit first stops the SC from matching, waits for its frames to
-       drain, then applies the change.
+     - The commit (``orb_regs_commit``) first stops the SC from matching,
+       waits for its frames to drain, then applies the change.
      - ``regs_large_busy`` (drain against a stub), ``tb_review_*``
        (receive SC commit under saturated traffic of that SC, with the write
        response within 100 cycles of the SC's last earlier frame leaving
@@ -201,6 +217,13 @@ First review
      - Each input discards segments until the first ``sop`` after reset.
      - ``tb_reset_*`` (frames open on both inputs when reset rises),
        ``irx_input_*_reset``
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
 
    * - Id
      - Failing case
