@@ -143,16 +143,16 @@ First review
        ``orb_irx_replay``) and both candidate states evaluated in parallel.
      - ``irx_validator_pairs_l``, ``irx_validator_pairs_wrap_l``,
        ``irx_validator_xpn_wrap_*``, ``irx_replay_lanes2``
-       (``dv/formal/run_formal.py long``). Timing: the replay check runs in the read, evaluate and
-       write-back stages of ``orb_irx_replay``. The small
-       ``orb_irx_validator`` with ``orb_irx_replay`` meets 2,500 ps with
-       +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The
-       large one meets it with +601.7 ps, and the large ``orb_irx_replay``
-       alone with +326.6 ps, both timed from the module netlists that
-       ``make synth`` maps, and the large build top meets it whole with
-       +413.0 ps (``make synth``, see ``syn/README.md``). A block run of the
-       large validator with ``scripts/run_synth.sh`` still stops in ABC on
-       its lowestPN register file (README, known issues).
+       (``dv/formal/run_formal.py long``). Timing: the replay check runs in
+       the read, evaluate and write-back stages of ``orb_irx_replay``. The
+       small ``orb_irx_validator`` with ``orb_irx_replay`` meets 2,500 ps with
+       +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The large
+       one meets it with +601.7 ps, and the large ``orb_irx_replay`` alone
+       with +326.6 ps, both timed from the module netlists that ``make synth``
+       maps, and the large build top meets it whole with +413.0 ps (``make
+       synth``, see ``syn/README.md``). A block run of the large validator
+       with ``scripts/run_synth.sh`` still stops in ABC on its lowestPN
+       register file (README, known issues).
 
 Second review
 -------------

@@ -43,61 +43,83 @@ Ports
 -----
 
 ``orb_macsec`` has the parameters ``NUM_SEG``, ``MAX_SOF``, ``NUM_SECY``,
-``NUM_RXSC`` and ``NUM_RULE``. The wrappers ``orb_macsec_400g`` and
-``orb_macsec_100g`` have the same ports with the widths fixed by their
-parameters (``NUM_SEG`` 8 or 2), and add no logic. Every port is synchronous
-to ``clk``.
+``NUM_RXSC`` and ``NUM_RULE``. The wrappers ``orb_macsec_400g`` (large build)
+and ``orb_macsec_100g`` (small build) fix them and add no logic. Their ports
+are listed below with the width of each build. ``orb_macsec`` has the same
+ports, with ``128*NUM_SEG`` bits of stream data, ``4*NUM_SEG`` bits of
+``empty`` and ``NUM_SEG`` bits of ``sop``, ``eop`` and ``err``.
 
-======================= ====== ================== =====================================
-Port                    Dir    Width              Meaning
-======================= ====== ================== =====================================
-``clk``                 in     1                  Clock, 400 MHz.
-``rst``                 in     1                  Synchronous reset, active high.
-``s_axil_awvalid``      in     1                  Write address valid.
-``s_axil_awready``      out    1                  Write address ready.
-``s_axil_awaddr``       in     16                 Write byte address.
-``s_axil_awprot``       in     3                  Ignored.
-``s_axil_wvalid``       in     1                  Write data valid.
-``s_axil_wready``       out    1                  Write data ready.
-``s_axil_wdata``        in     32                 Write data.
-``s_axil_wstrb``        in     4                  Write byte strobes.
-``s_axil_bvalid``       out    1                  Write response valid.
-``s_axil_bready``       in     1                  Write response ready.
-``s_axil_bresp``        out    2                  OKAY (0) or SLVERR (2).
-``s_axil_arvalid``      in     1                  Read address valid.
-``s_axil_arready``      out    1                  Read address ready.
-``s_axil_araddr``       in     16                 Read byte address.
-``s_axil_arprot``       in     3                  Ignored.
-``s_axil_rvalid``       out    1                  Read data valid.
-``s_axil_rready``       in     1                  Read data ready.
-``s_axil_rdata``        out    32                 Read data.
-``s_axil_rresp``        out    2                  OKAY (0) or SLVERR (2).
-``irq``                 out    1                  Interrupt, level, active high.
-======================= ====== ================== =====================================
+There is one clock, and every input is sampled at the rising edge of
+``clk``. The outputs come from registers, with two exceptions. ``awready``,
+``wready`` and ``arready`` depend on the AXI inputs of the same cycle (see
+`Access`_), and every stream and AXI valid and ready output is forced low in
+every cycle in which ``rst`` is high.
 
-The four streams carry the same signals, shown here for a stream ``X``.
+================== === ===== ===== ======= ===================================
+Port               Dir Large Small Clock   Meaning
+================== === ===== ===== ======= ===================================
+``clk``            in  1     1             Clock, 400 MHz.
+``rst``            in  1     1     ``clk`` Synchronous reset, active high.
+``s_etx_valid``    in  1     1     ``clk`` Beat valid.
+``s_etx_ready``    out 1     1     ``clk`` Beat accepted when valid.
+``s_etx_data``     in  1024  256   ``clk`` Segment data.
+``s_etx_sop``      in  8     2     ``clk`` Frame starts in the segment.
+``s_etx_eop``      in  8     2     ``clk`` Frame ends in the segment.
+``s_etx_empty``    in  32    8     ``clk`` Unused bytes of an ``eop`` segment.
+``s_etx_err``      in  8     2     ``clk`` Frame error, with ``eop``.
+``m_etx_valid``    out 1     1     ``clk`` Beat valid.
+``m_etx_ready``    in  1     1     ``clk`` Beat accepted when valid.
+``m_etx_data``     out 1024  256   ``clk`` Segment data.
+``m_etx_sop``      out 8     2     ``clk`` Frame starts in the segment.
+``m_etx_eop``      out 8     2     ``clk`` Frame ends in the segment.
+``m_etx_empty``    out 32    8     ``clk`` Unused bytes of an ``eop`` segment.
+``m_etx_err``      out 8     2     ``clk`` Frame error, with ``eop``.
+``s_irx_valid``    in  1     1     ``clk`` Beat valid.
+``s_irx_ready``    out 1     1     ``clk`` Beat accepted when valid.
+``s_irx_data``     in  1024  256   ``clk`` Segment data.
+``s_irx_sop``      in  8     2     ``clk`` Frame starts in the segment.
+``s_irx_eop``      in  8     2     ``clk`` Frame ends in the segment.
+``s_irx_empty``    in  32    8     ``clk`` Unused bytes of an ``eop`` segment.
+``s_irx_err``      in  8     2     ``clk`` Frame error, with ``eop``.
+``m_irx_valid``    out 1     1     ``clk`` Beat valid.
+``m_irx_ready``    in  1     1     ``clk`` Beat accepted when valid.
+``m_irx_data``     out 1024  256   ``clk`` Segment data.
+``m_irx_sop``      out 8     2     ``clk`` Frame starts in the segment.
+``m_irx_eop``      out 8     2     ``clk`` Frame ends in the segment.
+``m_irx_empty``    out 32    8     ``clk`` Unused bytes of an ``eop`` segment.
+``m_irx_err``      out 8     2     ``clk`` Frame error, with ``eop``.
+``s_axil_awvalid`` in  1     1     ``clk`` Write address valid.
+``s_axil_awready`` out 1     1     ``clk`` Write address accepted.
+``s_axil_awaddr``  in  16    16    ``clk`` Write byte address.
+``s_axil_awprot``  in  3     3     ``clk`` Ignored.
+``s_axil_wvalid``  in  1     1     ``clk`` Write data valid.
+``s_axil_wready``  out 1     1     ``clk`` Write data accepted.
+``s_axil_wdata``   in  32    32    ``clk`` Write data.
+``s_axil_wstrb``   in  4     4     ``clk`` Write byte strobes.
+``s_axil_bvalid``  out 1     1     ``clk`` Write response valid.
+``s_axil_bready``  in  1     1     ``clk`` Write response accepted.
+``s_axil_bresp``   out 2     2     ``clk`` OKAY (0) or SLVERR (2).
+``s_axil_arvalid`` in  1     1     ``clk`` Read address valid.
+``s_axil_arready`` out 1     1     ``clk`` Read address accepted.
+``s_axil_araddr``  in  16    16    ``clk`` Read byte address.
+``s_axil_arprot``  in  3     3     ``clk`` Ignored.
+``s_axil_rvalid``  out 1     1     ``clk`` Read data valid.
+``s_axil_rready``  in  1     1     ``clk`` Read data accepted.
+``s_axil_rdata``   out 32    32    ``clk`` Read data.
+``s_axil_rresp``   out 2     2     ``clk`` OKAY (0) or SLVERR (2).
+``irq``            out 1     1     ``clk`` Interrupt, level, active high.
+================== === ===== ===== ======= ===================================
 
-======== ===================== ============== ===================================
-Stream   Content               ``X_valid``    Peer
-======== ===================== ============== ===================================
-s_etx    Egress plain frames   in             MAC client
-m_etx    Egress secured frames out            MAC
-s_irx    Ingress secured       in             MAC
-         frames
-m_irx    Ingress plain frames  out            MAC client
-======== ===================== ============== ===================================
+The four streams connect to these peers.
 
-=============== =================== ===========================================
-Signal          Width               Meaning
-=============== =================== ===========================================
-``X_valid``     1                   Beat valid.
-``X_ready``     1                   Beat accepted, opposite direction.
-``X_data``      ``128*NUM_SEG``     Segment data.
-``X_sop``       ``NUM_SEG``         Frame starts in the segment.
-``X_eop``       ``NUM_SEG``         Frame ends in the segment.
-``X_empty``     ``4*NUM_SEG``       Unused bytes of an ``eop`` segment.
-``X_err``       ``NUM_SEG``         Frame error, with ``eop``.
-=============== =================== ===========================================
+======== ========================== ==========
+Stream   Content                    Peer
+======== ========================== ==========
+s_etx    Egress plain frames        MAC client
+m_etx    Egress secured frames      MAC
+s_irx    Ingress secured frames     MAC
+m_irx    Ingress plain frames       MAC client
+======== ========================== ==========
 
 Segmented bus
 -------------
@@ -128,7 +150,9 @@ segments. Frames carry no preamble and no FCS.
 Plain frames (``s_etx`` and ``m_irx``) are 14 to 9,216 bytes long. Secured
 frames are 24 bytes longer without an SCI and 32 bytes longer with one, so
 ``s_irx`` takes frames of 14 to 9,248 bytes. The engine does not pad a short
-secured frame, and the MAC pads it to 60 bytes when needed.
+secured frame, and the MAC pads it to 60 bytes when needed. A frame outside
+these lengths breaks the bus rules, and what the engine does with it is not
+specified.
 
 The inputs take any number of frame starts and ends per beat. Internally at
 most ``MAX_SOF`` starts and ``MAX_SOF`` ends are handled per beat, so the input
@@ -139,6 +163,13 @@ with ``ready`` low. Only frames under 49 bytes can cause this.
 beat, and packs frames into consecutive segments where it can. On ``m_irx``
 each frame starts at the same segment index at which it arrived on
 ``s_irx``. The segments freed by removing the SecTAG and ICV are idle.
+
+While ``m_irx_valid`` is low, ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err`` and
+``m_irx_empty`` are 0, except in the first cycle of a reset (see `Reset`_).
+``m_etx_sop``, ``m_etx_eop``, ``m_etx_err`` and ``m_etx_empty`` have no
+meaning while ``m_etx_valid`` is low and can hold any value, the marks of an
+earlier beat or, after power-up, unknown values among them. The data of both
+outputs has no meaning while their ``valid`` is low.
 
 MACsec frame format
 -------------------
@@ -251,9 +282,13 @@ the last segment is carried to the last segment of the output frame. Such a
 frame is otherwise processed and counted as any other, and it uses a PN.
 
 A PN is never used twice. After an SA has used PN 2^32-1 (2^64-1 with XPN) it
-is exhausted and its exhaustion status bit is set. Every allocation of a PN
-at or above the threshold for the suite (``TX_PN_THR32`` or ``TX_PN_THR64``)
-sets the SA's threshold status bit.
+is exhausted. The allocation of that last PN sets the SA's exhaustion status
+bit, and so does every later frame that the SA drops as exhausted, so the bit
+is set again after a clear while frames still arrive for the SA. Every
+allocation of a PN at or above the threshold for the suite sets the SA's
+threshold status bit. A 32-bit suite compares ``PN[31:0]`` with
+``TX_PN_THR32`` and an XPN suite compares the 64-bit PN with
+``TX_PN_THR64``.
 
 A ``sop`` on ``s_etx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame with an extra segment of its own, which
@@ -342,6 +377,13 @@ outcome. The SA-level counters follow the SC-level ones for ``InPktsOK``,
 ``InPktsInvalid``, ``InPktsNotValid``, ``InPktsNotUsingSA`` and
 ``InPktsUnusedSA``.
 
+A ``sop`` on ``s_irx`` while a frame is still open breaks the bus rules. The
+engine then ends the open frame at the end of the segment before the new
+start, with ``err`` set and ``empty`` 0, and takes the new frame as usual.
+The cut frame is processed as a frame of that length that arrived with
+``err``, so it leaves ``m_irx`` with ``err`` on its last segment and counts
+``InPktsInErr``. No counter records the cut itself.
+
 The default SecY is the one in ``PORT_IRX_SECY``. Wherever the SecTAG and ICV
 are removed, any padding after the ICV is removed with them, so a passed
 frame is ``L - T - 16`` bytes long with SL = 0 and ``12 + SL`` bytes long
@@ -369,23 +411,64 @@ cycle whose frames use the new key.
 Reset
 ~~~~~
 
-While ``rst`` is high and until the counter sweep after it has ended, no
-stream or AXI channel accepts a transfer and no output is valid. Afterwards
-each input discards segments until the first ``sop``. A receiver that sees
-``sop`` while it still has a frame open must discard that frame.
+``rst`` resets the whole engine, and one cycle of it is enough. Below, cycle 0
+is the first cycle with ``rst`` low after a reset.
 
-The counter sweep starts in the first cycle with ``rst`` low and takes at most
-1,024 cycles. Frames in the pipelines when ``rst`` rises are lost, and an AXI
-transaction in progress gets no response. ``STATUS`` bit 0 reads 1 once the
-sweep has ended, which is the case for every read that the slave accepts, so
-you can simply issue a read of ``STATUS`` and wait for its response.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Outputs
+     - While ``rst`` is high
+     - From cycle 0 to the end of the sweep
+   * - ``s_etx_ready``, ``s_irx_ready``, ``m_etx_valid``, ``m_irx_valid``
+     - 0
+     - 0
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+       ``s_axil_bvalid``, ``s_axil_rvalid``
+     - 0
+     - 0
+   * - ``irq``, ``s_axil_bresp``, ``s_axil_rresp``, ``s_axil_rdata``
+     - 0 from the second cycle
+     - 0
+   * - ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err``, ``m_irx_empty``
+     - 0 from the second cycle
+     - 0
+   * - ``m_etx_sop``, ``m_etx_eop``, ``m_etx_err``, ``m_etx_empty``,
+       ``m_etx_data``, ``m_irx_data``
+     - Undefined
+     - Undefined
+
+In the first cycle of a reset, ``irq``, the AXI response signals and the
+``m_irx`` frame marks still show the values they had before it, which are
+unknown after power-up. ``irq`` stays low after the sweep until you set a bit
+of ``IRQ_ENABLE``.
+
+The counter sweep runs from cycle 0 and lasts ``4*max(NUM_SECY, NUM_RXSC)``
+cycles, 512 in the large build and 128 in the small one. Cycle 512 (large) or
+128 (small) is therefore the first cycle in which a transfer is accepted. In
+that cycle ``s_etx_ready`` and ``s_irx_ready`` are high, and the slave accepts
+a read whose ``arvalid`` is high and a write whose ``awvalid`` and ``wvalid``
+are both high. ``STATUS`` bit 0 reads 1 in every read that the slave accepts,
+so you can simply issue an access and wait for its response. A reset during
+the sweep starts it again.
+
+Frames in the pipelines when ``rst`` rises are lost. A frame that was leaving
+an output never gets its ``eop``, so a receiver that sees ``sop`` while it
+still has a frame open must discard that frame. An AXI transaction in progress
+gets no response, and the master must give it up. An install in progress is
+abandoned. After the sweep each input discards segments until the first
+``sop``, which removes the rest of a frame that was open on the input when
+``rst`` rose. The discarded segments are accepted and counted nowhere.
 
 After reset every register holds its reset value from the register map. No SA
 is in use, no rule or receive SC is valid, every SecY policy is zero
 (validateFrames Disabled, protectFrames clear, GCM-AES-128), the default
 egress action is ``PROTECT`` to SecY 0 and the default ingress SecY is 0. An
 egress frame after reset therefore passes unchanged and counts
-``OutPktsUntagged`` on SecY 0. Every counter is zero.
+``OutPktsUntagged`` on SecY 0. On ingress an untagged frame passes with
+``InPktsUntagged``, and a tagged frame has an unknown SCI (step 3). Every
+counter is zero.
 
 Registers
 ---------
@@ -396,15 +479,40 @@ Access
 The slave is AXI4-Lite with 32-bit data. Registers are selected by address
 bits 15:2, and bits 1:0 are ignored. ``awprot`` and ``arprot`` are ignored.
 
-The slave accepts a write address and its data together, so ``awready`` and
-``wready`` are always equal. It has one outstanding transaction per channel.
-After a write is accepted the next write is accepted no earlier than the
-cycle after the B handshake, and after a read is accepted the next read is
-accepted no earlier than the cycle after the R handshake. The two channels are
-independent, so reads continue while a write is held. ``bvalid`` rises no
-earlier than the cycle after the write is accepted, and ``rvalid`` no earlier
-than the cycle after the read is accepted. Every read answers within 64
-cycles.
+The slave accepts a write address and its data together, in a cycle in which
+``awvalid`` and ``wvalid`` are both high, and raises ``awready`` and
+``wready`` in that cycle only, so the two are always equal. It raises
+``arready`` only in the cycle in which it accepts a read. It has one
+outstanding transaction per channel. After a write is accepted the next write
+is accepted no earlier than the cycle after the B handshake, and after a read
+is accepted the next read is accepted no earlier than the cycle after the R
+handshake. Outside reset and the sweep, and with no transaction of its
+channel outstanding, the slave accepts a read in the first cycle in which
+``arvalid`` is high, and a write in the first cycle in which both valids are
+high. The one exception is a ``RXSC`` commit, which also waits for ingress to
+take a token (see `Commits`_). The two channels are independent, so reads
+continue while a write is held.
+
+The response comes at these times, counted from the cycle in which the
+transfer is accepted. ``bvalid`` and ``rvalid`` then stay high, with
+``bresp``, ``rresp`` and ``rdata`` unchanged, until the handshake.
+
+=============================================== ==========================================
+Transfer                                        Response valid
+=============================================== ==========================================
+Write answered SLVERR, or a write other than    Next cycle
+``COMMIT`` or an install ``CMD``
+``COMMIT`` answered OKAY                        The cycle its token enters (see
+                                                `Commits`_), the next cycle at the
+                                                earliest
+Install ``CMD`` answered OKAY                   The cycle the engine takes the command
+                                                (see `Key install`_), two cycles later at
+                                                the earliest
+Read of ``SA_STATE``                            Two cycles later
+Read of ``STAT_LO`` with a valid selection      When the counter has been read, within
+                                                64 cycles
+Any other read                                  Next cycle
+=============================================== ==========================================
 
 A write to an RW or WO register updates only the bytes whose ``wstrb`` bit is
 set. A W1C register clears the bits written as 1 in the bytes whose ``wstrb``
@@ -428,28 +536,79 @@ Read of a WO register                           OKAY, data 0
 When two requests meet on one register or resource, the outcome is as
 follows.
 
-=============================================== ==========================================
-Requests                                        Outcome
-=============================================== ==========================================
-A read and a write of one register accepted     The read returns the value from before
-in one cycle                                    the write. A read of ``SA_STATE`` takes
-                                                the old ``SA_SEL``.
-A write of 1 to a W1C bit and a hardware event  The bit ends up set.
-that sets it, in one cycle
-A ``STAT_LO`` read and an event of the same     The event is reported by this read or by
-counter, in one cycle                           the next one, exactly once.
-A frame's first segment accepted in the cycle   The frame uses the old values.
-where BVALID of a commit first rises
-A commit and an install step of one direction   The order is free. Each takes effect in
-ready in the same cycle                         the cycle it enters.
-A ``LOWPN`` commit and an install of the same   The install wins if the commit's response
-slot                                            comes before ``INSTALL_DONE`` is set, and
-                                                the commit wins otherwise.
-A write while an earlier write is held          It waits, and writes complete in order.
-A read while a write is held                    It proceeds independently.
-A command while the engine of its direction     It is held until the engine takes it.
-is busy
-=============================================== ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - A read and a write of one register accepted in one cycle
+     - The read returns the value from before the write.
+   * - A write of ``SA_SEL`` or ``STAT_SEL`` and a read of ``SA_STATE`` or
+       ``STAT_LO``
+     - The read uses the selection held in the cycle in which the read is
+       accepted. A write accepted in that cycle counts for later reads only.
+   * - A write of 1 to a W1C bit and a hardware event that sets it, in one
+       cycle
+     - The bit ends up set.
+   * - A ``STAT_LO`` read and an event of the same counter, in one cycle
+     - The event is reported by this read or by the next one, exactly once.
+   * - An ``ETX_CUT_FRAMES`` read and a cut frame, in one cycle
+     - The read does not include the cut, and the next read reports it.
+   * - Writes of staging registers followed by a ``COMMIT``
+     - The commit carries the staged values as every write accepted before
+       it left them. No write is accepted between a commit and its response,
+       so no later write can change what it carries. Writes are accepted and
+       take effect in the order of their address and data pairs.
+   * - Two commits
+     - They take effect in the order in which they are accepted, each in the
+       cycle of its own response.
+   * - A commit and frames in flight
+     - A frame whose first segment is accepted in or before the cycle in
+       which ``bvalid`` of the commit first rises uses the old values to its
+       end, and a later frame the new ones (see `Commit rule`_).
+   * - A ``RXSC`` commit and frames of its SC
+     - Frames accepted in or before the cycle in which the commit is accepted
+       use the old SC. Frames accepted after that cycle, up to and including
+       the response cycle, find no SC (unknown SCI, ingress step 3). Later
+       frames use the new SC.
+   * - A ``LOWPN`` commit and frames of the same SA in flight
+     - Frames accepted in or before the response cycle are checked against
+       the old ``lowestPN`` and make their own updates first. The commit then
+       sets ``lowestPN``, and later frames are checked against the new value.
+   * - An ``INSTALL`` and frames of the same SA
+     - Frames accepted in or before the response cycle keep the old key and
+       PN state to their end. Frames accepted after it find the SA not in use
+       (egress step 5, ingress step 4) until ``INSTALL_DONE`` is set. The
+       install waits until the earlier frames have left, and frames accepted
+       after the cycle in which ``INSTALL_DONE`` is set use the new key and
+       PN.
+   * - A ``DISABLE`` and frames of the same SA
+     - Frames accepted in or before the response cycle finish with the old
+       key, and later frames find the SA not in use. ``INSTALL_DONE`` is set
+       at the end of the cycle after the response, without waiting for the
+       earlier frames.
+   * - A ``LOWPN`` commit and an install of the same slot
+     - The install wins if the commit's response comes before
+       ``INSTALL_DONE`` is set, and the commit wins otherwise.
+   * - A commit and an install step of one direction ready in the same cycle
+     - The order is free. Each takes effect in the cycle it enters.
+   * - A write of ``TX_PN_THR32`` or ``TX_PN_THR64_*`` and frames in flight
+     - Frames accepted after the write is accepted are compared with the new
+       threshold. Earlier frames still in flight can be compared with either
+       value.
+   * - A write of ``IRQ_ENABLE``
+     - ``irq`` follows the new enables from the cycle after the write is
+       accepted.
+   * - A write while an earlier write is held
+     - It waits, and writes complete in order. A commit or a command that is
+       held (a ``RXSC`` commit draining, an output held low, a busy engine)
+       therefore holds every later write, of both directions.
+   * - A read while a write is held
+     - It proceeds independently.
+   * - A command while the engine of its direction is busy
+     - It is held until the engine takes it. The engines of the two
+       directions are independent.
 
 Map
 ~~~
@@ -516,7 +675,21 @@ Ingress install             0x0340  block   see below   Install block for receiv
 ``STAT_HI``                 0x0508  RO      0           Counter bits 63:32 latched.
 =========================== ======= ======= =========== ==================================================
 
-Every offset not listed is unmapped. The two PN maps are mapped in full (words 0 to 7) in both builds.
+Every offset not listed is unmapped. The two PN maps are mapped in full
+(words 0 to 7) in both builds, and the bits of SAs that the build does not
+have read as 0.
+
+The C header ``sw/orb_macsec_regs.h`` gives every offset of this page as
+``ORB_REG_<name>`` (install registers as ``ORB_INST_<name>``, from the base
+of the block), every code and counter number, and every field as
+``ORB_<register>_<field>_SHIFT`` and ``_MASK``, with the fields of
+``SECY_CTRL`` as ``ORB_P_<field>``. It is generated from
+``rtl/orb_macsec_defs.vh`` by ``make regs-header``, and CI fails when the two
+differ. Note that for the mask fields of the rule registers the names run
+together: ``ORB_RULE_CTRL_TAGGED_MASK`` is the mask of ``TAGGED``, and the
+field ``TAGGED_MASK`` is ``ORB_RULE_CTRL_TAGGED_MASK_SHIFT`` and
+``ORB_RULE_CTRL_TAGGED_MASK_MASK``. ``VID_MASK`` and ``PCP_MASK`` of
+``RULE_VLAN`` are named in the same way.
 
 The staging registers from ``PORT_ETX_DEFAULT`` to ``RULE_VLAN`` only hold
 values until a commit copies them. They keep their values after a commit, so
@@ -697,9 +870,10 @@ use at its write response. The engine then waits until the slot has no frame
 in flight, expands the key, computes the hash key powers and puts the slot in
 use with ``nextPN`` (and on ingress ``lowestPN``) equal to the staged PN. It
 then sets its ``INSTALL_DONE`` bit in ``IRQ_STATUS``. ``DISABLE`` makes the
-slot not in use at its write response and sets ``INSTALL_DONE`` when the
-engine has finished with the slot. A transmit SA must be installed with PN 1 or more, and
-with ``PN_HI`` zero for a 32-bit suite.
+slot not in use at its write response, and its ``INSTALL_DONE`` event comes
+in the cycle after the response. It does not wait for the frames of the slot
+in flight, which finish with the old key. A transmit SA must be installed
+with PN 1 or more, and with ``PN_HI`` zero for a 32-bit suite.
 
 A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
@@ -802,7 +976,14 @@ SA not in use               ``OutPktsSANotInUse``          none                 
 PN exhausted                ``OutPktsPNExhausted``         none                                None
 Integrity only              none                           ``OutPktsProtected``, SC octets     Secured
 Confidentiality             none                           ``OutPktsEncrypted``, SC octets     Secured, encrypted
+Input ``err``               as its outcome                 as its outcome                      As above, ``err`` set
+Cut by a ``sop``            as its outcome                 as its outcome                      As above, ``err`` set
 =========================== ============================== =================================== ========================
+
+A frame with input ``err`` keeps its outcome, uses a PN when it is secured,
+and leaves with ``err`` on its last segment unless it is dropped. A cut frame
+(see `Egress`_) is handled the same way as a frame one byte longer, and also
+counts in ``ETX_CUT_FRAMES``.
 
 =========================== ================================== ============================== ========================
 Ingress outcome             SecY                               SC and SA                      Output
@@ -830,6 +1011,11 @@ and it is counted on the SC's SecY or, where the frame has no SC, on the
 default SecY. Such a frame counts no octets and no SA-level counter. An
 EAPOL frame that arrives with ``err`` set passes with ``err`` and counts
 nothing.
+
+A frame's counters are updated a few cycles after its outcome is final, so a
+read under traffic can come before the update of a frame that has already
+left. Once no frame has been in flight in either direction for 20 cycles,
+the counters include every frame accepted so far.
 
 Performance
 -----------
