@@ -305,7 +305,7 @@ Ingress
 
 Each frame on ``s_irx`` leaves ``m_irx`` exactly once, in order and starting
 at the same segment position. A discarded frame leaves with ``err`` set on
-its last segment and its content is undefined. The checks are made in this
+its last segment, and its length and content are undefined. The checks are made in this
 order, and the first that decides the frame gives its outcome.
 
 1. A frame whose bytes 12 to 13 are not 0x88E5 is untagged. EAPOL (0x888E)
@@ -333,7 +333,11 @@ order, and the first that decides the frame gives its outcome.
    passes it with the SecTAG and ICV removed and ``InPktsUnusedSA``.
 5. For XPN the upper 32 bits of the PN are recovered from ``lowestPN`` (L):
    they are ``L[63:32]`` when ``PN[31:0] >= L[31:0]``, and ``L[63:32] + 1``
-   otherwise.
+   otherwise. The engine may recover from a ``lowestPN`` that does not yet
+   include the updates of the SA's frames still in flight. This can differ
+   from recovery in strict frame order only for a frame whose PN is 2^32 or
+   more above that value, which then fails its ICV check (step 8). A sender
+   cannot skip that many PNs within the frames in flight.
 6. With ``replayProtect`` set, a PN below ``lowestPN`` discards the frame
    with ``InPktsLate``.
 7. With ``validateFrames`` Disabled and C clear the frame is not checked. It
@@ -563,6 +567,13 @@ follows.
    * - Two commits
      - They take effect in the order in which they are accepted, each in the
        cycle of its own response.
+   * - Two frames of one transmit SA
+     - They take consecutive PNs in the order in which they are accepted,
+       also when both start in one beat. A dropped frame takes no PN.
+   * - Two frames of one receive SA
+     - Each is judged, and updates ``nextPN`` and ``lowestPN``, in the order
+       in which they are accepted, against the state that the frames before
+       it left (with the exception of ingress step 5).
    * - A commit and frames in flight
      - A frame whose first segment is accepted in or before the cycle in
        which ``bvalid`` of the commit first rises uses the old values to its
