@@ -136,16 +136,15 @@ A beat holds ``NUM_SEG`` segments of 16 bytes. Byte ``b`` of segment ``k`` is
 byte 0 first. The per-segment signals are packed in the same way, with segment
 ``k`` at ``sop[k]``, ``eop[k]``, ``err[k]`` and ``empty[4*k +: 4]``.
 
-A frame starts at byte 0 of the segment with ``sop`` set and fills
-consecutive segments, across beats when needed, up to the segment with
-``eop`` set. A frame of one segment has ``sop`` and ``eop`` in the same
-segment. In the ``eop`` segment the top ``empty`` bytes are unused, so the
-frame ends at byte ``15 - empty``. ``empty`` and ``err`` are meaningful only
-with ``eop``. The inputs ignore them elsewhere, and the outputs drive them to
-zero there. A segment outside a frame is
-idle: it has ``sop``, ``eop`` and ``err`` clear, and its data is ignored. Idle
-segments can appear anywhere between frames, and a beat can hold only idle
-segments. Frames carry no preamble and no FCS.
+A frame starts at byte 0 of the segment with ``sop`` set and fills consecutive
+segments, across beats when needed, up to the segment with ``eop`` set. A
+frame of one segment has ``sop`` and ``eop`` in the same segment. In the
+``eop`` segment the top ``empty`` bytes are unused, so the frame ends at byte
+``15 - empty``. ``empty`` and ``err`` are meaningful only with ``eop``. The
+inputs ignore them elsewhere, and the outputs drive them to zero there. A
+segment outside a frame is idle: it has ``sop``, ``eop`` and ``err`` clear,
+and its data is ignored. Idle segments can appear anywhere between frames, and
+a beat can hold only idle segments. Frames carry no preamble and no FCS.
 
 Plain frames (``s_etx`` and ``m_irx``) are 14 to 9,216 bytes long. Secured
 frames are 24 bytes longer without an SCI and 32 bytes longer with one, so
@@ -305,8 +304,8 @@ Ingress
 
 Each frame on ``s_irx`` leaves ``m_irx`` exactly once, in order and starting
 at the same segment position. A discarded frame leaves with ``err`` set on
-its last segment, and its length and content are undefined. The checks are made in this
-order, and the first that decides the frame gives its outcome.
+its last segment, and its length and content are undefined. The checks are
+made in this order, and the first that decides the frame gives its outcome.
 
 1. A frame whose bytes 12 to 13 are not 0x88E5 is untagged. EAPOL (0x888E)
    passes unchanged with no counter. Any other untagged frame is discarded
@@ -384,9 +383,9 @@ outcome. The SA-level counters follow the SC-level ones for ``InPktsOK``,
 A ``sop`` on ``s_irx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame at the end of the segment before the new
 start, with ``err`` set and ``empty`` 0, and takes the new frame as usual.
-The cut frame is processed as a frame of that length that arrived with
-``err``, so it leaves ``m_irx`` with ``err`` on its last segment and counts
-``InPktsInErr``. No counter records the cut itself.
+The cut frame is then processed as a frame of that length that arrived with
+``err``, so it leaves ``m_irx`` with ``err`` on its last segment. No counter
+records the cut itself.
 
 The default SecY is the one in ``PORT_IRX_SECY``. Wherever the SecTAG and ICV
 are removed, any padding after the ICV is removed with them, so a passed
@@ -831,12 +830,12 @@ briefly busy with tokens of its install engine, and a commit waits for it
 and is never dropped.
 
 A ``RXSC`` commit runs in three steps. The write is accepted only in a cycle
-where ingress can take a token, and in that cycle the SC stops matching.
-The commit then waits until no frame of the SC's four SAs is in flight, which
+where ingress can take a token, and in that cycle the SC stops matching. The
+commit then waits until no frame of the SC's four SAs is in flight, which
 takes as long as ``m_irx`` needs to deliver them. The new SCI, SecY and valid
 bit then enter with the write response, which comes at most 100 cycles after
-the last frame of the SC accepted before the commit has left ``m_irx``. A ``RXSC`` commit with valid clear
-leaves the SC not matching.
+the last frame of the SC accepted before the commit has left ``m_irx``. A
+``RXSC`` commit with valid clear leaves the SC not matching.
 
 You can write the staging registers again as soon as a commit has its
 response.
@@ -881,10 +880,10 @@ use at its write response. The engine then waits until the slot has no frame
 in flight, expands the key, computes the hash key powers and puts the slot in
 use with ``nextPN`` (and on ingress ``lowestPN``) equal to the staged PN. It
 then sets its ``INSTALL_DONE`` bit in ``IRQ_STATUS``. ``DISABLE`` makes the
-slot not in use at its write response, and its ``INSTALL_DONE`` event comes
-in the cycle after the response. It does not wait for the frames of the slot
-in flight, which finish with the old key. A transmit SA must be installed
-with PN 1 or more, and with ``PN_HI`` zero for a 32-bit suite.
+slot not in use at its write response, and its ``INSTALL_DONE`` event comes in
+the cycle after the response. It does not wait for the frames of the slot in
+flight, which finish with the old key. A transmit SA must be installed with PN
+1 or more, and with ``PN_HI`` zero for a 32-bit suite.
 
 A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
@@ -896,20 +895,20 @@ staging registers of the block again as soon as the command has its response.
 SA state
 ~~~~~~~~
 
-``SA_SEL`` selects an SA (bits 8:0) and a direction (bit 31, 0 for transmit,
-1 for receive). A read of ``SA_STATE`` takes a snapshot of the selected SA
-and returns its in-use bit in bit 0 and its exhausted bit in bit 1.
+``SA_SEL`` selects an SA (bits 8:0) and a direction (bit 31, 0 for transmit, 1
+for receive). A read of ``SA_STATE`` takes a snapshot of the selected SA and
+returns its in-use bit in bit 0 and its exhausted bit in bit 1.
 ``SA_NEXTPN_*`` and ``SA_LOWPN_*`` return the last snapshot. The transmit
 snapshot has ``nextPN`` and a ``lowestPN`` of 0. Until a transmit SA has used
 its last PN (2^32-1, or 2^64-1 with XPN), the exhausted bit is 0 and
 ``nextPN`` is the PN its next frame will take. From then on until the next
-install of the slot, the exhausted bit is 1 and ``nextPN`` reads that last
-PN, so it never wraps. The exhausted bit of a receive SA reads 0. A selection outside the build gives a snapshot of zeros. Every field of a
-snapshot is taken in one cycle between the acceptance of the read and its
-response, so under traffic the snapshot is consistent but the frames it
-includes are not defined. A commit or install shows in the snapshot at most
-100 cycles after its write response or its ``INSTALL_DONE``, also when no
-traffic flows.
+install of the slot, the exhausted bit is 1 and ``nextPN`` reads that last PN,
+so it never wraps. The exhausted bit of a receive SA reads 0. A selection
+outside the build gives a snapshot of zeros. Every field of a snapshot is
+taken in one cycle between the acceptance of the read and its response, so
+under traffic the snapshot is consistent but the frames it includes are not
+defined. A commit or install shows in the snapshot at most 100 cycles after
+its write response or its ``INSTALL_DONE``, also when no traffic flows.
 
 Commit and install tokens travel with the frames of their direction and need
 no traffic to move. On an idle link a commit takes effect, and an install
