@@ -933,11 +933,12 @@ Bits    Field         Meaning
 31      ``DIR``       0 egress, 1 ingress.
 ======= ============= ============================================================
 
-A read of ``STAT_LO`` returns bits 31:0 of the selected 64-bit counter,
-clears the counter and latches bits 63:32 for ``STAT_HI``. Every event is
-reported by exactly one ``STAT_LO`` read, and a read never holds up traffic. Counters saturate at 2^64-1. A selection with kind 3, an index
-outside the build or a counter number at or above the count of its kind
-answers SLVERR with data 0 and leaves ``STAT_HI`` reading 0.
+A read of ``STAT_LO`` returns bits 31:0 of the selected 64-bit counter, clears
+the counter and latches bits 63:32 for ``STAT_HI``. Every event is reported by
+exactly one ``STAT_LO`` read, and a read never holds up traffic. Counters
+saturate at 2^64-1. A selection with kind 3, an index outside the build or a
+counter number at or above the count of its kind answers SLVERR with data 0
+and leaves ``STAT_HI`` reading 0.
 
 ====== ========================== ========================== ==========================
 Number Egress SecY                Egress SC                  Egress SA
