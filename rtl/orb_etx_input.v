@@ -281,6 +281,7 @@ module orb_etx_input #(
       out_live     <= {NUM_SEG{1'b0}};
       out_sop      <= {NUM_SEG{1'b0}};
       out_eop      <= {NUM_SEG{1'b0}};
+      out_err      <= {NUM_SEG{1'b0}};
       out_tok      <= {`ORB_TOK_W{1'b0}};
       cut_evt      <= 1'b0;
     end else begin
@@ -297,6 +298,7 @@ module orb_etx_input #(
         out_live  <= head_on ? (emit_main | emit_cut) : {NUM_SEG{1'b0}};
         out_sop   <= head_on ? (head_sop & emit_main) : {NUM_SEG{1'b0}};
         out_eop   <= head_on ? ((head_eop & emit_main) | emit_cut) : {NUM_SEG{1'b0}};
+        out_err   <= (head_err & emit_main) | emit_cut;
         out_tok   <= (head_on && sub_reg == {SUB_W{1'b0}}) ? head_tok : {`ORB_TOK_W{1'b0}};
       end
     end
@@ -306,7 +308,6 @@ module orb_etx_input #(
     if (adv) begin
       out_data  <= head_data;
       out_empty <= emit_empty;
-      out_err   <= (head_err & emit_main) | emit_cut;
     end
   end
 
