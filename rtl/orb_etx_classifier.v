@@ -239,6 +239,7 @@ module orb_etx_classifier #(
       out_live  <= {NUM_SEG{1'b0}};
       out_sop   <= {NUM_SEG{1'b0}};
       out_eop   <= {NUM_SEG{1'b0}};
+      out_err   <= {NUM_SEG{1'b0}};
       out_eapol <= {MAX_SOF{1'b0}};
       out_start <= {MAX_SOF{1'b0}};
     end else if (adv) begin
@@ -248,6 +249,7 @@ module orb_etx_classifier #(
       out_live  <= match_beat_reg[0+:NUM_SEG];
       out_sop   <= match_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG];
       out_eop   <= match_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG];
+      out_err   <= match_beat_reg[NUM_SEG+:NUM_SEG];
       out_eapol <= match_eapol_reg & match_slot_reg;
     end
   end
@@ -256,7 +258,6 @@ module orb_etx_classifier #(
     if (adv) begin
       out_data   <= match_beat_reg[NUM_SEG*(4+`ORB_EMPTY_W)+:`ORB_SEG_W*NUM_SEG];
       out_empty  <= match_beat_reg[NUM_SEG*2+:`ORB_EMPTY_W*NUM_SEG];
-      out_err    <= match_beat_reg[NUM_SEG+:NUM_SEG];
       out_action <= pick_action;
       out_secy   <= pick_secy;
     end
