@@ -538,11 +538,13 @@ module orb_tx_sa #(
       out_live  <= {NUM_SEG{1'b0}};
       out_sop   <= {NUM_SEG{1'b0}};
       out_eop   <= {NUM_SEG{1'b0}};
+      out_err   <= {NUM_SEG{1'b0}};
     end else if (adv) begin
       out_valid <= al_valid_reg;
       out_live  <= al_valid_reg ? al_beat_reg[0+:NUM_SEG] : {NUM_SEG{1'b0}};
       out_sop   <= al_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG];
       out_eop   <= al_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG];
+      out_err   <= al_beat_reg[NUM_SEG+:NUM_SEG];
     end
   end
 
@@ -550,7 +552,6 @@ module orb_tx_sa #(
     if (adv) begin
       out_data  <= al_beat_reg[NUM_SEG*(4+`ORB_EMPTY_W)+:`ORB_SEG_W*NUM_SEG];
       out_empty <= al_beat_reg[NUM_SEG*2+:`ORB_EMPTY_W*NUM_SEG];
-      out_err   <= al_beat_reg[NUM_SEG+:NUM_SEG];
       out_desc  <= desc;
     end
   end
