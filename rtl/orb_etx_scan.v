@@ -402,15 +402,28 @@ module orb_etx_scan #(
     end
   end
 
+  // Frame marks of each lane
+  always @(posedge clk) begin : scanned_marks
+    integer i;
+    for (i = 0; i < NUM_SEG; i = i + 1) begin
+      if (rst) begin
+        a_sop[i] <= 1'b0;
+        a_eop[i] <= 1'b0;
+        a_err[i] <= 1'b0;
+      end else if (mid_adv_copy[i]) begin
+        a_sop[i] <= head_sop[i];
+        a_eop[i] <= head_eop[i];
+        a_err[i] <= head_err[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin : scanned_lanes
     integer i;
     for (i = 0; i < NUM_SEG; i = i + 1) begin
       if (mid_adv_copy[i]) begin
         a_data[`ORB_SEG_W*i+:`ORB_SEG_W] <= head_data[`ORB_SEG_W*i+:`ORB_SEG_W];
-        a_sop[i] <= head_sop[i];
-        a_eop[i] <= head_eop[i];
         a_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W] <= head_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W];
-        a_err[i] <= head_err[i];
         a_live[i] <= head_live[i];
         a_start[i] <= seg_start[i];
         a_new[i] <= seg_new[i];
