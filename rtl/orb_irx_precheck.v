@@ -114,8 +114,9 @@ module orb_irx_precheck #(
     end
   end
 
+  // The queue has no reset, so its head flag is cleared while it is empty
   assign tok_head_valid    = (fifo_count != 0);
-  assign tok_head_set_next = fifo_set_next[0];
+  assign tok_head_set_next = fifo_set_next[0] && tok_head_valid;
   assign tok_head_sa       = fifo_sa[0];
   assign tok_head_pn       = fifo_pn[0];
 
@@ -274,28 +275,33 @@ module orb_irx_precheck #(
 
   always @(posedge clk) begin
     if (rst) begin
-      q_valid <= 1'b0;
-      q_tok   <= 1'b0;
+      q_valid  <= 1'b0;
+      q_tok    <= 1'b0;
+      q_sop    <= {NUM_SEG{1'b0}};
+      q_eop    <= {NUM_SEG{1'b0}};
+      q_err    <= {NUM_SEG{1'b0}};
+      q_strip  <= {MAX_SOF{1'b0}};
+      q_replay <= {MAX_SOF{1'b0}};
     end else if (adv) begin
-      q_valid <= look_valid;
-      q_tok   <= look_tok;
+      q_valid  <= look_valid;
+      q_tok    <= look_tok;
+      q_sop    <= look_sop;
+      q_eop    <= look_eop;
+      q_err    <= look_err;
+      q_strip  <= strip_next;
+      q_replay <= replay_next;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
       q_data      <= look_data;
-      q_sop       <= look_sop;
-      q_eop       <= look_eop;
       q_empty     <= look_empty;
-      q_err       <= look_err;
       q_dlast     <= look_dlast;
       q_gcm_dlast <= gcm_dlast;
       q_dlast_pos <= look_dlast_pos;
       q_desc      <= desc_next;
       q_icv       <= look_icv;
-      q_strip     <= strip_next;
-      q_replay    <= replay_next;
     end
   end
 
