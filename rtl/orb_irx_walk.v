@@ -249,11 +249,15 @@ module orb_irx_walk #(
     open_end_slot = frame[SLOT_W-1:0];
   end
 
+  // The ICV flag of the open slot feeds the lane flags even while no frame
+  // is open, so it is reset with the valid
   always @(posedge clk) begin
     if (rst) begin
-      open_valid_reg <= 1'b0;
+      open_valid_reg  <= 1'b0;
+      open_icv_ok_reg <= 1'b0;
     end else if (adv && a_valid) begin
-      open_valid_reg <= open_end;
+      open_valid_reg  <= open_end;
+      open_icv_ok_reg <= slot_icv_ok[open_end_slot];
     end
   end
 
@@ -262,7 +266,6 @@ module orb_irx_walk #(
       open_desc_reg   <= slot_desc[open_end_slot*DW+:DW];
       open_strip_reg  <= slot_strip[open_end_slot];
       open_replay_reg <= slot_replay[open_end_slot];
-      open_icv_ok_reg <= slot_icv_ok[open_end_slot];
       open_octets_reg <= slot_octets[open_end_slot*`ORB_OCTETS_W+:`ORB_OCTETS_W];
       open_count_reg  <= end_rel;
     end
@@ -297,33 +300,48 @@ module orb_irx_walk #(
     slot_long[long_slot] = slot_desc[long_slot*DW+`ORB_D_TAG_LONG];
   end
 
+  wire open_strip_next = a_valid ? (open_end && slot_strip[open_end_slot]) :
+      (open_valid_reg && open_strip_reg);
+
   // Final stage registers
   always @(posedge clk) begin
     if (rst) begin
-      b_valid      <= 1'b0;
-      b_tok        <= 1'b0;
-      b_lane_valid <= {MAX_SOF{1'b0}};
+      b_valid       <= 1'b0;
+      b_tok         <= 1'b0;
+      b_lane_valid  <= {MAX_SOF{1'b0}};
+      b_lane_open   <= {MAX_SOF{1'b0}};
+      b_lane_replay <= {MAX_SOF{1'b0}};
+      b_lane_icv_ok <= {MAX_SOF{1'b0}};
+      b_lane_in_err <= {MAX_SOF{1'b0}};
+      b_lane_slot   <= {MAX_SOF * SLOT_W{1'b0}};
+      b_sop         <= {NUM_SEG{1'b0}};
+      b_eop         <= {NUM_SEG{1'b0}};
+      b_open_replay <= 1'b0;
+      b_open_strip  <= 1'b0;
+      b_closes_open <= 1'b0;
     end else if (adv) begin
-      b_valid      <= a_valid;
-      b_tok        <= a_tok;
+      b_valid <= a_valid;
+      b_tok <= a_tok;
       b_lane_valid <= lane_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv) begin
-      b_open_replay <= open_valid_reg && open_replay_reg;
-      b_open_sa <= open_sa;
       b_lane_open <= lane_open;
       b_lane_replay <= lane_replay;
       b_lane_icv_ok <= lane_icv_ok;
       b_lane_in_err <= lane_in_err;
       b_lane_slot <= lane_slot;
+      b_sop <= a_sop;
+      b_eop <= a_eop;
+      b_open_replay <= open_valid_reg && open_replay_reg;
+      b_open_strip <= open_strip_next;
+      b_closes_open <= open_valid_reg && slot_ends[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      b_open_sa <= open_sa;
       b_lane_desc <= lane_desc;
       b_lane_octets <= lane_octets;
       b_data <= a_data;
-      b_sop <= a_sop;
-      b_eop <= a_eop;
       b_empty <= a_empty;
       b_dlast <= a_dlast;
       b_pos <= a_pos;
@@ -331,9 +349,6 @@ module orb_irx_walk #(
       b_slot_strip <= slot_strip;
       b_slot_long <= slot_long;
       b_slot_ends <= slot_ends;
-      b_open_strip  <= a_valid ? (open_end && slot_strip[open_end_slot]) :
-          (open_valid_reg && open_strip_reg);
-      b_closes_open <= open_valid_reg && slot_ends[0];
     end
   end
 
