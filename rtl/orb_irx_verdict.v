@@ -168,7 +168,7 @@ module orb_irx_verdict #(
       rec_word[`ORB_REC_SA] = rec_desc[`ORB_D_SA];
       rec_word[`ORB_REC_OCTETS] = e_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
       record[rec_lane*`ORB_REC_W+:`ORB_REC_W] = rec_word;
-      record_conf[rec_lane] = rec_desc[`ORB_D_CONF];
+      record_conf[rec_lane] = e_lane_valid[rec_lane] && rec_desc[`ORB_D_CONF];
       retire[rec_lane] = e_lane_valid[rec_lane] && rec_desc[`ORB_D_GCM_EN];
       retire_sa[rec_lane*`ORB_SA_W+:`ORB_SA_W] = rec_desc[`ORB_D_SA];
     end
@@ -193,27 +193,33 @@ module orb_irx_verdict #(
   // Strip stage input
   always @(posedge clk) begin
     if (rst) begin
-      c_valid <= 1'b0;
+      c_valid      <= 1'b0;
+      c_sop        <= {NUM_SEG{1'b0}};
+      c_eop        <= {NUM_SEG{1'b0}};
+      c_err        <= {NUM_SEG{1'b0}};
+      c_open_strip <= 1'b0;
+      c_res_valid  <= 1'b0;
+      c_res_err    <= 1'b0;
     end else if (adv) begin
-      c_valid <= e_valid;
+      c_valid      <= e_valid;
+      c_sop        <= e_sop;
+      c_eop        <= e_eop;
+      c_err        <= seg_err;
+      c_open_strip <= e_open_strip;
+      c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
+      c_res_err    <= slot_err[0];
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      c_data       <= e_data;
-      c_sop        <= e_sop;
-      c_eop        <= e_eop;
-      c_empty      <= e_empty;
-      c_dlast      <= e_dlast;
-      c_pos        <= e_pos;
-      c_strip      <= seg_strip;
-      c_long       <= seg_long;
-      c_ends       <= seg_ends;
-      c_err        <= seg_err;
-      c_open_strip <= e_open_strip;
-      c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
-      c_res_err    <= slot_err[0];
+      c_data  <= e_data;
+      c_empty <= e_empty;
+      c_dlast <= e_dlast;
+      c_pos   <= e_pos;
+      c_strip <= seg_strip;
+      c_long  <= seg_long;
+      c_ends  <= seg_ends;
     end
   end
 
