@@ -100,17 +100,16 @@ of `dv/lists/long.list`) or the make target that measured it.
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`). The small-build rows were run on the final
-design. Of the large-build rows the 64-byte one was run on the final design,
-and the others are from the design before the timing changes.
+the others in `long.list`). Every row was run on commit `c12f922`, and all
+ten runs passed.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
 | 64 | 400 | 100.00% / 100.00% | 0 / 0 | 77 / 60 | 78 / 62 |
-| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 66 / 59 | 76 / 62 |
-| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 62 / 59 | 68 / 62 |
-| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 59 / 59 | 68 / 62 |
-| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 62 / 59 | 69 / 62 |
+| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 75 / 60 | 76 / 62 |
+| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 68 / 60 | 68 / 62 |
+| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 64 / 60 | 68 / 62 |
+| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 68 / 60 | 69 / 62 |
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
