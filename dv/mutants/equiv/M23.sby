@@ -3,7 +3,8 @@ strict
 valid
 
 [options]
-mode prove
+strict: mode bmc
+valid: mode prove
 depth 4
 
 [engines]
@@ -13,6 +14,8 @@ smtbmc bitwuzla
 strict: read_slang -I . -G IDLE_SIDEBAND=1 orb_irx_precheck.v orb_irx_precheck_m23.v orb_irx_precheck_m23_miter.sv --top orb_irx_precheck_m23_miter
 valid: read_slang -I . -G IDLE_SIDEBAND=0 orb_irx_precheck.v orb_irx_precheck_m23.v orb_irx_precheck_m23_miter.sv --top orb_irx_precheck_m23_miter
 prep -top orb_irx_precheck_m23_miter
+memory_map
+opt -fast
 
 [files]
 orb_irx_precheck.v gold/orb_irx_precheck.v

@@ -28,6 +28,14 @@ passes when the tool ends as recorded in the table. A survivor shown
 equivalent this way stays in `known.tsv` with its check named there, because
 `waivers.tsv` already holds two waivers.
 
+The M23 miter drives the pre-check's evaluate and write-back inputs
+(`eval_tok_*`, `wb_lane_*` and `wb_tok_*`) from the same free inputs in both
+copies. Left open, they were free in each copy apart, and task valid failed
+on the `lowestPN` of the look-up stage. It runs at the token depth of the
+validator (64), with `memory_map` turning the token queue into flops, because
+with the queue as an array the solver did not finish the first steps within
+minutes.
+
 
 The rows M05, M13, M14 and M16 left the table when the GCM alignment, the
 egress expander and the egress input stage were rewritten, because their
