@@ -91,7 +91,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
 | Key install on an idle link, at the ports | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
-| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, final design) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
+| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, commit `c12f922`) | 20,000 (two seeds, commit `c12f922`) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
@@ -100,17 +100,16 @@ of `dv/lists/long.list`) or the make target that measured it.
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`). The small-build rows were run on the final
-design. Of the large-build rows the 64-byte one was run on the final design,
-and the others are from the design before the timing changes.
+the others in `long.list`). Every row was run on commit `c12f922`, and all
+ten runs passed.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
 | 64 | 400 | 100.00% / 100.00% | 0 / 0 | 77 / 60 | 78 / 62 |
-| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 66 / 59 | 76 / 62 |
-| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 62 / 59 | 68 / 62 |
-| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 59 / 59 | 68 / 62 |
-| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 62 / 59 | 69 / 62 |
+| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 75 / 60 | 76 / 62 |
+| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 68 / 60 | 68 / 62 |
+| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 64 / 60 | 68 / 62 |
+| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 68 / 60 | 69 / 62 |
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
