@@ -186,23 +186,28 @@ module orb_irx_precheck #(
   reg [          MAX_SOF*64-1:0] look_low;
   reg                            look_tok;
 
+  // The validator holds adv low in reset, so the frame marks of this stage
+  // are reset too, or they would reach the output at the first advance
   always @(posedge clk) begin
     if (rst) begin
       look_valid <= 1'b0;
       look_tok   <= 1'b0;
+      look_sop   <= {NUM_SEG{1'b0}};
+      look_eop   <= {NUM_SEG{1'b0}};
+      look_err   <= {NUM_SEG{1'b0}};
     end else if (adv) begin
       look_valid <= p_valid;
       look_tok   <= tok_in;
+      look_sop   <= p_valid ? p_sop : {NUM_SEG{1'b0}};
+      look_eop   <= p_valid ? p_eop : {NUM_SEG{1'b0}};
+      look_err   <= p_err;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
       look_data      <= p_data;
-      look_sop       <= p_valid ? p_sop : {NUM_SEG{1'b0}};
-      look_eop       <= p_valid ? p_eop : {NUM_SEG{1'b0}};
       look_empty     <= p_empty;
-      look_err       <= p_err;
       look_dlast     <= p_valid ? p_dlast : {NUM_SEG{1'b0}};
       look_dlast_pos <= p_dlast_pos;
       look_desc      <= p_desc;
