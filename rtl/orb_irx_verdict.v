@@ -75,13 +75,21 @@ module orb_irx_verdict #(
   reg                             e_open_strip;
   reg                             e_closes_open;
 
+  // The validator holds adv low in reset, so the frame marks of this stage
+  // are reset too, or they would reach the output at the first advance
   always @(posedge clk) begin
     if (rst) begin
       e_valid      <= 1'b0;
       e_lane_valid <= {MAX_SOF{1'b0}};
+      e_sop        <= {NUM_SEG{1'b0}};
+      e_eop        <= {NUM_SEG{1'b0}};
+      e_open_strip <= 1'b0;
     end else if (adv) begin
       e_valid      <= b_valid;
       e_lane_valid <= b_lane_valid;
+      e_sop        <= b_sop;
+      e_eop        <= b_eop;
+      e_open_strip <= b_open_strip;
     end
   end
 
@@ -93,8 +101,6 @@ module orb_irx_verdict #(
       e_lane_desc   <= b_lane_desc;
       e_lane_octets <= b_lane_octets;
       e_data        <= b_data;
-      e_sop         <= b_sop;
-      e_eop         <= b_eop;
       e_empty       <= b_empty;
       e_dlast       <= b_dlast;
       e_pos         <= b_pos;
@@ -102,7 +108,6 @@ module orb_irx_verdict #(
       e_slot_strip  <= b_slot_strip;
       e_slot_long   <= b_slot_long;
       e_slot_ends   <= b_slot_ends;
-      e_open_strip  <= b_open_strip;
       e_closes_open <= b_closes_open;
     end
   end
