@@ -463,12 +463,14 @@ module orb_irx_input #(
       out_sop_reg   <= {NUM_SEG{1'b0}};
       out_eop_reg   <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
+      out_err_reg   <= {NUM_SEG{1'b0}};
       out_tok_reg   <= {`ORB_TOK_W{1'b0}};
     end else if (adv_out) begin
       out_valid_reg <= releasable && |(win_use[NUM_SEG-1:0] & part);
       out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_dlast_reg <= releasable ? head_dlast & part : {NUM_SEG{1'b0}};
+      out_err_reg   <= head_err & part;
       out_tok_reg   <= tok_emit ? tok_hold_reg : {`ORB_TOK_W{1'b0}};
     end
   end
@@ -478,7 +480,6 @@ module orb_irx_input #(
       out_data_reg <= win_data[BEAT_W-1:0];
       out_next_reg <= win_data[BEAT_W+:SEG_W];
       out_empty_reg <= win_empty[4*NUM_SEG-1:0];
-      out_err_reg <= head_err & part;
       out_dlast_pos_reg <= head_dlast_pos;
       out_icv_reg <= part_icv;
       out_len_bad_reg <= start_len_bad & part;
