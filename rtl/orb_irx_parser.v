@@ -474,7 +474,9 @@ module orb_irx_parser #(
       out_sop_reg   <= {NUM_SEG{1'b0}};
       out_eop_reg   <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
+      out_err_reg   <= {NUM_SEG{1'b0}};
       out_tok_reg   <= {TOK_W{1'b0}};
+      ack_src_reg   <= 1'b0;
       open_keep_reg <= 1'b0;
       ack_valid_reg <= 1'b0;
       sel_valid_reg <= {MAX_SOF{1'b0}};
@@ -486,7 +488,9 @@ module orb_irx_parser #(
         out_sop_reg   <= sop4;
         out_eop_reg   <= beat4_reg[B_EOP+:NUM_SEG];
         out_dlast_reg <= dlast_next;
+        out_err_reg   <= beat4_reg[B_ERR+:NUM_SEG];
         out_tok_reg   <= tok4;
+        ack_src_reg   <= tok4[`ORB_T_SRC];
         if (beat4_reg[B_VALID]) open_keep_reg <= open_keep_next;
       end
     end
@@ -496,11 +500,9 @@ module orb_irx_parser #(
     if (adv) begin
       out_data_reg <= beat4_reg[B_DATA+:BEAT_W];
       out_empty_reg <= beat4_reg[B_EMPTY+:4*NUM_SEG];
-      out_err_reg <= beat4_reg[B_ERR+:NUM_SEG];
       out_dlast_pos_reg <= beat4_reg[B_DPOS+:4*NUM_SEG];
       out_desc_reg <= desc_next;
       out_icv_reg <= icv_next;
-      ack_src_reg <= tok4[`ORB_T_SRC];
       sel_sa_reg <= sel_sa_next;
     end
   end
