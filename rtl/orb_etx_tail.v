@@ -223,8 +223,16 @@ module orb_etx_tail #(
     end
   end
 
+  // The skid buffer has no reset, so the frame marks are cleared while it is
+  // empty, and leave reset known
+  wire [NUM_SEG-1:0] head_sop;
+  wire [NUM_SEG-1:0] head_eop;
+  wire [NUM_SEG-1:0] head_err;
   assign m_etx_valid = skid_count_reg != {(SKID_W + 1) {1'b0}};
-  assign {m_etx_data, m_etx_sop, m_etx_eop, m_etx_empty, m_etx_err} =
+  assign {m_etx_data, head_sop, head_eop, m_etx_empty, head_err} =
       skid_reg[skid_rd_reg*BEAT_W+:BEAT_W];
+  assign m_etx_sop = head_sop & {NUM_SEG{m_etx_valid}};
+  assign m_etx_eop = head_eop & {NUM_SEG{m_etx_valid}};
+  assign m_etx_err = head_err & {NUM_SEG{m_etx_valid}};
 
 endmodule
