@@ -93,7 +93,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, final design) | 20,000 (two seeds, final design) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,345 cells | `make synth` (`syn/README.md`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,594 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 

@@ -170,7 +170,7 @@ shared machine.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst hold slack (ps) | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
-| `orb_macsec_100g` | small | 1,873,345 | 219,605 | 111 | +766.6 | 23 | +32.6 | 3:49, 5.0 GB |
+| `orb_macsec_100g` | small | 1,873,594 | 219,605 | 111 | +766.6 | 23 | +32.6 | 3:18, 5.0 GB |
 | `orb_aes_farm` | small | 306,497 | 26,157 | 0 | +1,446.8 | 20 | +32.6 | 0:57, 0.9 GB |
 | `orb_gcm_core`, egress | small | 559,707 | 49,981 | 0 | +1,446.8 | 20 | +32.6 | 1:33, 1.5 GB |
 | `orb_gcm_core`, ingress | small | 629,042 | 62,924 | 0 | +1,446.8 | 20 | +32.6 | 1:43, 1.7 GB |
@@ -210,10 +210,65 @@ register files of the large build (43 and 37 minutes), the large data pipe
 (45 minutes) and the large key store (45 minutes), at a machine load of
 about 22 on 8 cores.
 
-These figures come from the RTL before the frame marks of the pipeline
-stages were reset (see the known issues of the README). Modules whose RTL
-changed since are mapped again by the next `make synth`, and the others are
-taken from the store.
+The small top's row was taken after the frame marks of the pipeline stages
+were reset so that every unit leaves reset with its control outputs known
+(see [Reset check](#reset-check)). That run mapped only the modules whose RTL
+had changed and took the others from the store, so all of its modules were
+mapped with the `syn/config.mk` of the stored netlists, which predates the
+hold buffer settings of the layout and keeps the platform's dont-use list.
+The large top's row predates the reset changes.
+
+### Reset check
+
+You check that each module netlist of a build top leaves reset with its
+control outputs known with
+
+    syn/reset_parts.py build/syn/top_small build/reset_small [--jobs N] [--prefix NAME]
+
+The script runs the reset check of the layout (see [Checks](#checks)) on
+every kept module of a `make synth` run. Each module is compiled in Icarus
+with the kept modules below it, the PDK's RVT cell models and the platform's
+models of the RAM macros that it holds. Icarus rejects the edge-sensitive
+paths in the specify blocks of the macro models, so the script compiles
+copies without them. The testbench is written by `syn/gate_reset_tb.py`.
+
+A module without a reset input or without a control output is reported as
+not checkable. A module fails when a control output is unknown after reset,
+and also when its testbench cannot be written, when it does not compile or
+gives no verdict, and when a tool stops at the time limit (`--timeout`, 1,800
+s for each tool by default) or at the memory limit (`--memory-limit`, none by
+default). The script writes one line per module to `results.txt` in the
+output folder, keeps the logs of each module there and exits with status 1
+when a module fails.
+
+| Build | `make synth` run | Modules checked | Passed | Failed | Not checkable |
+|---|---|---|---|---|---|
+| small | small top's row above, reset RTL, `--memory-limit 4` | 41 of 41 | 25 | 7 | 9 |
+| large | large top's row above, before the reset changes, `--memory-limit 2` | 8 of 41 | 4 | 2 | 2 |
+
+Every small module that could be simulated passed, the framer and the
+validator with the stages below them included. The seven failures are
+modules that could not be checked. Both `orb_gcm_core` instances, `orb_etx`, `orb_irx`,
+`orb_macsec` and `orb_macsec_100g` (559,707 cells and more) ran out of the
+4 GB in the Icarus compiler. `orb_stats` does not compile, because the
+platform's Verilog model of `fakeregfile_64x64` and `fakeregfile_128x64` has
+one read and write port (`addr_in`, `rd_out`) while the macros of the
+libraries that synthesis maps to have separate read and write ports
+(`waddr_in`, `rdata_out`). The nine that are not checkable are
+the six register files without a control output and the three modules
+without a reset input (both `orb_gf128_mul_pipe` and `orb_aes_data_pipe`).
+Before the reset changes the check found unknown control outputs in 16
+small modules: the egress input, classifier, transmit SA, scan, expander,
+packer, framer and tail, and the ingress input, parser, pre-check, walk,
+verdict, strip, output buffer and validator.
+
+The large check covered only the eight large modules whose RTL has not
+changed since the stored run. The ingress front buffer, install engine, key
+store and register block passed, `orb_ghash` and `orb_irx_replay` ran out of
+the 2 GB in the Icarus compiler, and two register files have no control
+output. The large modules whose RTL changed were not mapped again, for lack
+of time on the shared machine, so they and the large top have no result on
+the reset RTL.
 
 ### Reader check
 
