@@ -164,11 +164,11 @@ each frame starts at the same segment index at which it arrived on
 ``s_irx``. The segments freed by removing the SecTAG and ICV are idle.
 
 While ``m_irx_valid`` is low, ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err`` and
-``m_irx_empty`` are 0, except in the first cycle of a reset (see `Reset`_).
-``m_etx_sop``, ``m_etx_eop``, ``m_etx_err`` and ``m_etx_empty`` have no
-meaning while ``m_etx_valid`` is low and can hold any value, the marks of an
-earlier beat or, after power-up, unknown values among them. The data of both
-outputs has no meaning while their ``valid`` is low.
+``m_irx_empty`` are 0, and while ``m_etx_valid`` is low, ``m_etx_sop``,
+``m_etx_eop`` and ``m_etx_err`` are 0, except in the first cycle of a reset
+(see `Reset`_). ``m_etx_empty`` has no meaning while ``m_etx_valid`` is low
+and can hold any value, and so has the data of both outputs while their
+``valid`` is low.
 
 MACsec frame format
 -------------------
@@ -434,16 +434,16 @@ is the first cycle with ``rst`` low after a reset.
    * - ``irq``, ``s_axil_bresp``, ``s_axil_rresp``, ``s_axil_rdata``
      - 0 from the second cycle
      - 0
-   * - ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err``, ``m_irx_empty``
+   * - ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err``, ``m_irx_empty``,
+       ``m_etx_sop``, ``m_etx_eop``, ``m_etx_err``
      - 0 from the second cycle
      - 0
-   * - ``m_etx_sop``, ``m_etx_eop``, ``m_etx_err``, ``m_etx_empty``,
-       ``m_etx_data``, ``m_irx_data``
+   * - ``m_etx_empty``, ``m_etx_data``, ``m_irx_data``
      - Undefined
      - Undefined
 
 In the first cycle of a reset, ``irq``, the AXI response signals and the
-``m_irx`` frame marks still show the values they had before it, which are
+frame marks of both outputs still show the values they had before it, which are
 unknown after power-up. ``irq`` stays low after the sweep until you set a bit
 of ``IRQ_ENABLE``.
 
