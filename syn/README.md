@@ -254,7 +254,10 @@ modules that could not be checked. Both `orb_gcm_core` instances, `orb_etx`, `or
 platform's Verilog model of `fakeregfile_64x64` and `fakeregfile_128x64` has
 one read and write port (`addr_in`, `rd_out`) while the macros of the
 libraries that synthesis maps to have separate read and write ports
-(`waddr_in`, `rdata_out`). The nine that are not checkable are
+(`waddr_in`, `rdata_out`). With black-box models of the two macros written
+from their library ports, whose read data is always unknown, the small
+`orb_stats` of the run before the reset changes passed, and its RTL has not
+changed since. The nine that are not checkable are
 the six register files without a control output and the three modules
 without a reset input (both `orb_gf128_mul_pipe` and `orb_aes_data_pipe`).
 Before the reset changes the check found unknown control outputs in 16
