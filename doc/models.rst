@@ -41,7 +41,7 @@ PN space                    0 to 7, with a 1-bit lower half for XPN
 PNs sent                    0 to 2, authentic or forged
 Commits                     0 to 1
 replayWindow                1
-States                      2.4 million (446 s on two threads, loaded machine)
+States                      2.4 million (84 s on eight threads)
 =========================== ================================================
 
 The model settled these points, which the validator follows:
