@@ -53,6 +53,13 @@ case "$test" in
     args=(BUILD_NAME="$build" SEED="$([ "$build" = small ] && echo regs_small || echo regs_default)" BUILD="$out/tb"
       SOURCES="$model $ROOT/dv/checkers/orb_axil_checker.sv $ROOT/dv/checkers/orb_regs_checker.sv $ROOT/dv/unit/regs/tb_regs.sv")
     ;;
+  irx_parser)
+    # The input stage stays RTL and drives the parser. The parser checker reads
+    # the hold enable inside the parser, so the testbench's model judges it.
+    dir="$ROOT/dv/unit/irx_parser"
+    args=(BUILD="$build" SEED=mixed_traffic OBJ="$out/tb"
+      SOURCES="$ROOT/rtl/orb_copy_reg.v $ROOT/rtl/orb_irx_input.v $model $ROOT/dv/checkers/orb_irx_input_checker.sv $ROOT/dv/unit/irx_parser/tb_irx_front.sv")
+    ;;
   regfile)
     # Drive the file with the parameter set it was built with
     declare -A shape
