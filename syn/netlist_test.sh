@@ -37,6 +37,7 @@ model="$out/${module}_model.v"
 # are listed in aliases and rebuilt in the model from their flip-flops.
 dir="$ROOT/dv/unit/$test"
 aliases=""
+model_params=""
 case "$test" in
   etx_classifier)
     args=(BUILD="$build" SEED=rule_priority_and_tokens RTL="$model" OUT="$out/tb")
@@ -58,6 +59,17 @@ case "$test" in
     aliases="count_reg"
     args=(BUILD="$build" UNIT=buf SEED=random OBJ="$out/tb"
       SOURCES="$model $ROOT/dv/unit/irx_parser/tb_irx_front_buf.sv")
+    ;;
+  regfile)
+    # Give the testbench the shape the table was built with. It also sets
+    # RESET_VALUE, which the model takes as the default of zero.
+    args=(SEED=1 RTL="$model $ROOT/dv/checkers/orb_regfile_checker.sv" OUT="$out/tb")
+    for name in DEPTH WIDTH ADDR_W RD_PORTS WR_PORTS RESET; do
+      value=$(awk -v name="$name" '{for (i = 1; i < NF; i += 2) if ($i == name) print $(i + 1)}' <<<"$ORB_TOP_PARAMS")
+      [ -n "$value" ] || fail "the block list gives no $name for the register file"
+      args+=("$name=$value")
+    done
+    model_params="RESET_VALUE 0"
     ;;
   *) fail "no netlist run is defined for unit test $test" ;;
 esac
@@ -88,7 +100,7 @@ TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
 # Give the model the parameters the block was built with, and stop the
 # testbench when it asks for other values
 python3 "$ROOT/syn/netlist_model.py" "$out/flat.v" "$model" "$module" \
-  --params "$ORB_TOP_PARAMS" --aliases "$aliases" --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
+  --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --aliases "$aliases" --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
   fail "cannot finish the model"
 
 # Build and run the unit test on the model
