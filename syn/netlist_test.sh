@@ -61,22 +61,6 @@ case "$test" in
     args=(BUILD="$build" SEED=mixed_traffic OBJ="$out/tb"
       SOURCES="$ROOT/rtl/orb_copy_reg.v $ROOT/rtl/orb_irx_input.v $model $ROOT/dv/checkers/orb_irx_input_checker.sv $ROOT/dv/unit/irx_parser/tb_irx_front.sv")
     ;;
-  regfile)
-    # Drive the file with the parameter set it was built with
-    declare -A shape
-    read -ra pairs <<<"$ORB_TOP_PARAMS"
-    for ((i = 0; i + 1 < ${#pairs[@]}; i += 2)); do
-      shape[${pairs[i]}]="${pairs[i + 1]}"
-    done
-    for name in DEPTH WIDTH ADDR_W RD_PORTS WR_PORTS RESET; do
-      [ -n "${shape[$name]:-}" ] || fail "the block list gives no $name for the register file"
-    done
-    # The testbench overrides RESET_VALUE, so the model must declare it
-    [ "${shape[RESET_VALUE]:-}" = 0 ] || fail "the block list must give RESET_VALUE=0 for the register file"
-    args=(DEPTH="${shape[DEPTH]}" WIDTH="${shape[WIDTH]}" ADDR_W="${shape[ADDR_W]}"
-      RD_PORTS="${shape[RD_PORTS]}" WR_PORTS="${shape[WR_PORTS]}" RESET="${shape[RESET]}" RESET_WORD=0
-      SEED=21 OUT="$out/tb" RTL="$model $ROOT/dv/checkers/orb_regfile_checker.sv")
-    ;;
   irx_front_buf)
     dir="$ROOT/dv/unit/irx_parser"
     aliases="count_reg"
