@@ -429,7 +429,7 @@ build's parameters only.
 | `orb_etx` | Through its units | none |
 | `orb_etx_input` | `orb_etx_input_small` | none |
 | `orb_etx_classifier` | `orb_etx_classifier_small` | `etx_classifier` |
-| `orb_tx_sa` | `orb_tx_sa_small` | not set up (its checkers read signals inside the unit) |
+| `orb_tx_sa` | `orb_tx_sa_ctrl_small` (register files cut out) and `orb_regfile_secy_protect_small`, `orb_regfile_secy_an_small`, `orb_regfile_secy_policy_small`, `orb_regfile_sa_in_use_small`, `orb_regfile_sa_state_small` | not set up (its checkers read signals inside the unit) |
 | `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
 | `orb_etx_scan` | `orb_etx_scan_small` | none |
 | `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
@@ -449,9 +449,11 @@ build's parameters only.
 | `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
 | `orb_irx` | Through its units | none |
 | `orb_irx_input` | `orb_irx_input_small` | not set up |
-| `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | not set up |
+| `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | `irx_parser` (the input stage stays RTL) |
 | `orb_irx_front_buf` | `orb_irx_front_buf_small` | `irx_parser` with `UNIT=buf` |
-| `orb_irx_validator`, `orb_irx_replay` | not in the list yet (the validator is split and the replay tables move into `orb_regfile`) | none |
+| `orb_irx_validator` | `orb_irx_validator_ctrl_small` (its units cut out) | none |
+| `orb_irx_walk`, `orb_irx_verdict` | `orb_irx_walk_small`, `orb_irx_verdict_small` | none |
+| `orb_irx_replay` | `orb_irx_replay_ctrl_small` (register files cut out) and `orb_regfile_low_small`, `orb_regfile_next_small` (32 entries, reduced) | `regfile` on the tables |
 | `orb_irx_precheck` | `orb_irx_precheck_small` | none |
 | `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none |
 | `orb_irx_outbuf` | `orb_irx_outbuf_small` | none |
@@ -462,7 +464,8 @@ build's parameters only.
 | `orb_stats_bank`, `orb_ram_1r1w`, `orb_ram_1r1w_macro` | `orb_stats_bank_small` (with its RAM macros) | none |
 | `orb_sync_fifo` | `orb_sync_fifo_small` | none |
 | `orb_regs`, `orb_regs_stage`, `orb_regs_decode`, `orb_regs_commit` | `orb_regs_small`, `orb_regs_large` | `regs` |
-| `orb_regfile`, `orb_copy_reg` | inside the blocks that instantiate them | none |
+| `orb_regfile` | the `orb_regfile_*` rows, one for each shape of the transmit SA and replay tables | `regfile` |
+| `orb_copy_reg` | inside the blocks that instantiate them | none |
 
 ### Hold repair
 
@@ -646,13 +649,12 @@ step took 80 minutes on a shared machine.
 
 ### Layouts
 
-Each block below was laid out with `NUM_CORES=4 scripts/run_pnr.sh NAME`
-from `syn/blocks.tsv` on a machine shared with other synthesis and
-simulation runs, so the wall time (synthesis, layout and checks) mostly shows
-the load. Cells, area and utilization are taken after global routing, hold
-buffers included. `orb_etx_pack_small` and `orb_irx_outbuf_small` reached
-clock tree synthesis before the hold buffers were allowed, so their hold
-chains are built from `BUFx2`.
+Each block below was laid out with `NUM_CORES=N scripts/run_pnr.sh NAME`
+from `syn/blocks.tsv` (N from 1 to 4) on a machine shared with other
+synthesis, layout and simulation runs, so the wall time (synthesis, layout
+and checks) mostly shows the load. Cells, area and utilization are taken
+after global routing, hold buffers included. Rows of the packer, expander,
+strip and output buffer are of the RTL that resets their frame marks.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -660,52 +662,48 @@ chains are built from `BUFx2`.
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
-| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,217 | 841.8 | 44.4 % | 0 | 0 | +825.2 / +1,192.5 | +16.4 / +21.0 | fail | none | 75 min |
 | `orb_ghash_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 4 min |
-| `orb_etx_pack_small` | 9,233 | 1,210.7 | 55.2 % | 0 | 0 | +894.5 / +1,194.9 | +20.2 / +22.1 | fail | none | 130 min |
-| `orb_irx_strip_small` | 5,759 | 788.5 | 50.5 % | 0 | 0 | +1,047.1 / +1,311.6 | +8.1 / +21.7 | fail | none | 99 min |
+| `orb_etx_pack_small` | 7,884 | 1,140.8 | 54.0 % | 0 | 0 | +852.5 / +1,204.5 | +17.9 / +21.2 | pass | none | 93 min |
+| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,487 | 865.1 | 44.9 % | 0 | 0 | +921.8 / +1,239.5 | +15.1 / +17.8 | pass | none | 46 min |
+| `orb_irx_strip_small` | 5,723 | 781.6 | 50.6 % | 0 | 0 | +991.4 / +1,275.5 | +9.9 / +23.8 | pass | none | 67 min |
+| `orb_irx_outbuf_small` | 6,487 | 854.4 | 49.7 % | 0 | 0 | +926.4 / +1,324.8 | +14.4 / +26.4 | pass | none | 37 min |
 | `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
-| `orb_irx_outbuf_small` | 6,957 | 887.4 | 49.8 % | 0 | 0 | +1,040.5 / +1,369.1 | +15.8 / +25.2 | fail | none | 56 min |
+| `orb_sync_fifo_small` | 5,068 | 644.6 | 46.8 % | 0 | 0 | +975.6 / +1,524.4 | +49.7 / +44.3 | pass | none | 51 min |
+| `orb_regfile_secy_protect_small` | 178 | 17.7 | 53.5 % | 0 | 0 | +1,122.1 / +1,326.0 | +120.8 / +72.6 | pass | pass (`regfile`) | 5 min |
+| `orb_regfile_secy_an_small` | 299 | 31.5 | 52.9 % | 0 | 0 | +1,075.1 / +1,308.0 | +112.2 / +59.3 | pass | pass (`regfile`) | 7 min |
+| `orb_regfile_sa_in_use_small` | 703 | 76.4 | 48.5 % | 0 | 0 | +975.8 / +1,272.4 | +61.1 / +52.1 | pass | pass (`regfile`) | 9 min |
+| `orb_irx_validator_ctrl_small` (`CORE_UTILIZATION=5`) | 52 | 2.8 | 18.7 % | 0 | 0 | +1,303.6 / +1,407.8 | +100.0 / +100.0 | no flip-flop | none | 3 min |
 
-The small `orb_etx_pack` fails the reset check only. Its `out_err` output is
-loaded with the data registers, which have no reset, while `out_sop` and
-`out_eop` are reset, so `out_err` stays unknown until the first advance. The
-fix belongs in the RTL (move `out_err` into the reset group).
-
-The small `orb_etx_expand` was laid out on its second attempt, after the
-first stopped in pin placement (`PPL-0024`, 1,855 pins on a 170 um perimeter
-that holds 1,708). It fails the reset check only, on its 1-bit `xa_ret`
-output, which is unknown in 2 of the 8 cycles after reset.
-
-The small `orb_irx_strip` fails the reset check only, for the same reason as
-the output buffer below. Its `out_sop`, `out_eop` and `out_err` outputs are
-decoded from the head entry of its queue (`q_sop`, `q_ends`, `q_frame_err`),
-which has no reset.
-
-The small `orb_irx_outbuf` fails the reset check only. Its `m_sop`, `m_eop`
-and `m_err` outputs are read from the buffer array, which has no reset, so
-they stay unknown while `m_valid` is low after reset. The fix belongs in the
-RTL (reset the sideband of the array, or clear it with `m_valid`).
-
-The other blocks of the list have no layout yet. A block of more than 15,000
-cells is laid out alone, and on the shared machine one such block took more
-than an hour to reach detailed routing, so none of them was finished.
-
-| Block | Status |
-|---|---|
-| `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. Detailed routing took 3.6 GB for the packer (9,233 cells) and 5.8 GB for the front buffer (12,454 cells), so this block is expected to need 10 GB or more, above the 9 GB that one engineer may use. |
-| `orb_etx_classifier_small`, `orb_tx_sa_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small` (21,683 cells and 24 macros), `orb_gf128_mul_pipe_small` (33,575 cells), `orb_ghash_align_small` (19,020 cells), `orb_aes_farm_ctrl_small` (17,263 cells), `orb_irx_strip_large`, `orb_etx_expand_large`, `orb_regs_large` | Not started for lack of machine time. The cell counts are from synthesis, those of the multiplier, the alignment and the farm control from before the enable copies moved into `orb_copy_reg`. |
-| `orb_regs_small` | Reached detailed routing (2,543 violations at 60 % of the first pass, 4.7 GB) and was ended, because it could not finish in the time left and its memory held back the smaller layouts. |
-| `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`, 1,874 pins on a 129.8 um perimeter that holds 1,288). The second, with `CORE_UTILIZATION=18`, reached detailed routing and was ended when machine time ran out. |
-| `orb_stats_bank_small` | The first attempt stopped in clock tree synthesis (`DPL-0036`, the clock tree's dummy load `clkload1` could not be placed beside the nine macros). The second, with `CORE_UTILIZATION=35`, was ended during floorplanning when machine time ran out. |
-| `orb_sync_fifo_small` | Reached detailed routing and was ended when machine time ran out. |
-| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_irx_input_small` | Not started for lack of machine time. |
-| `orb_irx_validator`, `orb_irx_replay` | Not in the list. The validator is being split and the replay tables are moving into `orb_regfile`, so their blocks wait for that RTL. |
+Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
+2.1 GB for the FIFO and 0.9 GB for the `in_use` register file. The register
+file rows check `rd_data` after reset (`ORB_CONTROL_PATTERN=rd_data`), and
+their netlist test runs `dv/unit/regfile` with the row's shape and its bound
+checker. The validator's own logic, with its six units cut out, is a
+descriptor decode and two AND gates.
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
 +12.3 / +26.3 ps hold slack.
+
+The other blocks of the list have no layout yet.
+
+| Block | Status |
+|---|---|
+| `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
+| `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. |
+| `orb_aes_farm_ctrl_small` | First attempt. It routed with 0 violations (20,245 cells, 2,759.4 um^2, 51.7 %, reset check passed), but the time limit of 5,400 s stopped the last flow step before it wrote `6_final.sdc`, so the routed timing could not run. Running only the last flow step and then `ORB_PNR_CHECK_ONLY=1` completes it. |
+| `orb_stats_bank_small` | Two attempts. The first stopped in clock tree synthesis (`DPL-0036`). The second (`CORE_UTILIZATION=35`, 9,338 cells at 37 %) passed clock tree synthesis and was ended at 30 % of the first detailed-routing pass (436 violations, 3.0 GB) when machine time ran out. |
+| `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`). The second, with `CORE_UTILIZATION=18`, reached detailed routing and was ended when machine time ran out. |
+| `orb_regfile_secy_policy_small` | First attempt (6,325 cells, 47.6 %). Its first detailed-routing pass ended with 1,170 violations, and it was ended in the second pass when machine time ran out. |
+| `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
+| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_irx_walk_small`, `orb_irx_verdict_small`, `orb_irx_replay_ctrl_small`, `orb_regfile_low_small`, `orb_regfile_next_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not started, for lack of machine time or because their reset fixes reached the RTL too late. |
+
+The transmit SA state (56,450 cells) is laid out through its parts:
+`orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
+of the five register file shapes that it uses. The replay unit is laid out
+the same way, with its two tables at 32 entries instead of 128, a reduced
+size.
 
 ## Known limitations
 
