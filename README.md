@@ -61,14 +61,11 @@ runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`,
 and the two-lane replay proof runs with `dv/formal/run_formal.py long`.
 
 A full `.ci/run` of this design, from a fresh clone with an empty HOME,
-took 4,248 s on a machine with 8 cores and 24 GB that layout and synthesis
-runs were sharing at a load of about 20 to 29 (the tests 3,521 s with five
-lists at a time, then the mutants and the proofs). It ended with 258 passed,
-0 failed and 2 skipped, and used 189 minutes of processor time in all, of
-which the tests took 119. The earlier run on an idle machine had used 141
-minutes, so part of this figure is the load, but the run is at the edge of
-the 180 minutes that a 2-core machine allows within CI's time, and a 2-core
-run was not measured.
+took 1,385 s on a machine with 8 cores and 24 GB that ran nothing else (the
+tests 855 s, then the mutants and the proofs). It ended with 258 passed, 0
+failed and 2 skipped, and used 157 minutes of processor time in all, within
+the 180 minutes that a 2-core machine allows within CI's time. A 2-core run
+was not measured.
 
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
 line and branch coverage per unit and build, `make synth` synthesizes both
@@ -305,7 +302,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Two mutants survive (M23, M33) | M23 changes `q_gcm_dlast` of the pre-check on beats that are not valid only. Its miter now proves the outputs equal on valid beats by k-induction at the token depth of its test (`scripts/mutants.py equiv M23`), but it was not proved that the GCM core ignores that signal on beats that are not valid, and no test can reach the difference, because each input discards segments until the first `sop` after reset. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters, not rerun). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
-| CI processor time at its limit | The last full `.ci/run` used 189 processor-minutes on a loaded machine, against about 180 that a 2-core machine can spend within CI's 120 minutes. It was not measured on an idle or a 2-core machine. |
+| CI not measured on 2 cores | The last full `.ci/run` used 157 processor-minutes on an idle 8-core machine, against about 180 that a 2-core machine can spend within CI's 120 minutes. It was not measured on a 2-core machine. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
