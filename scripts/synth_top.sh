@@ -103,7 +103,8 @@ time_top() {
   report="$work/timing_$label.rpt"
 
   # OpenSTA took about 3.2 kB per cell on the small AES farm and 2.8 kB on the
-  # large top. Wait for that much memory, and give up when it does not come.
+  # large top, so 2.9 kB is allowed above three million cells. Wait for that
+  # much memory, and give up when it does not come.
   local need waited=0
   need=$(awk '{print int($2 * ($2 > 3000000 ? 2.9 : 3.2) / 1048576) + 1}' "$work/stat_$label.txt")
   while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do

@@ -27,6 +27,15 @@ def read_ports(netlist, top):
     return ports
 
 
+def control_outputs(ports, pattern=CONTROL_PATTERN):
+    """Outputs of one bit, and outputs whose names match the pattern."""
+    return [
+        (name, width)
+        for direction, name, width in ports
+        if direction == "output" and (width == 1 or re.search(pattern, name))
+    ]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -41,11 +50,7 @@ def main():
     for required in ("clk", "rst"):
         if required not in names:
             sys.exit(f"gate_reset_tb: {args.top} has no port {required}")
-    controls = [
-        (name, width)
-        for direction, name, width in ports
-        if direction == "output" and (width == 1 or re.search(args.control, name))
-    ]
+    controls = control_outputs(ports, args.control)
     if not controls:
         sys.exit(f"gate_reset_tb: {args.top} has no control outputs to check")
 

@@ -12,7 +12,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from gate_reset_tb import CONTROL_PATTERN, read_ports  # noqa: E402
+from gate_reset_tb import control_outputs, read_ports  # noqa: E402
 
 GATE_RESET_TB = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gate_reset_tb.py")
 MACRO_PATTERN = r"^\s*((?:fakeram|fakeregfile)\w*)\s"
@@ -117,11 +117,7 @@ class Checker:
             return "skip", "no reset input"
         if "clk" not in names:
             return "skip", "no clock input"
-        controls = [
-            name
-            for direction, name, width in ports
-            if direction == "output" and (width == 1 or re.search(CONTROL_PATTERN, name))
-        ]
+        controls = control_outputs(ports)
         if not controls:
             return "skip", "no control outputs"
 
