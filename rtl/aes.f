@@ -5,5 +5,4 @@ rtl/orb_aes_round_sub.v
 rtl/orb_aes_round_mix.v
 rtl/orb_aes_data_pipe.v
 rtl/orb_aes_lane.v
-rtl/orb_aes_delay.v
 rtl/orb_aes_farm.v

@@ -497,7 +497,7 @@ module orb_aes_farm #(
   // Delay the sideband to the lane outputs
   wire [SIDE_W-1:0] side;
 
-  orb_aes_delay #(
+  orb_delay #(
       .WIDTH(SIDE_W),
       .DEPTH(LANE_LATENCY),
       .RESET(1)

@@ -51,7 +51,7 @@ module orb_gcm_core #(
 
   genvar slot;
   generate
-    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : g_field
+    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_field
       /* verilator lint_off UNUSEDSIGNAL */
       // GHASH needs only its framing fields and the SA
       wire [`ORB_DESC_W-1:0] desc = in_desc[slot*`ORB_DESC_W+:`ORB_DESC_W];
@@ -110,7 +110,7 @@ module orb_gcm_core #(
   wire [  4*NUM_SEG-1:0] ks_dlast_pos;
   wire [     USER_W-1:0] ks_user;
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(128 * NUM_SEG),
       .DEPTH(FARM_LATENCY),
       .RESET(0)
@@ -118,12 +118,12 @@ module orb_gcm_core #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (in_data),
-      .out     (ks_data)
+      .in_data (in_data),
+      .out_data(ks_data)
   );
 
   // Reset the sideband, which carries the user's control bits
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(6 * NUM_SEG + USER_W + MAX_SOF * FIELD_W),
       .DEPTH(FARM_LATENCY),
       .RESET(1)
@@ -131,8 +131,8 @@ module orb_gcm_core #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      ({in_sop, in_dlast, in_dlast_pos, in_user, in_field}),
-      .out     ({ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
+      .in_data ({in_sop, in_dlast, in_dlast_pos, in_user, in_field}),
+      .out_data({ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
   );
 
   // Apply keystream
@@ -163,7 +163,7 @@ module orb_gcm_core #(
   );
 
   // Hold data until its tags are ready
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(128 * NUM_SEG),
       .DEPTH(GHASH_LATENCY),
       .RESET(0)
@@ -171,11 +171,11 @@ module orb_gcm_core #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (xor_data),
-      .out     (out_data)
+      .in_data (xor_data),
+      .out_data(out_data)
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(USER_W),
       .DEPTH(GHASH_LATENCY),
       .RESET(1)
@@ -183,8 +183,8 @@ module orb_gcm_core #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (ks_user),
-      .out     (out_user)
+      .in_data (ks_user),
+      .out_data(out_user)
   );
 
 endmodule

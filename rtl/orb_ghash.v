@@ -95,7 +95,7 @@ module orb_ghash #(
 
   genvar lane;
   generate
-    for (lane = 0; lane < NUM_SEG; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < NUM_SEG; lane = lane + 1) begin : gen_lane
       orb_gf128_mul_pipe #(
           .REDUCE(0)
       ) u_mul (
@@ -112,7 +112,7 @@ module orb_ghash #(
   wire [        NUM_SEG-1:0] m_lane_valid;
   wire [NUM_SEG*FRAME_W-1:0] m_lane_frame;
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(NUM_SEG * (1 + FRAME_W)),
       .DEPTH(2),
       .RESET(1)
@@ -120,8 +120,8 @@ module orb_ghash #(
       .clk(clk),
       .rst(rst),
       .adv_next(adv_next),
-      .in({blk_lane_valid, blk_lane_frame}),
-      .out({m_lane_valid, m_lane_frame})
+      .in_data({blk_lane_valid, blk_lane_frame}),
+      .out_data({m_lane_valid, m_lane_frame})
   );
 
   // Fold and reduce the products of each frame
@@ -143,7 +143,7 @@ module orb_ghash #(
 
   genvar frame;
   generate
-    for (frame = 0; frame < NUM_FRAME; frame = frame + 1) begin : g_reduce
+    for (frame = 0; frame < NUM_FRAME; frame = frame + 1) begin : gen_reduce
       orb_gf128_reduce u_reduce (
           .p(fold[255*frame+:255]),
           .r(frame_sum[128*frame+:128])
@@ -178,7 +178,7 @@ module orb_ghash #(
   wire [FRAME_W-1:0] f_open_frame;
   wire [      127:0] f_acc_h;
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(1),
       .DEPTH(3),
       .RESET(1)
@@ -186,11 +186,11 @@ module orb_ghash #(
       .clk(clk),
       .rst(rst),
       .adv_next(adv_next),
-      .in(blk_valid),
-      .out(f_valid)
+      .in_data(blk_valid),
+      .out_data(f_valid)
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(FRAME_W),
       .DEPTH(3),
       .RESET(1)
@@ -198,11 +198,11 @@ module orb_ghash #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (blk_open_frame),
-      .out     (f_open_frame)
+      .in_data (blk_open_frame),
+      .out_data(f_open_frame)
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(128),
       .DEPTH(3),
       .RESET(0)
@@ -210,8 +210,8 @@ module orb_ghash #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (blk_acc_h),
-      .out     (f_acc_h)
+      .in_data (blk_acc_h),
+      .out_data(f_acc_h)
   );
 
   // Fold the frame carried across beats. The product, XOR and select form
@@ -254,7 +254,7 @@ module orb_ghash #(
   wire [        NUM_SEG-1:0] s_tag_valid;
   wire [        MAX_SOF-1:0] s_end_valid;
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(MAX_SOF * FRAME_W),
       .DEPTH(4),
       .RESET(1)
@@ -262,11 +262,11 @@ module orb_ghash #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      (blk_end_frame),
-      .out     (y_end_frame)
+      .in_data (blk_end_frame),
+      .out_data(y_end_frame)
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(MAX_SOF * 384),
       .DEPTH(4),
       .RESET(0)
@@ -274,11 +274,11 @@ module orb_ghash #(
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in      ({blk_end_x, blk_end_h, blk_end_len}),
-      .out     ({y_end_x, y_end_h, y_end_len})
+      .in_data ({blk_end_x, blk_end_h, blk_end_len}),
+      .out_data({y_end_x, y_end_h, y_end_len})
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(MAX_SOF * 256),
       .DEPTH(2),
       .RESET(0)
@@ -286,11 +286,11 @@ module orb_ghash #(
       .clk(clk),
       .rst(rst),
       .adv_next(adv_next),
-      .in({y_end_h, y_end_len}),
-      .out({u_end_h, u_end_len})
+      .in_data({y_end_h, y_end_len}),
+      .out_data({u_end_h, u_end_len})
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(MAX_SOF * 128),
       .DEPTH(8),
       .RESET(0)
@@ -298,11 +298,11 @@ module orb_ghash #(
       .clk(clk),
       .rst(rst),
       .adv_next(adv_next),
-      .in(blk_end_ej0),
-      .out(s_end_ej0)
+      .in_data(blk_end_ej0),
+      .out_data(s_end_ej0)
   );
 
-  orb_ghash_delay #(
+  orb_delay #(
       .WIDTH(1 + NUM_SEG + MAX_SOF),
       .DEPTH(8),
       .RESET(1)
@@ -310,14 +310,14 @@ module orb_ghash #(
       .clk(clk),
       .rst(rst),
       .adv_next(adv_next),
-      .in({blk_valid, blk_tag_valid, blk_end_valid}),
-      .out({s_valid, s_tag_valid, s_end_valid})
+      .in_data({blk_valid, blk_tag_valid, blk_end_valid}),
+      .out_data({s_valid, s_tag_valid, s_end_valid})
   );
 
   // Final units
   genvar slot;
   generate
-    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : g_final
+    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_final
       wire [FRAME_W-1:0] owner = y_end_frame[slot*FRAME_W+:FRAME_W];
       wire [127:0] first_in = y_reg[128*owner+:128] ^ y_end_x[128*slot+:128];
       /* verilator lint_off UNUSEDSIGNAL */

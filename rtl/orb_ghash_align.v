@@ -364,7 +364,7 @@ module orb_ghash_align #(
 
   genvar slot;
   generate
-    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : g_hold
+    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_hold
       assign hpw_current[slot*`ORB_HPW_W+:`ORB_HPW_W] = a_read_reg[slot] ?
           hpw_rd_data[slot*`ORB_HPW_W+:`ORB_HPW_W] : hpw_hold_reg[slot*`ORB_HPW_W+:`ORB_HPW_W];
 
@@ -383,7 +383,7 @@ module orb_ghash_align #(
   generate
     for (
         bit_index = 0; bit_index < NUM_FRAME * `ORB_HPW_W; bit_index = bit_index + 1
-    ) begin : g_power_bit
+    ) begin : gen_power_bit
       assign frame_powers[bit_index] =
           frame_powers_block[bit_index-bit_index%128+127-bit_index%128];
     end
@@ -394,10 +394,10 @@ module orb_ghash_align #(
   wire [          127:0] carry_poly;
 
   generate
-    for (bit_index = 0; bit_index < 128 * NUM_SEG; bit_index = bit_index + 1) begin : g_data_bit
+    for (bit_index = 0; bit_index < 128 * NUM_SEG; bit_index = bit_index + 1) begin : gen_data_bit
       assign data_poly[bit_index] = a_data_reg[bit_index-bit_index%8+7-bit_index%8];
     end
-    for (bit_index = 0; bit_index < 128; bit_index = bit_index + 1) begin : g_carry_bit
+    for (bit_index = 0; bit_index < 128; bit_index = bit_index + 1) begin : gen_carry_bit
       assign carry_poly[bit_index] = a_carry_reg[bit_index-bit_index%8+7-bit_index%8];
     end
   endgenerate

@@ -163,7 +163,7 @@ module orb_irx_precheck #(
 
   genvar lane;
   generate
-    for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin : g_rd
+    for (lane = 0; lane < MAX_SOF; lane = lane + 1) begin : gen_rd
       /* verilator lint_off UNUSEDSIGNAL */
       // Only the SA field is read here
       wire [`ORB_DESC_W-1:0] desc = p_desc[lane*`ORB_DESC_W+:`ORB_DESC_W];

@@ -178,7 +178,7 @@ module orb_irx_replay #(
 
   genvar port;
   generate
-    for (port = 0; port < MAX_SOF; port = port + 1) begin : g_port
+    for (port = 0; port < MAX_SOF; port = port + 1) begin : gen_port
       assign lane_idx[port*IDX_W+:IDX_W] = lane_sa[port*SA_W+:IDX_W];
       assign pre_idx[port*IDX_W+:IDX_W] = pre_sa[port*SA_W+:IDX_W];
       assign low_wr_en[port+1] = adv && wb_write_reg[port];
@@ -374,7 +374,7 @@ module orb_irx_replay #(
   // and every compare it needs is made against every candidate, so lane zero
   // only selects.
   generate
-    if (MAX_SOF > 1) begin : g_lane1
+    if (MAX_SOF > 1) begin : gen_lane1
       localparam LOW_CANDS = 5;
       localparam NEXT_CANDS = 4;
       wire [SA_W-1:0] sa1 = eval_sa[SA_W+:SA_W];
@@ -552,7 +552,7 @@ module orb_irx_replay #(
 
   genvar read;
   generate
-    for (read = 0; read < MAX_SOF; read = read + 1) begin : g_pre
+    for (read = 0; read < MAX_SOF; read = read + 1) begin : gen_pre
       assign wb_lane_low[read*64+:64] = wb_state_reg[read*128+64+:64];
     end
   endgenerate

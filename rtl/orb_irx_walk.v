@@ -102,17 +102,8 @@ module orb_irx_walk #(
     end
   end
 
-  // Tags and ICVs as they leave the core, observed by the ingress top
-  // testbench trace only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [MAX_SOF*128-1:0] a_tag;
-  reg [MAX_SOF*128-1:0] a_icv;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
     if (adv) begin
-      a_tag       <= in_tag;
-      a_icv       <= in_icv;
       a_data      <= in_data;
       a_sop_in    <= in_sop;
       a_eop_in    <= in_eop;

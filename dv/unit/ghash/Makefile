@@ -15,7 +15,7 @@ KAT ?= $(ROOT)/dv/tests/cases/gcm_kat.txt
 BUILD := $(ROOT)/build/gcm/ghash_$(NUM_SEG)x$(MAX_SOF)
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_gf128_clmul64.v $(ROOT)/rtl/orb_gf128_reduce.v \
 	$(ROOT)/rtl/orb_gf128_mul.v $(ROOT)/rtl/orb_gf128_mul_pipe.v \
-	$(ROOT)/rtl/orb_ghash_delay.v $(ROOT)/rtl/orb_ghash_align.v $(ROOT)/rtl/orb_ghash.v \
+	$(ROOT)/rtl/orb_delay.v $(ROOT)/rtl/orb_ghash_align.v $(ROOT)/rtl/orb_ghash.v \
 	$(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv tb_ghash.sv
 
 .PHONY: run build

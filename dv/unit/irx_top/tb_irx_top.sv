@@ -473,15 +473,15 @@ module tb_irx_top;
     end
 
   always @(posedge clk)
-    if ($test$plusargs("trace") && dut.u_validator.adv)
+    if ($test$plusargs("trace") && dut.u_validator.adv && dut.u_validator.u_walk.in_valid)
       for (int k = 0; k < NS; k++)
-        if (dut.u_validator.u_walk.a_tag_valid[k])
+        if (dut.u_validator.u_walk.in_tag_valid[k])
           $display(
               "t=%0t tag %h icv %h pn %h",
               $time,
-              dut.u_validator.u_walk.a_tag[0+:128],
-              dut.u_validator.u_walk.a_icv[0+:128],
-              dut.u_validator.u_walk.a_desc[101+:64]
+              dut.u_validator.u_walk.in_tag[0+:128],
+              dut.u_validator.u_walk.in_icv[0+:128],
+              dut.u_validator.u_walk.in_desc[101+:64]
           );
 
   always @(posedge clk)
