@@ -68,6 +68,7 @@ map_part() {
   results="$dir/results/asap7/$name/base"
   stat="$dir/reports/asap7/$name/base/synth_stat.txt"
   # Let one build map a module that both builds share while the other waits
+  mkdir -p "$CACHE"
   exec 9>"$dir.lock"
   flock 9
   if [ "${ORB_SYNTH_FRESH:-0}" = 1 ] || [ ! -s "$dir/netlist.v" ]; then
