@@ -692,14 +692,16 @@ have read as 0.
 The C header ``sw/orb_macsec_regs.h`` gives every offset of this page as
 ``ORB_REG_<name>`` (install registers as ``ORB_INST_<name>``, from the base
 of the block), every code and counter number, and every field as
-``ORB_<register>_<field>_SHIFT`` and ``_MASK``, with the fields of
+``ORB_<register>_<field>_Pos`` (the position of its lowest bit) and
+``ORB_<register>_<field>_Msk`` (its mask in place), with the fields of
 ``SECY_CTRL`` as ``ORB_P_<field>``. It is generated from
 ``rtl/orb_macsec_defs.vh`` by ``make regs-header``, and CI fails when the two
-differ. Note that for the mask fields of the rule registers the names run
-together: ``ORB_RULE_CTRL_TAGGED_MASK`` is the mask of ``TAGGED``, and the
-field ``TAGGED_MASK`` is ``ORB_RULE_CTRL_TAGGED_MASK_SHIFT`` and
-``ORB_RULE_CTRL_TAGGED_MASK_MASK``. ``VID_MASK`` and ``PCP_MASK`` of
-``RULE_VLAN`` are named in the same way.
+differ. The suffixes are in lower case, which no Verilog define uses, so a
+name of the header never means something else in ``rtl/orb_macsec_defs.vh``.
+For example, ``ORB_RULE_CTRL_TAGGED_MASK`` is the bit of the ``TAGGED_MASK``
+field in the Verilog defines and is not defined in the header, which gives
+the mask of that field as ``ORB_RULE_CTRL_TAGGED_MASK_Msk`` and the mask of
+``TAGGED`` as ``ORB_RULE_CTRL_TAGGED_Msk``.
 
 The staging registers from ``PORT_ETX_DEFAULT`` to ``RULE_VLAN`` only hold
 values until a commit copies them. They keep their values after a commit, so

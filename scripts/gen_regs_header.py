@@ -76,8 +76,15 @@ def read_defines(path):
     return defines
 
 
+# Field position and mask suffixes. They hold lower-case letters, which no
+# Verilog define does, so a field named MASK or SHIFT cannot take the name
+# of another field's macro.
+POSITION_SUFFIX = "_Pos"
+MASK_SUFFIX = "_Msk"
+
+
 def field_lines(name, text):
-    """Return shift and mask lines for a bit or a bit range, or None."""
+    """Return position and mask lines for a bit or a bit range, or None."""
     match = RANGE.match(text)
     if match:
         high, low = int(match.group(1)), int(match.group(2))
@@ -89,8 +96,8 @@ def field_lines(name, text):
         return None
     mask = ((1 << (high - low + 1)) - 1) << low
     return [
-        f"#define {name}_SHIFT {low}u",
-        f"#define {name}_MASK 0x{mask:08X}u",
+        f"#define {name}{POSITION_SUFFIX} {low}u",
+        f"#define {name}{MASK_SUFFIX} 0x{mask:08X}u",
     ]
 
 
@@ -111,7 +118,12 @@ def is_value(name):
 def generate(defs_path):
     fields = []
     values = []
-    for name, text in read_defines(defs_path):
+    defines = read_defines(defs_path)
+    for name, _ in defines:
+        if name != name.upper():
+            raise SystemExit(f"gen_regs_header: FAIL: {name} has lower-case letters, "
+                             f"which the {POSITION_SUFFIX} and {MASK_SUFFIX} suffixes need for themselves")
+    for name, text in defines:
         lines = field_lines(name, text) if is_field(name) else None
         if lines is not None:
             fields.extend(lines)
@@ -131,10 +143,16 @@ def generate(defs_path):
     ]
     out.extend(values)
     out.append("")
-    out.append("/* Register fields */")
+    out.append("/* Register fields, as the position of the lowest bit (_Pos) and the mask in place (_Msk) */")
     out.extend(fields)
     out.append("")
     out.append("#endif")
+
+    # Stop on a C name made twice, which would give one name two meanings
+    names = [line.split()[1] for line in values + fields]
+    twice = sorted({name for name in names if names.count(name) > 1})
+    if twice:
+        raise SystemExit(f"gen_regs_header: FAIL: names made twice: {', '.join(twice)}")
     return "\n".join(out) + "\n"
 
 

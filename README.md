@@ -297,7 +297,6 @@ below include those processes and `orb_copy_reg.v` has no row.
 | `make pnr` covers few blocks | Of the 42 blocks of `syn/blocks.tsv`, 15 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The ingress front buffer and three register files of the transmit SA also pass their unit test on the routed netlist. Seven more were attempted and stopped in detailed routing or at the time limit (the small register block twice, with 4,440 violations left at best, and the egress input stage twice, which needs about 10 GB), and 20 were not started for lack of machine time. The small GCM, validator and transmit SA are laid out through their parts, and the replay tables at 32 entries instead of 128. `tb_smoke_100g` has not been run on the stitched small netlist (1,873,594 cells), because no memory was free for a Verilator build of it beside the layouts. |
 | Reset from X checked on part of the design | `syn/reset_parts.py` takes every module netlist of a `make synth` run out of reset from X. After the frame marks of the pipeline stages were reset, 25 modules of the small build passed, 9 have no control output or no reset input, and 7 could not be checked: the two GCM cores, `orb_etx`, `orb_irx` and both tops ran out of the 4 GB given to the Icarus compiler, and `orb_stats` only passed with black-box macro models, on its netlist from before the change. In the large build only 8 unchanged modules were checked (4 passed, 2 ran out of memory). Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
 | `make synth` figures use the stored module netlists | The module netlists of both build tops were mapped with the `syn/config.mk` from before the layout's hold-buffer settings, which changed its dont-use list. The small top was synthesized again after the reset changes with that older file (1,873,594 cells, +766.6 ps), and the large top's figure (+413.0 ps) is from before them. With the current `syn/config.mk`, `make synth` maps every module again, which takes several hours for the large build, and its OpenSTA run needs about 16.5 GB. |
-| C header names that read alike | `sw/orb_macsec_regs.h` gives each field a `_SHIFT` and a `_MASK` macro, so the mask of the `TAGGED` field of `RULE_CTRL` is `ORB_RULE_CTRL_TAGGED_MASK`, while `rtl/orb_macsec_defs.vh` uses the same name for the bit of the `TAGGED_MASK` field. The `VID_MASK` and `PCP_MASK` fields of `RULE_VLAN` read the same way. Each file is consistent in itself. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
