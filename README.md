@@ -295,7 +295,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 | The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +413.0 ps, 5,998,763 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 42 blocks of `syn/blocks.tsv`, 15 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The ingress front buffer and three register files of the transmit SA also pass their unit test on the routed netlist. Seven more were attempted and stopped in detailed routing or at the time limit (the small register block twice, with 4,440 violations left at best, and the egress input stage twice, which needs about 10 GB), and 20 were not started for lack of machine time. The small GCM, validator and transmit SA are laid out through their parts, and the replay tables at 32 entries instead of 128. `tb_smoke_100g` has not been run on the stitched small netlist (1,873,594 cells), because no memory was free for a Verilator build of it beside the layouts. |
-| Reset from X checked on part of the design | `syn/reset_parts.py` takes every module netlist of a `make synth` run out of reset from X. After the frame marks of the pipeline stages were reset, 25 modules of the small build passed, 9 have no control output or no reset input, and 7 could not be checked: the two GCM cores, `orb_etx`, `orb_irx` and both tops ran out of the 4 GB given to the Icarus compiler, and `orb_stats` only passed with black-box macro models, on its netlist from before the change. In the large build only 8 unchanged modules were checked (4 passed, 2 ran out of memory). Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
+| Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
 | `make synth` figures use the stored module netlists | The module netlists of both build tops were mapped with the `syn/config.mk` from before the layout's hold-buffer settings, which changed its dont-use list. The small top was synthesized again after the reset changes with that older file (1,873,594 cells, +766.6 ps), and the large top's figure (+413.0 ps) is from before them. With the current `syn/config.mk`, `make synth` maps every module again, which takes several hours for the large build, and its OpenSTA run needs about 16.5 GB. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |

@@ -6,6 +6,16 @@ from one configuration (`syn/config.mk`) and one constraint file
 parameters, so you never edit the configuration to change blocks. All flow
 output goes to `build/syn/<block>_<build>/`.
 
+Two make targets run the scripts of this folder.
+
+| Target | Script | Scripts and files it uses |
+|---|---|---|
+| `make synth` | `scripts/synth_top.sh` | `syn/split.tcl` and `syn/split.py` to cut the design into modules, `syn/timing.tcl` |
+| `make pnr` | `scripts/run_pnr.sh` | `syn/blocks.tsv`, `scripts/run_synth.sh` (with `syn/cut_block.sh` and `syn/timing.tcl`), `syn/repair_hold.tcl` inside the flow, then `syn/signoff.tcl`, `syn/check_block.py`, `syn/gate_reset_tb.py`, and `syn/netlist_test.sh` with `syn/netlist_model.py` |
+
+Both read `syn/config.mk` and `syn/constraint.sdc`. The layout-only S-box
+block of the list is `syn/orb_aes_sbox_layout.v` (`syn/sbox_layout.f`).
+
 ## Constraints
 
 Both builds run at one 400 MHz clock on port `clk`. Every other port has
@@ -71,14 +81,6 @@ levels count leaf cells only. On the small `orb_etx_framer`, before the
 enable copies moved into `orb_copy_reg`, the flat and the hierarchical runs
 gave 44,587 and 43,493 cells (2.5 % apart) and 7,670 and 7,686 flip-flops.
 
-You get the loads of a hold enable from a flat netlist with
-
-    syn/fanout.py NETLIST --lib LIBERTY ... [--port NAME] [--reg PATTERN]
-
-It prints, for the named input port or for each flip-flop whose instance
-name matches the pattern, the pin loads of its net and the flip-flops
-reached from it through logic within one cycle.
-
 Note that `rst` is left out of this timing only. The reset net has no buffer
 tree before placement, so its delay there means nothing. The layout run times
 it after repair.
@@ -99,8 +101,7 @@ per distinct parameter set, so the eight data pipes of the large AES farm are
 one module, and so are the lanes of both GCM cores and the farm that the two
 GCM cores share. The slang front end elaborates every instance as a module of
 its own, which would map the same logic up to eight times. `make elab` still
-uses slang, and `syn/reader_check.py` checks that both readers give the same
-design (see below).
+uses slang.
 
 The run has four steps:
 
@@ -120,8 +121,11 @@ The run has four steps:
    each with its own time limit. A run that infers a latch or a logic loop
    fails.
 3. Stitching. The module netlists are concatenated into
-   `build/syn/top_<build>/netlist.v`. Cells, flip-flops and macros are added
-   up from each module's statistics, once per instance (`syn/hier_stat.py`).
+   `build/syn/top_<build>/netlist.v`. Yosys reads it with the slow-corner
+   liberty files and counts the cells, flip-flops and macros below the top
+   and below each unit timed alone with `stat -top`. Each unit is counted on
+   a copy of the design cut down to its own hierarchy, because the `stat`
+   of this Yosys aborts when `-top` names a module that is not the root.
 4. Timing. OpenSTA links the stitched netlist and runs `syn/timing.tcl`
    with `syn/constraint.sdc` at WC, with an ideal clock and reset left out of
    timing, as for a block. Paths between units are timed like any other. The
@@ -138,11 +142,10 @@ A mapped module is stored in `build/syn/parts/` under a hash of its
 checkpoint and of the flow setup (`syn/config.mk`, the flow's `synth.tcl` and
 the platform configuration). The hash leaves out source locations and
 the counters in Yosys's automatic names, and sorts the lines, because the
-counters and the line order depend on the rest of the design
-(`syn/checkpoint_key.py`). A module whose elaborated RTL has not
-changed is therefore not mapped again, and modules that both builds share
-are mapped once. The run prints the stored wall time and memory of such a
-module.
+counters and the line order depend on the rest of the design. A module whose
+elaborated RTL has not changed is therefore not mapped again, and modules
+that both builds share are mapped once. The run prints the stored wall time
+and memory of such a module.
 
 | Variable | Meaning | Default |
 |---|---|---|
@@ -211,94 +214,20 @@ register files of the large build (43 and 37 minutes), the large data pipe
 about 22 on 8 cores.
 
 The small top's row was taken after the frame marks of the pipeline stages
-were reset so that every unit leaves reset with its control outputs known
-(see [Reset check](#reset-check)). That run mapped only the modules whose RTL
-had changed and took the others from the store, so all of its modules were
-mapped with the `syn/config.mk` of the stored netlists, which predates the
+were reset so that every unit leaves reset with its control outputs known.
+That run mapped only the modules whose RTL had changed and took the others
+from the store, so all of its modules were mapped with the `syn/config.mk` of the stored netlists, which predates the
 hold buffer settings of the layout and keeps the platform's dont-use list.
 The large top's row predates the reset changes.
 
-### Reset check
+No make target takes the module netlists of a `make synth` run out of
+reset. `make pnr` checks the reset of every block that it lays out (see
+[Checks](#checks)). The results of an earlier check of every module netlist
+came from a script that has been removed, and are left out.
 
-You check that each module netlist of a build top leaves reset with its
-control outputs known with
-
-    syn/reset_parts.py build/syn/top_small build/reset_small [--jobs N] [--prefix NAME]
-
-The script runs the reset check of the layout (see [Checks](#checks)) on
-every kept module of a `make synth` run. Each module is compiled in Icarus
-with the kept modules below it, the PDK's RVT cell models and the platform's
-models of the RAM macros that it holds. Icarus rejects the edge-sensitive
-paths in the specify blocks of the macro models, so the script compiles
-copies without them. The testbench is written by `syn/gate_reset_tb.py`.
-
-A module without a reset input or without a control output is reported as
-not checkable. A module fails when a control output is unknown after reset,
-and also when its testbench cannot be written, when it does not compile or
-gives no verdict, and when a tool stops at the time limit (`--timeout`, 1,800
-s for each tool by default) or at the memory limit (`--memory-limit`, none by
-default). The script writes one line per module to `results.txt` in the
-output folder, keeps the logs of each module there and exits with status 1
-when a module fails.
-
-| Build | `make synth` run | Modules checked | Passed | Failed | Not checkable |
-|---|---|---|---|---|---|
-| small | small top's row above, reset RTL, `--memory-limit 4` | 41 of 41 | 25 | 7 | 9 |
-| large | large top's row above, before the reset changes, `--memory-limit 2` | 8 of 41 | 4 | 2 | 2 |
-
-Every small module that could be simulated passed, the framer and the
-validator with the stages below them included. The seven failures are
-modules that could not be checked. Both `orb_gcm_core` instances, `orb_etx`, `orb_irx`,
-`orb_macsec` and `orb_macsec_100g` (559,707 cells and more) ran out of the
-4 GB in the Icarus compiler. `orb_stats` does not compile, because the
-platform's Verilog model of `fakeregfile_64x64` and `fakeregfile_128x64` has
-one read and write port (`addr_in`, `rd_out`) while the macros of the
-libraries that synthesis maps to have separate read and write ports
-(`waddr_in`, `rdata_out`). With black-box models of the two macros written
-from their library ports, whose read data is always unknown, the small
-`orb_stats` of the run before the reset changes passed, and its RTL has not
-changed since. The nine that are not checkable are
-the six register files without a control output and the three modules
-without a reset input (both `orb_gf128_mul_pipe` and `orb_aes_data_pipe`).
-Before the reset changes the check found unknown control outputs in 16
-small modules: the egress input, classifier, transmit SA, scan, expander,
-packer, framer and tail, and the ingress input, parser, pre-check, walk,
-verdict, strip, output buffer and validator.
-
-The large check covered only the eight large modules whose RTL has not
-changed since the stored run. The ingress front buffer, install engine, key
-store and register block passed, `orb_ghash` and `orb_irx_replay` ran out of
-the 2 GB in the Icarus compiler, and two register files have no control
-output. The large modules whose RTL changed were not mapped again, for lack
-of time on the shared machine, so they and the large top have no result on
-the reset RTL.
-
-### Reader check
-
-You compare the two readers on one unit with
-
-    syn/reader_check.py UNIT FILE... [--param NAME=VALUE ...] [--cycles N]
-
-The script reads the unit with slang and with the native reader, builds a
-miter of the two in Yosys, and simulates it in Icarus with every input at
-random and reset held for the first 8 cycles. It fails on any cycle where
-the outputs differ. A copy of `orb_irx_strip` with one comparison changed
-(`count > 1` to `count > 0`) gave 1,917 mismatches in 3,000 cycles, so the
-check does see a difference in the read design. The following units passed
-at small-build parameters with no mismatch:
-
-| Unit | Parameters | Cycles |
-|---|---|---|
-| `orb_irx_strip` | `NUM_SEG=2` | 3,000 |
-| `orb_etx_expand` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
-| `orb_etx_scan` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
-| `orb_irx_input` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
-| `orb_irx_parser` with its SC CAM | `NUM_SEG=2 MAX_SOF=1 NUM_SECY=16 NUM_RXSC=32` | 2,000 |
-| `orb_tx_sa` with its register files | `NUM_SEG=2 MAX_SOF=1 NUM_SECY=16` | 2,000 |
-| `orb_ghash_align` | `NUM_SEG=2 MAX_SOF=1` | 2,000 |
-
-The check of `orb_aes_data_pipe` (`NUM_KEY=2 SELECT_W=1`) did not finish in
-1,800 s on a shared machine.
+No make target compares the native reader with slang. The results of an
+earlier comparison by random simulation of seven small-build units came from
+a script that has been removed, and are left out.
 
 The bottom-up netlists also agree with the slang block runs above. The small
 `orb_irx_strip` maps to 4,932 cells and 869 flip-flops (4,934 and 869 in the
@@ -492,66 +421,62 @@ needed 8,097 buffers for its 1,154 endpoints.
 Each unit was synthesized alone with `scripts/run_synth.sh` and timed at the
 slow corner before placement, with an ideal clock and data pins only. The
 command column gives what was set beyond `NUM_CORES=2` (the block name and
-build are the row's). "Fanout" is the number of flip-flops that one copy of
-the unit's hold enable loads, taken from the RTL or from a Yosys count of the
-netlist. Figures marked (n) come from `syn/fanout.py` on the row's flat
-netlist, and count the flip-flops reached from the copy through logic within
-one cycle. Where the enable is an input port, the port is counted. A unit
-without a hold enable shows a dash. Rows with `SYNTH_HIERARCHICAL=1` were
-synthesized hierarchically. Every row was taken before the enable copies
+build are the row's). The loads of the hold enables were counted with a
+netlist script that has been removed, so the table leaves them out. Rows
+with `SYNTH_HIERARCHICAL=1` were synthesized hierarchically. Every row was taken before the enable copies
 moved into `orb_copy_reg`, except the small `orb_ghash` row and the rows
 whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/common.f` in
 `FILELISTS` now.
 
-| Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Fanout of each enable | Set |
-|---|---|---|---|---|---|---|---|
-| `orb_etx_input` | small | 25,771 | 7,080 | +1,400.5 | 4 | 561 | |
-| `orb_etx_input` | large | 63,124 | 17,155 | +1,403.2 | 4 | 1,399 (n, port `adv`) | |
-| `orb_etx_classifier` | small | 24,998 | 6,223 | +1,573.1 | 10 | 1,976 | |
-| `orb_etx_classifier` | large | 106,536 | 22,027 | +1,534.8 | 10 | 5,061 | |
-| `orb_tx_sa` | small | 56,450 | 7,377 | +1,228.1 | 14 | 7,301 (n) | |
-| `orb_tx_sa` | large | 268,002 | 27,392 | +1,031.4 | 16 | 27,306 (n, from the flattened netlist) | `SYNTH_HIERARCHICAL=1` |
-| `orb_etx_scan` | small | 13,938 | 3,053 | +1,311.7 | 5 | middle 142 and 149 per lane, 335, load 136 per lane, 209 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_scan` | large | 36,234 | 7,943 | +1,207.3 | 7 | middle 142 to 155 per lane, 657, load 136 per lane, 418 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_expand` | small | 4,425 | 993 | +1,043.8 | 10 | 295 per lane, 363 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_expand` | large | 19,747 | 3,060 | +1,080.0 | 10 | 295 per lane, 620 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_pack` | small | 6,515 | 1,322 | +1,084.7 | 10 | 534 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_pack` | large | 254,401 | 14,117 | +868.8 | 23 | 1,626 | `FILELISTS=rtl/etx.f` |
-| `orb_etx_tail` | small | 12,825 | 1,537 | +1,331.8 | 6 | 135 per lane, 1,225 (n) | `FILELISTS="rtl/common.f rtl/etx.f"` |
-| `orb_etx_tail` | large | 46,685 | 5,635 | +1,318.1 | 6 | 135 per lane, 4,473 (n) | `FILELISTS=rtl/etx.f` |
-| `orb_etx_framer` | small | 44,772 | 7,670 | +1,323.3 | 6 | scan 142, 147, 335, expand 276, 282, 363, pack 545 (n) | `FILELISTS="rtl/common.f rtl/etx.f"` |
-| `orb_etx_framer` | small | 43,493 | 7,686 | +1,299.8 | 6 | as the flat run | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
-| `orb_etx_framer` | large | 311,311 | 25,091 | +1,090.2 | 28 | as its parts | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
-| `orb_irx_input` | small | 14,876 | 2,509 | +1,353.6 | 4 | 1,680, 827 (n) | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
-| `orb_irx_input` | large | 34,689 | 5,384 | +981.7 | 29 | 3,581, 1,801 | `FILELISTS=rtl/irx_front.f` |
-| `orb_irx_parser` with its SC CAM | small | 32,555 | 7,322 | +1,566.7 | 9 | 822 to 2,352 (n, 5 copies) | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
-| `orb_irx_parser` with its SC CAM | large | 126,356 | 22,267 | +1,312.5 | 15 | 2,026 to 9,562 (5 copies) | `FILELISTS=rtl/irx_front.f` |
-| `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | 1,309 gate loads | |
-| `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | 8,476 (n, port `adv`) | |
-| `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | 26,807 (n) | |
-| `orb_irx_validator` with `orb_irx_replay` | large | 1,011,893 | 89,042 | +601.7 | 36 | not counted (stitched netlist) | `make synth` modules, timed alone (see below) |
-| `orb_irx_replay` | large | 891,762 | 66,923 | +326.6 | 31 | not counted (stitched netlist) | `make synth` modules, timed alone (see below) |
-| `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | 4,326 (n, port `in_valid`) | |
-| `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | 869 | `FILELISTS=rtl/irx.f` |
-| `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | 3,443 | `FILELISTS=rtl/irx.f` |
-| `orb_aes_sbox`, composite field | either | 361 | 0 | +780.5 | 16 | - | `FILELISTS=rtl/aes.f` |
-| `orb_aes_lane` | either | 133,303 | 11,414 | +1,399.9 | 20 | one copy for the first stage and one per round (RTL) | `FILELISTS=rtl/aes.f` |
-| `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | not counted (hierarchical netlist) | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
-| `orb_aes_farm` | large | 1,034,250 | 62,612 | +1,403.9 | 12 | not counted (stitched netlist) | `make synth` (see Build tops) |
-| `orb_ghash` | small | 178,826 | 8,563 | +1,246.6 | 6 | 48 copies of 1 to 636 (n) | |
-| `orb_ghash` | large | 515,215 | 22,726 | +515.4 | 21 | not counted (hierarchical netlist) | `SYNTH_HIERARCHICAL=1` |
-| `orb_gcm_core` | small | 497,349 | 46,715 | +1,409.7 | 22 | 227 copies of 43 to 1,024 | `FILELISTS="rtl/aes.f rtl/gcm.f"` |
-| `orb_key_store` | small | 71,318 | 7,164 | +1,133.8 | 9 | - | `ORB_RAMS="fakeram7_64x256 fakeram7_256x256"` |
-| `orb_key_store` | large | 141,051 | 12,406 | +1,084.1 | 9 | - | `ORB_RAMS=fakeram7_256x256` |
-| `orb_install_engine` | small | 26,356 | 2,702 | +1,251.2 | 7 | - | |
-| `orb_install_engine` | large | 26,178 | 2,702 | +1,225.9 | 7 | - | |
-| `orb_stats` | small | 154,739 | 28,193 | +1,001.7 | 22 | - | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
-| `orb_stats` | large | 126,505 | 19,362 | +911.4 | 21 | - | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
-| `orb_regs` | small | 13,900 | 2,419 | +943.6 | 10 | - | |
-| `orb_regs` | large | 16,294 | 2,419 | +1,039.1 | 8 | - | |
-| `orb_regs_decode` | small | 1,190 | 0 | +1,010.6 | 9 | - | |
-| `orb_regs_decode` | large | 1,226 | 0 | +967.7 | 10 | - | |
-| `orb_regs_commit` | either | 3,005 | 47 | +1,255.6 | 6 | - | |
+| Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Set |
+|---|---|---|---|---|---|---|
+| `orb_etx_input` | small | 25,771 | 7,080 | +1,400.5 | 4 | |
+| `orb_etx_input` | large | 63,124 | 17,155 | +1,403.2 | 4 | |
+| `orb_etx_classifier` | small | 24,998 | 6,223 | +1,573.1 | 10 | |
+| `orb_etx_classifier` | large | 106,536 | 22,027 | +1,534.8 | 10 | |
+| `orb_tx_sa` | small | 56,450 | 7,377 | +1,228.1 | 14 | |
+| `orb_tx_sa` | large | 268,002 | 27,392 | +1,031.4 | 16 | `SYNTH_HIERARCHICAL=1` |
+| `orb_etx_scan` | small | 13,938 | 3,053 | +1,311.7 | 5 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_scan` | large | 36,234 | 7,943 | +1,207.3 | 7 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_expand` | small | 4,425 | 993 | +1,043.8 | 10 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_expand` | large | 19,747 | 3,060 | +1,080.0 | 10 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_pack` | small | 6,515 | 1,322 | +1,084.7 | 10 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_pack` | large | 254,401 | 14,117 | +868.8 | 23 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_tail` | small | 12,825 | 1,537 | +1,331.8 | 6 | `FILELISTS="rtl/common.f rtl/etx.f"` |
+| `orb_etx_tail` | large | 46,685 | 5,635 | +1,318.1 | 6 | `FILELISTS=rtl/etx.f` |
+| `orb_etx_framer` | small | 44,772 | 7,670 | +1,323.3 | 6 | `FILELISTS="rtl/common.f rtl/etx.f"` |
+| `orb_etx_framer` | small | 43,493 | 7,686 | +1,299.8 | 6 | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
+| `orb_etx_framer` | large | 311,311 | 25,091 | +1,090.2 | 28 | `FILELISTS=rtl/etx.f SYNTH_HIERARCHICAL=1` |
+| `orb_irx_input` | small | 14,876 | 2,509 | +1,353.6 | 4 | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
+| `orb_irx_input` | large | 34,689 | 5,384 | +981.7 | 29 | `FILELISTS=rtl/irx_front.f` |
+| `orb_irx_parser` with its SC CAM | small | 32,555 | 7,322 | +1,566.7 | 9 | `FILELISTS="rtl/common.f rtl/irx_front.f"` |
+| `orb_irx_parser` with its SC CAM | large | 126,356 | 22,267 | +1,312.5 | 15 | `FILELISTS=rtl/irx_front.f` |
+| `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | |
+| `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | |
+| `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | |
+| `orb_irx_validator` with `orb_irx_replay` | large | 1,011,893 | 89,042 | +601.7 | 36 | `make synth` modules, timed alone (see below) |
+| `orb_irx_replay` | large | 891,762 | 66,923 | +326.6 | 31 | `make synth` modules, timed alone (see below) |
+| `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | |
+| `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | `FILELISTS=rtl/irx.f` |
+| `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | `FILELISTS=rtl/irx.f` |
+| `orb_aes_sbox`, composite field | either | 361 | 0 | +780.5 | 16 | `FILELISTS=rtl/aes.f` |
+| `orb_aes_lane` | either | 133,303 | 11,414 | +1,399.9 | 20 | `FILELISTS=rtl/aes.f` |
+| `orb_aes_farm` | small | 334,436 | 26,671 | +1,443.8 | 22 | `FILELISTS=rtl/aes.f SYNTH_HIERARCHICAL=1` |
+| `orb_aes_farm` | large | 1,034,250 | 62,612 | +1,403.9 | 12 | `make synth` (see Build tops) |
+| `orb_ghash` | small | 178,826 | 8,563 | +1,246.6 | 6 | |
+| `orb_ghash` | large | 515,215 | 22,726 | +515.4 | 21 | `SYNTH_HIERARCHICAL=1` |
+| `orb_gcm_core` | small | 497,349 | 46,715 | +1,409.7 | 22 | `FILELISTS="rtl/aes.f rtl/gcm.f"` |
+| `orb_key_store` | small | 71,318 | 7,164 | +1,133.8 | 9 | `ORB_RAMS="fakeram7_64x256 fakeram7_256x256"` |
+| `orb_key_store` | large | 141,051 | 12,406 | +1,084.1 | 9 | `ORB_RAMS=fakeram7_256x256` |
+| `orb_install_engine` | small | 26,356 | 2,702 | +1,251.2 | 7 | |
+| `orb_install_engine` | large | 26,178 | 2,702 | +1,225.9 | 7 | |
+| `orb_stats` | small | 154,739 | 28,193 | +1,001.7 | 22 | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
+| `orb_stats` | large | 126,505 | 19,362 | +911.4 | 21 | `ORB_RAMS="fakeregfile_64x64 fakeregfile_128x64"` |
+| `orb_regs` | small | 13,900 | 2,419 | +943.6 | 10 | |
+| `orb_regs` | large | 16,294 | 2,419 | +1,039.1 | 8 | |
+| `orb_regs_decode` | small | 1,190 | 0 | +1,010.6 | 9 | |
+| `orb_regs_decode` | large | 1,226 | 0 | +967.7 | 10 | |
+| `orb_regs_commit` | either | 3,005 | 47 | +1,255.6 | 6 | |
 
 Every unit that was timed meets 2,500 ps. The small statistics block is
 larger than the large one because its arrays of 4,096 bits or less (the
@@ -617,27 +542,25 @@ own. The pack stage has no copy of its own, because its enable is the tail's
 `adv` register.
 
 The flat netlists of the small units hold every copy that the RTL asks for.
-The flip-flops were counted by instance name (`copies.q[`) and their loads
-taken with `syn/fanout.py`. The loads and the flip-flop counts of the framer,
-tail, input stage and parser are the same as before the copies moved into
-`orb_copy_reg`.
+The flip-flops were counted by instance name (`copies.q[`). Their loads were
+taken with a netlist script that has been removed, so the table leaves them
+out.
 
-| Block | Copy register | Copies in the RTL | Copies in the netlist | Flip-flops of each copy (n) |
-|---|---|---|---|---|
-| `orb_etx_framer` | `u_scan.mid_adv_copies` | 3 | 3 | 142, 147, 335 |
-| `orb_etx_framer` | `u_scan.gen_load[0..4].load_copies` | 3 for each of 5 entries | 15 | 136, 136, 209 for each entry |
-| `orb_etx_framer` | `u_expand.mid_adv_copies` | 3 | 3 | 276, 282, 363 |
-| `orb_etx_tail` | `adv_copies` | 4 | 4 | 135, 135, 1,225, and the `adv` port |
-| `orb_irx_input` | `adv_copies` | 2 | 2 | 1,680, 827 |
-| `orb_irx_parser` | `adv_copies` | 5 | 5 | 1,634, 1,634, 2,352, 822, 875 |
-| `orb_ghash` | `adv_copies` and `adv_copy` of the unit, its alignment, multipliers and delay lines | 48 | 48 | 1 to 636 |
+| Block | Copy register | Copies in the RTL | Copies in the netlist |
+|---|---|---|---|
+| `orb_etx_framer` | `u_scan.mid_adv_copies` | 3 | 3 |
+| `orb_etx_framer` | `u_scan.gen_load[0..4].load_copies` | 3 for each of 5 entries | 15 |
+| `orb_etx_framer` | `u_expand.mid_adv_copies` | 3 | 3 |
+| `orb_etx_tail` | `adv_copies` | 4 | 4 |
+| `orb_irx_input` | `adv_copies` | 2 | 2 |
+| `orb_irx_parser` | `adv_copies` | 5 | 5 |
+| `orb_ghash` | `adv_copies` and `adv_copy` of the unit, its alignment, multipliers and delay lines | 48 | 48 |
 
 Before the move, the small core's netlist held all 227 copies of the GCM
 core, and the large framer held nine middle-advance copies each in the scan
 and expander and 36 load-enable copies in the scan. Neither has been
-synthesized since. `syn/gcm/README.md` lists the copies of the GCM core and the
-S-box comparison (the table S-box took 547 cells and 311.9 ps, the composite
-one 361 cells and 719.5 ps). The `orb_aes_sbox` and small `orb_gcm_core`
+synthesized since. [GCM core](#gcm-core) lists the copies of the GCM core
+and compares the two S-boxes. The `orb_aes_sbox` and small `orb_gcm_core`
 rows were taken while each round still instantiated `orb_aes_sbox`, before
 the S-box logic moved into a shared function.
 
@@ -646,6 +569,97 @@ S-box. About 202,000 of its cells are the 560 S-boxes. Its worst setup path
 runs from the key-length bit of round 12 of a key pipe through the round-13
 word select and S-box to its word register (22 cells). The flow's synthesis
 step took 80 minutes on a shared machine.
+
+### GCM core
+
+A purely combinational block such as the S-box is timed between the input
+and output delays of `syn/constraint.sdc`, so its own delay is 1,500 ps less
+the reported slack.
+
+#### S-box
+
+Two S-boxes were compared. The table S-box is the 256-entry case statement
+written by `scripts/gen_aes_sbox.py`. The composite-field S-box in
+`rtl/orb_aes_sbox.v` computes the inverse in GF((2^4)^2) with the basis
+changes and the affine transform folded into two linear maps.
+
+| S-box | Cells | Area (um^2) | Delay (ps) | Logic levels |
+|---|---|---|---|---|
+| Table | 547 | 56.45 | 311.9 | 8 |
+| Composite field | 361 | 41.45 | 719.5 | 16 |
+
+Both were synthesized alone with
+`NUM_CORES=2 FILELISTS=rtl/aes.f scripts/run_synth.sh orb_aes_sbox small`,
+the table one before `rtl/orb_aes_sbox.v` was replaced. To measure the table
+again, you write it under its own name and give the script a file list for it:
+
+    mkdir -p build/sbox
+    python3 scripts/gen_aes_sbox.py build/sbox/orb_aes_sbox_table.v
+    echo build/sbox/orb_aes_sbox_table.v > build/sbox/table.f
+    FILELISTS=build/sbox/table.f scripts/run_synth.sh orb_aes_sbox_table small
+
+The composite S-box is kept. It is a third smaller, and a SubBytes stage
+(S-box and the AES-128 bypass) still fits one of the two stages of a round
+with more than 1,500 ps to spare. `aes_sbox_exhaustive` checks it on all 256
+inputs against the generated table and against the FIPS 197 definition.
+
+#### Hold enable copies
+
+Every group of registers in the core loads its own copy of `adv_next`. Each
+unit registers its copies in one `orb_copy_reg` instance, whose keep
+attribute on the process of each copy stops Yosys from merging them. The table
+gives the flip-flops that one copy holds. `U` is the core's `USER_W` (63 on
+small-build egress, 364 on small-build ingress, 170 and 775 in the large
+build).
+
+| Unit | Copy | Copies, small / large | Flip-flops per copy, small | Flip-flops per copy, large |
+|---|---|---|---|---|
+| AES data pipe | First stage | 2 / 8 | 130 | 131 |
+| AES data pipe | Round | 28 / 112 | 260 | 262 |
+| AES key pipe | First stage | 2 / 3 | 257 | 257 |
+| AES key pipe | Round | 28 / 42 | 546 | 546 |
+| Farm | Input stage | 1 | 159 | 340 |
+| Farm | Counter stage | 1 | 172 | 370 |
+| Farm | Lane feed and open key | 1 | 778 | 1,344 |
+| Farm | Output | 1 | 513 | 1,409 |
+| Farm | Sideband stage | 29 | 43 | 169 |
+| GHASH alignment | Open frame | 1 | 282 | 282 |
+| GHASH alignment | Stage A | 1 | 567 | 1,567 |
+| GHASH alignment | Powers of the open frame | 1 | 1,024 | 1,024 |
+| GHASH alignment | Lane blocks | 1 | 512 | 2,048 |
+| GHASH alignment | Last blocks and flags | 1 | 650 | 1,193 |
+| GHASH | Frame sums | 1 | 256 | 384 |
+| GHASH | Accumulator | 1 | 384 | 512 |
+| GHASH | Multiplier | 4 / 12 | 636 | 636 |
+| GHASH | Delay stages | 37 | 1 to 384 | 2 to 768 |
+| Core | Data to the keystream | 33 | 256 | 1,024 |
+| Core | Sideband to the keystream | 33 | 26 + U | 76 + U |
+| Core | Data to the tags | 10 | 256 | 1,024 |
+| Core | User bits to the tags | 10 | U | U |
+
+`adv_next` itself drives 227 copies in the small build and 340 in the large
+one.
+
+#### Flip-flops of the small core
+
+The flip-flops of the small `orb_gcm_core` row above divide as follows,
+counted by instance name in its netlist, which holds all 227 enable copies.
+
+| Part | Flip-flops |
+|---|---|
+| AES key pipes (2) | 15,288 |
+| AES data pipes (2) | 7,536 |
+| Farm glue | 1,993 |
+| Farm sideband delay | 1,247 |
+| GHASH multipliers | 2,602 |
+| GHASH delay lines | 2,594 |
+| GHASH alignment and accumulator | 3,319 |
+| Core delay lines | 11,909 |
+| Enable copies | 227 |
+
+The 560 S-boxes account for about 202,000 cells at 361 cells each, as
+synthesized alone. The logic of the other parts was not measured
+separately.
 
 ### Layouts
 
