@@ -55,13 +55,21 @@ expand_list() {
   done <"$ROOT/$1"
 }
 
+# Print a checkpoint without what depends on the rest of the design. The
+# counters of automatic names are design-wide and also set the line order, so
+# they are dropped and the lines sorted. Source locations go as well.
+checkpoint_text() {
+  LC_ALL=C grep -v -e '^autoidx' -e 'attribute \\src' "$1" |
+    LC_ALL=C sed -E 's#/[^[:space:]$:]*/([[:alnum:]_.]+\.s?vh?:)#\1#g; s/\$[0-9]+/$/g' | LC_ALL=C sort
+}
+
 # Map one kept module through the flow's synthesis script. The netlist is kept
 # under a hash of the module's checkpoint and the flow setup, so a module that
 # has not changed is not mapped again. ORB_SYNTH_FRESH=1 maps every module.
 map_part() {
   local checkpoint="$1" mapped="$2" name key dir results stat rc=0
   name="$(basename "$checkpoint" .il)"
-  key=$( (python3 "$ROOT/syn/checkpoint_key.py" "$checkpoint"
+  key=$( (checkpoint_text "$checkpoint"
     cat "$ROOT/syn/config.mk" "$FLOW_HOME/scripts/synth.tcl" "$FLOW_HOME/platforms/asap7/config.mk") |
     sha1sum | cut -c1-12)
   dir="$CACHE/$name-$key"
@@ -173,7 +181,7 @@ run_build() {
 
   # Map the kept modules, largest first. Modules named in ORB_SKIP_MODULES
   # are left out, which leaves the top unstitched.
-  export -f map_part wait_for_memory usage log fail
+  export -f map_part checkpoint_text wait_for_memory usage log fail
   export ROOT CACHE PART_TIME_LIMIT MIN_FREE_GB
   ls -S "$parts"/*.il | grep -Ev "/(${ORB_SKIP_MODULES// /|})_[0-9a-f]{8}\.il$" |
     xargs -P "$JOBS" -I{} bash -c 'map_part "$1" "$2"' _ {} "$work/mapped" ||
