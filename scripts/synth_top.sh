@@ -102,7 +102,6 @@ map_part() {
     cp "$results/1_2_yosys.v" "$dir/netlist.v"
   fi
   ln -sf "$dir/netlist.v" "$mapped/$name.v"
-  ln -sf "$stat" "$mapped/$name.stat"
   log "part $name $(awk '$NF == "cells" {print $1; exit}' "$stat") local cells ($(usage "$dir/time.txt"))"
 }
 
@@ -146,6 +145,65 @@ time_top() {
   [ "$cells" -gt 0 ] || { fail "no cells counted in $work/stat_$label.txt"; return 1; }
   echo "$label $design: $cells cells, $flops flip-flops, $macros macros, setup $setup ps ($levels levels, $start to $end), hold $hold ps, OpenSTA $(usage "$work/time_sta_$label.txt")" >"$work/result_$label.txt"
   log "$(cat "$work/result_$label.txt")"
+}
+
+# Count the cells, flip-flops and macros below each labelled module with the
+# Yosys stat command. The module netlists are read one at a time, which keeps
+# the parser's peak lower than a read of the stitched file. The selection
+# (module %s) gives stat the module's own hierarchy, because this Yosys
+# aborts when -top names a module that is not the root of the design.
+count_cells() {
+  local work="$1" build="$2" item label name libraries="" lib
+  shift 2
+  for lib in $LIBS; do
+    libraries="$libraries -liberty $lib"
+  done
+  {
+    for lib in $LIBS; do
+      echo "read_liberty -lib $lib"
+    done
+    while read -r name _; do
+      echo "read_verilog $work/mapped/$name.v"
+    done <"$work/parts.txt"
+    for item in "$@"; do
+      echo "tee -q -o $work/stat_${build}_${item%%:*}.json stat -json -top ${item#*:}$libraries ${item#*:} %s"
+    done
+  } >"$work/stat.ys"
+
+  # Yosys took about 42 bytes of memory for each byte of netlist read. Wait
+  # for that much, and give up when it does not come.
+  local need waited=0 rc=0
+  need=$(($(wc -c <"$work/netlist.v") * 45 / 1073741824 + 1))
+  while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do
+    [ "$waited" -lt "$STA_MEMORY_WAIT" ] ||
+      { fail "Yosys needs about $need GB to count cells, which was not free within $STA_MEMORY_WAIT s"; return 1; }
+    sleep 60
+    waited=$((waited + 60))
+  done
+  log "cell count of $build, about $need GB, started at $(date -u +%H:%M:%S)"
+  /usr/bin/time -v -o "$work/time_stat.txt" timeout --kill-after=30 "$STA_TIME_LIMIT" \
+    yosys -q -l "$work/stat.log" -s "$work/stat.ys" >/dev/null 2>&1 || rc=$?
+  [ "$rc" -eq 0 ] ||
+    { fail "Yosys stopped with status $rc counting cells ($(usage "$work/time_stat.txt")), see $work/stat.log"; return 1; }
+  log "cell count done ($(usage "$work/time_stat.txt"))"
+
+  # Write one line of figures per module. The liberty reader logs ahead of
+  # the statistics in each JSON file, so decoding starts at the first brace.
+  for item in "$@"; do
+    label="${build}_${item%%:*}"
+    python3 - "$work/stat_$label.json" "${item#*:}" >"$work/stat_$label.txt" <<'EOF' ||
+import json
+import sys
+
+text = open(sys.argv[1]).read()
+design = json.JSONDecoder().raw_decode(text, text.index("{"))[0]["design"]
+types = design["num_cells_by_type"]
+flops = sum(count for cell, count in types.items() if cell.startswith("DFF"))
+macros = sum(count for cell, count in types.items() if cell.startswith(("fakeram", "fakeregfile")))
+print(f"{sys.argv[2]} {design['num_cells']} cells {flops} flip-flops {macros} macros {design['area']:.1f} area")
+EOF
+      { fail "no cell count of ${item#*:} in $work/stat_$label.json"; return 1; }
+  done
 }
 
 run_build() {
@@ -204,10 +262,7 @@ run_build() {
   gcm_etx=$(grep -ho '^ *orb_gcm_core_[0-9a-f]* u_gcm' "$work"/mapped/orb_etx_*.v | awk '{print $1}')
   gcm_irx=$(grep -ho '^ *orb_gcm_core_[0-9a-f]* u_gcm' "$work"/mapped/orb_irx_*.v | awk '{print $1}')
   labels="farm:$farm gcm_etx:$gcm_etx gcm_irx:$gcm_irx top:$top"
-  for item in $labels; do
-    python3 "$ROOT/syn/hier_stat.py" "${item#*:}" "$work"/mapped/*.stat >"$work/stat_${build}_${item%%:*}.txt" ||
-      { fail "no cell count of ${item#*:}"; return 1; }
-  done
+  count_cells "$work" "$build" $labels || return 1
 
   # Time the AES farm and the GCM cores alone, then the top whole
   local rc=0

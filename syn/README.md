@@ -121,11 +121,14 @@ The run has four steps:
    each with its own time limit. A run that infers a latch or a logic loop
    fails.
 3. Stitching. The module netlists are concatenated into
-   `build/syn/top_<build>/netlist.v`. Yosys reads it with the slow-corner
-   liberty files and counts the cells, flip-flops and macros below the top
-   and below each unit timed alone with `stat -top`. Each unit is counted on
-   a copy of the design cut down to its own hierarchy, because the `stat`
-   of this Yosys aborts when `-top` names a module that is not the root.
+   `build/syn/top_<build>/netlist.v`. Yosys reads the same module
+   netlists one at a time with the slow-corner liberty files, and its `stat
+   -top` command counts the cells, flip-flops and macros below the top and
+   below each unit timed alone. Each count is given the unit's own hierarchy
+   as its selection (`<unit> %s`), because the `stat` of this Yosys aborts
+   when `-top` names a module that is not the root of the design. Yosys
+   takes about 42 bytes of memory for each byte of the stitched netlist, so
+   the script waits for that much memory first, as it does for OpenSTA.
 4. Timing. OpenSTA links the stitched netlist and runs `syn/timing.tcl`
    with `syn/constraint.sdc` at WC, with an ideal clock and reset left out of
    timing, as for a block. Paths between units are timed like any other. The
@@ -169,7 +172,11 @@ summary.
 Each row was timed at WC from a stitched netlist with `syn/timing.tcl`. The
 levels count every cell between launch and capture, a macro included. The
 OpenSTA column gives the wall time and peak memory of the timing run on a
-shared machine.
+shared machine. The cell, flip-flop and macro counts were added up from the
+synthesis statistics of each module by a script that `make synth` no longer
+runs. The Yosys count that replaced it gave the same three figures as that
+script on the module netlists of the small AES farm and of the small key
+store with its install engines from a later run, so the rows are kept.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst hold slack (ps) | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
