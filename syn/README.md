@@ -223,9 +223,10 @@ about 22 on 8 cores.
 The small top's row was taken after the frame marks of the pipeline stages
 were reset so that every unit leaves reset with its control outputs known.
 That run mapped only the modules whose RTL had changed and took the others
-from the store, so all of its modules were mapped with the `syn/config.mk` of the stored netlists, which predates the
-hold buffer settings of the layout and keeps the platform's dont-use list.
-The large top's row predates the reset changes.
+from the store, so all of its modules were mapped with the `syn/config.mk`
+of the stored netlists, which predates the hold buffer settings of the
+layout and keeps the platform's dont-use list. The large top's row predates
+the reset changes.
 
 No make target takes the module netlists of a `make synth` run out of
 reset. `make pnr` checks the reset of every block that it lays out (see
@@ -430,10 +431,10 @@ slow corner before placement, with an ideal clock and data pins only. The
 command column gives what was set beyond `NUM_CORES=2` (the block name and
 build are the row's). The loads of the hold enables were counted with a
 netlist script that has been removed, so the table leaves them out. Rows
-with `SYNTH_HIERARCHICAL=1` were synthesized hierarchically. Every row was taken before the enable copies
-moved into `orb_copy_reg`, except the small `orb_ghash` row and the rows
-whose `FILELISTS` names `rtl/common.f`. A unit that copies an enable needs `rtl/common.f` in
-`FILELISTS` now.
+with `SYNTH_HIERARCHICAL=1` were synthesized hierarchically. Every row was
+taken before the enable copies moved into `orb_copy_reg`, except the small
+`orb_ghash` row and the rows whose `FILELISTS` names `rtl/common.f`. A unit
+that copies an enable needs `rtl/common.f` in `FILELISTS` now.
 
 | Unit | Build | Cells | Flip-flops | Worst setup slack (ps) | Levels | Set |
 |---|---|---|---|---|---|---|
