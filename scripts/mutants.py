@@ -9,24 +9,28 @@ in the table are kept; a later draw only adds rows.
 run: apply each mutant of an enabled unit to a copy of the tree and run the
 test named in its row. A row's line is found at its number, or else as the
 single line of the file that reads as its old text; a row whose text is gone
-or on several lines is reported GONE.
+or on several lines is reported GONE. Each row ends as one of three answers,
+each counted as passed: killed (the test fails on its own checks), equivalent
+(it survives and dv/mutants/equivalent.tsv gives the reason, naming the runs
+of dv/mutants/equiv/equiv.tsv that show it), or waived (dv/mutants/waivers.tsv
+gives the reason, at most two rows, and the mutant is not run). A survivor
+without an answer, an equivalent row that a test kills, a build error, a line
+that is gone or a wall-clock time-out fails the run.
 
 check: report for every row whether its line is where the table says, has
 moved, or is GONE, without running anything.
 
 equiv: run the equivalence checks of dv/mutants/equiv/equiv.tsv (eqy, or an
 sby miter of the mutant copy against the original unit) and compare each
-result with the one recorded there. A waived mutant is reported with its reason and not
-run. A mutant is killed when that test fails on its own
-checks. A build error, a line that is gone or a wall-clock time-out is not a
-kill and fails the run, and so does a survivor unless it is waived in
-dv/mutants/waivers.tsv.
+result with the one recorded there. The arguments select rows by mutant id
+or by run file.
 
 Each test and each equivalence run starts in its own process group. At its
 time-out that group, and every group that a process below it started, is
 ended (SIGTERM, then SIGKILL after a grace period), so no simulator or
 solver below make, sby or eqy keeps running.
-MUTANT_TIMEOUT_S and EQUIV_TIMEOUT_S override the time-outs in seconds.
+MUTANT_TIMEOUT_S and EQUIV_TIMEOUT_S override the time-outs in seconds, and
+MUTANT_JOBS the number of mutants run at once.
 """
 
 import concurrent.futures
@@ -42,12 +46,14 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.tsv")
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
-KNOWN = os.path.join(ROOT, "dv", "mutants", "known.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+EQUIV = os.path.join(ROOT, "dv", "mutants", "equiv")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TIMEOUT_S = int(os.environ.get("MUTANT_TIMEOUT_S", "900"))
 EQUIV_TIMEOUT_S = int(os.environ.get("EQUIV_TIMEOUT_S", "3600"))
 GRACE_S = 10
+MAX_WAIVERS = 2
 
 # Fixed operator list: pattern, replacement
 OPERATORS = [
@@ -259,18 +265,16 @@ def check():
     return 0
 
 
-EQUIV = os.path.join(ROOT, "dv", "mutants", "equiv")
-
 
 def equiv(idents):
     """Run the equivalence runs of dv/mutants/equiv/equiv.tsv for the given mutants."""
     table = {row[0]: row for row in read_tsv(TABLE)}
-    runs = [row for row in read_tsv(os.path.join(EQUIV, "equiv.tsv")) if not idents or row[0] in idents]
+    runs = [row for row in read_tsv(os.path.join(EQUIV, "equiv.tsv")) if not idents or {row[0], row[2]} & idents]
     good = bad = 0
-    for ident, tool, run_file, task, expected, meaning in runs:
+    for ident, tool, run_file, task, _, expected, _, meaning in runs:
         row = table[ident]
         path, number, old, new = row[3], row[4], row[5], row[6]
-        work = os.path.join(WORK, f"equiv_{ident}_{task.strip('-') or tool}")
+        work = os.path.join(WORK, f"equiv_{os.path.splitext(run_file)[0]}_{task.strip('-') or tool}")
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gold"))
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gate"))
@@ -297,22 +301,24 @@ def equiv(idents):
         if tool == "eqy":
             command = ["eqy", "-j", "2", "-f", run_file]
         else:
-            command = ["sby", "-f", run_file, task]
+            command = ["sby", "-f", run_file] + ([] if task == "-" else [task])
         print(f"equiv: {ident} {tool} {run_file} {task} started", flush=True)
         log = os.path.join(work, "run.log")
+        begin = time.monotonic()
         returncode = run_group(command, work, log, EQUIV_TIMEOUT_S)
+        spent = f"after {time.monotonic() - begin:.0f} s"
         if returncode is None:
             bad += 1
-            print(f"FAIL equiv {ident} {task} stopped at the {EQUIV_TIMEOUT_S} s time-out, expected {expected}")
+            print(f"FAIL equiv {ident} {run_file} {task} stopped at the {EQUIV_TIMEOUT_S} s time-out, expected {expected}")
             continue
         done = re.search(r"DONE \((\w+), rc=\d+\)", open(log, errors="replace").read())
         status = done.group(1) if done else "ERROR"
         if status == expected:
             good += 1
-            print(f"PASS equiv {ident} {task} ended {status} as expected: {meaning}")
+            print(f"PASS equiv {ident} {run_file} {task} ended {status} as expected {spent}: {meaning}")
         else:
             bad += 1
-            print(f"FAIL equiv {ident} {task} ended {status}, expected {expected}")
+            print(f"FAIL equiv {ident} {run_file} {task} ended {status} {spent}, expected {expected}")
     print(f"{good} passed, {bad} failed")
     return 0 if bad == 0 else 1
 
@@ -355,40 +361,82 @@ def run_one(row):
     return ident, "KILLED", ""
 
 
+def answers():
+    """Read the waivers and the equivalent rows, each with its reason and recorded runs.
+
+    Returns (waived, equivalent, problems): a row may be waived or shown
+    equivalent but not both, at most MAX_WAIVERS rows are waived, and every
+    equivalent row names at least one run of equiv/equiv.tsv that ends PASS.
+    """
+    waived = {row[0]: row[1] for row in read_tsv(WAIVERS)}
+    runs = {}
+    for ident, tool, run_file, task, _, expected, _, _ in read_tsv(os.path.join(EQUIV, "equiv.tsv")):
+        runs.setdefault(ident, []).append((f"{run_file}" + ("" if task == "-" else f" task {task}"), expected))
+    equivalent = {}
+    problems = []
+    for ident, reason in read_tsv(EQUIVALENT):
+        passed = [name for name, expected in runs.get(ident, []) if expected == "PASS"]
+        if not passed:
+            problems.append(f"{ident} is listed as equivalent but equiv/equiv.tsv records no run of it that passes")
+        equivalent[ident] = (reason, runs.get(ident, []))
+    for ident in sorted(set(waived) & set(equivalent)):
+        problems.append(f"{ident} is both waived and listed as equivalent")
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVERS} may be")
+    return waived, equivalent, problems
+
+
 def run():
     enabled = {row[0] for row in read_tsv(os.path.join(ROOT, "dv", "mutants", "enabled.tsv"))}
     only = set(sys.argv[2:])
     rows = [row for row in read_tsv(TABLE) if row[1] in enabled and (not only or row[1] in only)]
-    waived = {row[0]: row[1] for row in read_tsv(WAIVERS)}
-    known = {row[0]: row[1] for row in read_tsv(KNOWN)}
+    waived, equivalent, problems = answers()
     os.makedirs(WORK, exist_ok=True)
     # One mutant per core, but at most one per 2 GB of memory
     with open("/proc/meminfo") as handle:
         memory = int(handle.readline().split()[1]) // (2 * 1024 * 1024)
-    jobs = max(1, min(os.cpu_count() or 2, memory))
-    killed = failed = skipped = 0
+    jobs = int(os.environ.get("MUTANT_JOBS", "0")) or max(1, min(os.cpu_count() or 2, memory))
+    begin = time.monotonic()
+    count = {"killed": 0, "equivalent": 0, "waived": 0}
+    failed = 0
+    for problem in problems:
+        failed += 1
+        print(f"FAIL mutant table: {problem}")
     for row in [row for row in rows if row[0] in waived]:
-        killed += 1
+        count["waived"] += 1
         print(f"PASS mutant {row[0]} waived, not run: {waived[row[0]]}")
     rows = [row for row in rows if row[0] not in waived]
+    print(f"run: {len(rows)} mutants on {jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, result, note in pool.map(run_one, rows):
-            if result == "KILLED":
-                killed += 1
+            if result == "KILLED" and ident in equivalent:
+                failed += 1
+                print(f"FAIL mutant {ident} killed, although it is listed as equivalent: {equivalent[ident][0]}")
+            elif result == "KILLED":
+                count["killed"] += 1
                 print(f"PASS mutant {ident} killed")
-            elif result == "SURVIVED" and ident in known:
-                skipped += 1
-                print(f"SKIP mutant {ident} survived, a known issue: {known[ident]}")
+            elif result == "SURVIVED" and ident in equivalent:
+                reason, recorded = equivalent[ident]
+                named = "; ".join(f"{name} expected {expected}" for name, expected in recorded)
+                count["equivalent"] += 1
+                print(f"PASS mutant {ident} survived and is equivalent ({named}): {reason}")
+            elif result == "SURVIVED":
+                failed += 1
+                print(f"FAIL mutant {ident} survived, and no test, proof or waiver answers it")
             else:
                 failed += 1
                 print(f"FAIL mutant {ident} {result} {note}")
-    print(f"{killed} passed, {failed} failed, {skipped} skipped")
+    passed = sum(count.values())
+    print(
+        f"{passed} passed, {failed} failed, 0 skipped ({count['killed']} killed, "
+        f"{count['equivalent']} equivalent, {count['waived']} waived) after {time.monotonic() - begin:.0f} s"
+    )
     return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check", "equiv"):
-        print("usage: mutants.py draw | run [unit ...] | check | equiv [id ...]")
+        print("usage: mutants.py draw | run [unit ...] | check | equiv [id or run file ...]")
         sys.exit(2)
     if sys.argv[1] == "equiv":
         sys.exit(equiv(set(sys.argv[2:])))
