@@ -8,11 +8,27 @@ each fault from the script's fixed operator list. The table was committed
 before any mutant was run. A row leaves the table only if its mutant does not
 build or its line is gone, and a later draw only adds rows.
 
-`scripts/mutants.py run` applies each mutant of a unit listed in
-`enabled.tsv` to a copy of the tree under `build/mutants/` and runs the test
-named in its row. A unit is listed there once its own tests pass. A mutant
-that the test does not catch fails the run unless `waivers.tsv` gives a
-reason (two at the most). A waived mutant is not run. A survivor that is not yet answered by a test or a proof is listed in `known.tsv` and reported as skipped.
+## Running the mutants
+
+`scripts/mutants.py run` (`make mutants`) applies each mutant of a unit listed
+in `enabled.tsv` to a copy of the tree under `build/mutants/` and runs the
+test named in its row. A unit is listed there once its own tests pass. Unit
+names after `run` select units, and `MUTANT_JOBS` sets how many mutants run at
+once (by default one per core and per 2 GB of memory).
+
+Every row must end with one of three answers, each counted as passed:
+
+| Answer | Condition | Reported as |
+|---|---|---|
+| Killed | The test fails on its own checks (an assertion, a cycle watchdog or a compare against the model) | `PASS mutant M.. killed` |
+| Equivalent | The test passes, and `equivalent.tsv` gives the reason and names at least one run of `equiv/equiv.tsv` that is expected to pass | `PASS mutant M.. survived and is equivalent (runs): reason` |
+| Waived | `waivers.tsv` gives the reason. The mutant is not run | `PASS mutant M.. waived, not run: reason` |
+
+Anything else fails the run: a survivor without an answer, an equivalent row
+that its test kills, a mutant that does not build, a line that is gone, a
+wall-clock time-out (`MUTANT_TIMEOUT_S`, 900 s), more than two waivers, or a
+row that is both waived and equivalent. The run ends with a line
+`N passed, N failed, 0 skipped` followed by the count of each answer.
 
 When the RTL is rewritten, `run` finds a row's line at its number or, if that
 line has changed, as the single line of the file that reads as the row's old
@@ -20,22 +36,60 @@ text. A row whose text is gone or appears on several lines is reported GONE.
 `scripts/mutants.py check` lists every row as SAME, MOVED or GONE without
 running anything.
 
-`scripts/mutants.py equiv` runs the equivalence checks of `equiv/equiv.tsv`.
-Each one copies `rtl/` twice under `build/mutants/`, plants the mutant in the
-second copy (and in a copy of the file whose module is renamed with the
-mutant's id, for a miter), and runs `eqy` or an sby miter from `equiv/`. It
-passes when the tool ends as recorded in the table. A survivor shown
-equivalent this way stays in `known.tsv` with its check named there, because
-`waivers.tsv` already holds two waivers.
+## Equivalence runs
 
-The M23 miter drives the pre-check's evaluate and write-back inputs
-(`eval_tok_*`, `wb_lane_*` and `wb_tok_*`) from the same free inputs in both
-copies. Left open, they were free in each copy apart, and task valid failed
-on the `lowestPN` of the look-up stage. It runs at the token depth of the
-validator (64), with `memory_map` turning the token queue into flops, because
-with the queue as an array the solver did not finish the first steps within
-minutes.
+`scripts/mutants.py equiv` runs the checks of `equiv/equiv.tsv`, all of them
+or those of the mutant ids or run files named after it. Each one copies
+`rtl/` twice under `build/mutants/`, plants the mutant in the second copy
+(and in a copy of the file whose module is renamed with the mutant's id, for a
+miter), and runs `eqy` or `sby` on the run file of `equiv/`. It passes when
+the tool ends as recorded in the table. `EQUIV_TIMEOUT_S` (3,600 s) limits
+each run. `make ci` does not run these checks, because together they take
+longer than CI allows, so `run` relies on the result recorded in the table.
+Rerun `equiv` whenever the RTL of a unit with an equivalent row changes, and
+record the new result and wall time in the table.
 
+The eqy runs (M01 and M33) prove the unit with the mutant equivalent to the
+original unit at the small-build parameters.
+
+M23 resets the pre-check's open-frame GCM flag to 1, which changes
+`q_gcm_dlast` only on beats that are not valid. Three runs show that no
+output of the ingress path changes:
+
+1. The pre-check miter `orb_irx_precheck_m23_miter.sv` (`M23.sby`) drives
+   both copies from the same inputs. Task `strict` finds the difference at
+   the ports: after a reset that leaves a beat with `dlast` before its start
+   in the look-up stage, `q_gcm_dlast` differs on the next beat, which is not
+   valid. Tasks `valid` (large build) and `valid_small` (small build) compare
+   `q_gcm_dlast` only on valid beats, assume that no `dlast` comes before the
+   first `sop` after reset (each input discards segments until then,
+   `doc/interface.rst`, Reset), and prove every output equal by k-induction.
+2. The GCM core miter `orb_gcm_core_dlast_miter.sv` (`M23_core.sby`) feeds
+   two copies of `orb_gcm_core` the same inputs, except that `in_dlast` may
+   differ on beats without `in_valid`, and proves every output equal in every
+   cycle by k-induction.
+3. In `orb_irx_validator`, `q_gcm_dlast` drives only `in_dlast` of the GCM
+   core, and `q_valid` drives its `in_valid`.
+
+The core miter runs at the small-build parameters with `USER_W` 1, because
+the user bits only pass through a delay line. Its induction needs every
+register of the core: `orb_gcm_core_state.svh`, generated by
+`equiv/gen_gcm_state.py` from the registers that Yosys finds in the core,
+assumes them equal in both copies at the start and asserts them equal later.
+The registers that may hold the `dlast` of a beat that is not valid (the
+farm's first stage, the sideband delay, the end blocks of the GHASH alignment
+and the final multipliers) are compared by the miter itself, only while the
+valid bit of the same stage is set. Rerun the generator when the core's
+registers change.
+
+The pre-check miter drives the evaluate and write-back inputs (`eval_tok_*`,
+`wb_lane_*` and `wb_tok_*`) from the same free inputs in both copies. Left
+open, they were free in each copy apart, and task valid failed on the
+`lowestPN` of the look-up stage. It runs at the token depth of the validator
+(64), with `memory_map` turning the token queue into flops, because with the
+queue as an array the solver did not finish the first steps within minutes.
+
+## Changes to the table
 
 The rows M05, M13, M14 and M16 left the table when the GCM alignment, the
 egress expander and the egress input stage were rewritten, because their
@@ -47,5 +101,4 @@ fits the CI time.
 
 The row M11 left the table when the policy, AN and SA state tables of
 `orb_tx_sa` moved into `orb_regfile` instances, because the default line of
-the policy read that it mutated is gone. Its entry in `known.tsv` and its
-equivalence run went with it.
+the policy read that it mutated is gone. Its equivalence run went with it.
