@@ -49,12 +49,16 @@ longer than CI allows, so `run` relies on the result recorded in the table.
 Rerun `equiv` whenever the RTL of a unit with an equivalent row changes, and
 record the new result and wall time in the table.
 
-The eqy runs (M01 and M33) prove the unit with the mutant equivalent to the
-original unit at the small-build parameters.
+The eqy runs prove the unit with the mutant equivalent to the original
+unit. M33 reads `orb_etx_scan` whole. M01 reads `orb_aes_farm` with the key
+pipelines, data pipelines, delay lines and copy registers as black boxes,
+which eqy matches by instance name and treats as cut points, because the
+mutant changes only `orb_aes_farm.v`. With the farm read whole, the
+small-build run was still partitioning at the 3,600 s time-out.
 
 M23 resets the pre-check's open-frame GCM flag to 1, which changes
-`q_gcm_dlast` only on beats that are not valid. Three runs show that no
-output of the ingress path changes:
+`q_gcm_dlast` only on beats that are not valid. It is waived, because the
+second of these two proofs did not finish:
 
 1. The pre-check miter `orb_irx_precheck_m23_miter.sv` (`M23.sby`) drives
    both copies from the same inputs. Task `strict` finds the difference at
@@ -66,10 +70,10 @@ output of the ingress path changes:
    `doc/interface.rst`, Reset), and prove every output equal by k-induction.
 2. The GCM core miter `orb_gcm_core_dlast_miter.sv` (`M23_core.sby`) feeds
    two copies of `orb_gcm_core` the same inputs, except that `in_dlast` may
-   differ on beats without `in_valid`, and proves every output equal in every
-   cycle by k-induction.
-3. In `orb_irx_validator`, `q_gcm_dlast` drives only `in_dlast` of the GCM
-   core, and `q_valid` drives its `in_valid`.
+   differ on beats without `in_valid`, and is meant to prove every output
+   equal in every cycle by k-induction. With both proofs, the mutant would be
+   equivalent, because in `orb_irx_validator` `q_gcm_dlast` drives only
+   `in_dlast` of the GCM core and `q_valid` drives its `in_valid`.
 
 The core miter runs at the small-build parameters with `USER_W` 1, because
 the user bits only pass through a delay line. Its induction needs every
@@ -80,7 +84,12 @@ The registers that may hold the `dlast` of a beat that is not valid (the
 farm's first stage, the sideband delay, the end blocks of the GHASH alignment
 and the final multipliers) are compared by the miter itself, only while the
 valid bit of the same stage is set. Rerun the generator when the core's
-registers change.
+registers change. On a machine with a load of 30 to 40 on 8 cores, Yosys took
+52 minutes to build the model of the two copies, and the run reached the
+3,600 s time-out eight minutes after the solver started, without an answer
+from the base case or the induction step. A run of the induction step alone
+on the same model was stopped after 19 minutes without an answer. It has not
+been run on an idle machine.
 
 The pre-check miter drives the evaluate and write-back inputs (`eval_tok_*`,
 `wb_lane_*` and `wb_tok_*`) from the same free inputs in both copies. Left
