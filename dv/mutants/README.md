@@ -21,13 +21,14 @@ Every row must end with one of three answers, each counted as passed:
 | Answer | Condition | Reported as |
 |---|---|---|
 | Killed | The test fails on its own checks (an assertion, a cycle watchdog or a compare against the model) | `PASS mutant M.. killed` |
-| Equivalent | The test passes, and `equivalent.tsv` gives the reason and names at least one run of `equiv/equiv.tsv` that is expected to pass | `PASS mutant M.. survived and is equivalent (runs): reason` |
+| Equivalent | The test passes, `equivalent.tsv` gives the reason, and `equiv/equiv.tsv` records at least one run of the mutant that is expected to pass | `PASS mutant M.. survived and is equivalent (runs): reason` |
 | Waived | `waivers.tsv` gives the reason. The mutant is not run | `PASS mutant M.. waived, not run: reason` |
 
 Anything else fails the run: a survivor without an answer, an equivalent row
 that its test kills, a mutant that does not build, a line that is gone, a
-wall-clock time-out (`MUTANT_TIMEOUT_S`, 900 s), more than two waivers, or a
-row that is both waived and equivalent. The run ends with a line
+wall-clock time-out (`MUTANT_TIMEOUT_S`, 900 s, or the `timeout` in the
+test's own run rule, which make reports as `Error 124`), more than two
+waivers, or a row that is both waived and equivalent. The run ends with a line
 `N passed, N failed, 0 skipped` followed by the count of each answer.
 
 When the RTL is rewritten, `run` finds a row's line at its number or, if that
