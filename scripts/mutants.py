@@ -355,6 +355,9 @@ def run_one(row):
     # GNU timeout in a test's run rule ends with status 124, which make reports
     if re.search(r"\] Error 124$", text, re.M):
         return ident, "TIMEOUT", "the test's own wall-clock time-out fired, not a kill"
+    # SIGKILL comes from outside the test, most often from the kernel when memory runs out
+    if re.search(r"\] Error 137$", text, re.M):
+        return ident, "SIGKILL", "the test was killed from outside (status 137), not a kill"
     # A simulation that started and stopped on a check is a kill; anything
     # else that failed never ran
     ran = re.search(r"^\[\d+\] |Assertion failed|Verilog \$(stop|fatal)|^FAIL|S i m u l a t i o n", text, re.M)

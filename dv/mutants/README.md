@@ -27,8 +27,9 @@ Every row must end with one of three answers, each counted as passed:
 Anything else fails the run: a survivor without an answer, an equivalent row
 that its test kills, a mutant that does not build, a line that is gone, a
 wall-clock time-out (`MUTANT_TIMEOUT_S`, 900 s, or the `timeout` in the
-test's own run rule, which make reports as `Error 124`), more than two
-waivers, or a row that is both waived and equivalent. The run ends with a line
+test's own run rule, which make reports as `Error 124`), a test ended by
+SIGKILL from outside (`Error 137`, most often the kernel out of memory), more
+than two waivers, or a row that is both waived and equivalent. The run ends with a line
 `N passed, N failed, 0 skipped` followed by the count of each answer.
 
 When the RTL is rewritten, `run` finds a row's line at its number or, if that
@@ -51,7 +52,8 @@ Rerun `equiv` whenever the RTL of a unit with an equivalent row changes, and
 record the new result and wall time in the table.
 
 The eqy runs prove the unit with the mutant equivalent to the original
-unit. M33 reads `orb_etx_scan` whole. M01 reads `orb_aes_farm` with the key
+unit, M01 at the parameters of both builds and M33 at those of the small
+build. M33 reads `orb_etx_scan` whole. M01 reads `orb_aes_farm` with the key
 pipelines, data pipelines, delay lines and copy registers as black boxes,
 which eqy matches by instance name and treats as cut points, because the
 mutant changes only `orb_aes_farm.v`. With the farm read whole, the
