@@ -149,7 +149,7 @@ First review
        +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The large
        one meets it with +601.7 ps, and the large ``orb_irx_replay`` alone
        with +326.6 ps, both timed from the module netlists that ``make synth``
-       maps, and the large build top meets it whole with +413.0 ps (``make
+       maps, and the large build top meets it whole with +406.6 ps (``make
        synth``, see ``syn/README.md``). A block run of the large validator
        with ``scripts/run_synth.sh`` still stops in ABC on its lowestPN
        register file (README, known issues).

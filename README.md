@@ -49,7 +49,9 @@ multiply driven net), `make test` (every list in `dv/lists/` except
 `long.list`), the mutants of the units listed in `dv/mutants/enabled.tsv`
 and `make formal` (the SymbiYosys proofs and their planted faults,
 `dv/formal/README.md`). It ends with a line `N passed, N failed, N skipped`
-(the skipped ones are the surviving mutants of the known-issues list).
+(a mutant is never skipped: each is killed by its test, equivalent by a
+recorded eqy or sby run, or one of the two waivers of
+`dv/mutants/waivers.tsv`).
 `.ci/run` installs what it needs and calls it.
 
 The tests of one list share build folders and run in order. Lists run in
@@ -90,7 +92,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, commit `c12f922`) | 20,000 (two seeds, commit `c12f922`) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,594 cells | `make synth` (`syn/README.md`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +406.6 ps, 5,999,583 cells | +766.3 ps, 1,873,730 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
 
@@ -292,15 +294,14 @@ below include those processes and `orb_copy_reg.v` has no row.
 
 | Issue | Reason |
 |---|---|
-| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +413.0 ps, 5,998,763 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 42 blocks of `syn/blocks.tsv`, 15 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The ingress front buffer and three register files of the transmit SA also pass their unit test on the routed netlist. Seven more were attempted and stopped in detailed routing or at the time limit (the small register block twice, with 4,440 violations left at best, and the egress input stage twice, which needs about 10 GB), and 20 were not started for lack of machine time. The small GCM, validator and transmit SA are laid out through their parts, and the replay tables at 32 entries instead of 128. `tb_smoke_100g` has not been run on the stitched small netlist (1,873,594 cells), because no memory was free for a Verilator build of it beside the layouts. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
-| `make synth` figures use the stored module netlists | The module netlists of both build tops were mapped with the `syn/config.mk` from before the layout's hold-buffer settings, which changed its dont-use list. The small top was synthesized again after the reset changes with that older file (1,873,594 cells, +766.6 ps), and the large top's figure (+413.0 ps) is from before them. With the current `syn/config.mk`, `make synth` maps every module again, which takes several hours for the large build, and its OpenSTA run needs about 16.5 GB. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
-| Two mutants survive (M23, M33) | M23 changes `q_gcm_dlast` of the pre-check on beats that are not valid only. Its miter now proves the outputs equal on valid beats by k-induction at the token depth of its test (`scripts/mutants.py equiv M23`), but it was not proved that the GCM core ignores that signal on beats that are not valid, and no test can reach the difference, because each input discards segments until the first `sop` after reset. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters, not rerun). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
+| Mutant M23 is waived without a proof | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23.sby` proves every other output of the pre-check equal at the parameters of both builds (tasks `valid` and `valid_small`), but the miter of the GCM core that would show that the core ignores `in_dlast` on beats without `in_valid` (`M23_core.sby`) did not finish within its 3,600 s time-out, so `scripts/mutants.py equiv M23_core.sby` fails. M23 is therefore the second waiver in `dv/mutants/waivers.tsv`, beside M24, which hangs the simulator. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts them as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | CI not measured on 2 cores | The last full `.ci/run` used 157 processor-minutes on an idle 8-core machine, against about 180 that a 2-core machine can spend within CI's 120 minutes. It was not measured on a 2-core machine. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |

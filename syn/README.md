@@ -169,64 +169,57 @@ summary.
 
 ### Results
 
-Each row was timed at WC from a stitched netlist with `syn/timing.tcl`. The
-levels count every cell between launch and capture, a macro included. The
-OpenSTA column gives the wall time and peak memory of the timing run on a
-shared machine. The cell, flip-flop and macro counts were added up from the
-synthesis statistics of each module by a script that `make synth` no longer
-runs. The Yosys count that replaced it gave the same three figures as that
-script on the module netlists of the small AES farm and of the small key
-store with its install engines from a later run, so the rows are kept.
+Both build tops were synthesized from an empty store by `make synth`'s
+script on commit `2115dd6`, whose RTL and `syn/config.mk` are current, the
+two builds side by side, on a machine that also ran layouts and simulations (load 15 to 40 on
+8 cores). The cell, flip-flop and macro counts of that run were added up from
+the synthesis statistics of each module by the script that the Yosys `stat`
+count has since replaced; both gave the same three figures on the small AES
+farm, data pipe and key store. Each row was timed at WC from the stitched
+netlist with `syn/timing.tcl`. The levels count every cell between launch and
+capture, a macro included.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst hold slack (ps) | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
-| `orb_macsec_100g` | small | 1,873,594 | 219,605 | 111 | +766.6 | 23 | +32.6 | 3:18, 5.0 GB |
-| `orb_aes_farm` | small | 306,497 | 26,157 | 0 | +1,446.8 | 20 | +32.6 | 0:57, 0.9 GB |
-| `orb_gcm_core`, egress | small | 559,707 | 49,981 | 0 | +1,446.8 | 20 | +32.6 | 1:33, 1.5 GB |
-| `orb_gcm_core`, ingress | small | 629,042 | 62,924 | 0 | +1,446.8 | 20 | +32.6 | 1:43, 1.7 GB |
-| `orb_aes_farm` | large | 1,034,250 | 62,612 | 0 | +1,403.9 | 12 | +32.6 | 2:31, 2.8 GB |
-| `orb_gcm_core`, egress | large | 1,793,570 | 139,274 | 0 | +1,007.6 | 19 | +32.6 | 3:41, 4.7 GB |
-| `orb_gcm_core`, ingress | large | 1,932,903 | 165,289 | 0 | +1,007.6 | 19 | +32.6 | 4:46, 5.0 GB |
-| `orb_macsec_400g` | large | 5,998,763 | 557,460 | 204 | +413.0 | 7 | +32.6 | 11:40, 16.1 GB |
+| `orb_macsec_100g` | small | 1,873,730 | 219,605 | 111 | +766.3 | 23 | +32.6 | 4:14, 5.0 GB |
+| `orb_aes_farm` | small | 306,460 | 26,157 | 0 | +1,373.2 | 22 | +32.6 | 1:14, 0.9 GB |
+| `orb_gcm_core`, egress | small | 559,669 | 49,981 | 0 | +1,373.2 | 22 | +32.6 | 1:16, 1.6 GB |
+| `orb_gcm_core`, ingress | small | 629,004 | 62,924 | 0 | +1,373.2 | 22 | +32.6 | 1:39, 1.7 GB |
+| `orb_aes_farm` | large | 1,034,060 | 62,612 | 0 | +1,322.6 | 12 | +32.6 | 2:18, 2.8 GB |
+| `orb_gcm_core`, egress | large | 1,793,372 | 139,274 | 0 | +780.1 | 18 | +32.6 | 5:03, 4.7 GB |
+| `orb_gcm_core`, ingress | large | 1,932,705 | 165,289 | 0 | +780.1 | 18 | +32.6 | 5:05, 5.0 GB |
+| `orb_macsec_400g` | large | 5,999,583 | 557,460 | 204 | +406.6 | 7 | +32.6 | 12:17, 16.1 GB |
 
 The worst path of the small top runs inside the statistics block, from the
 read data of a `fakeregfile_128x64` macro of an ingress bank
 (`u_macsec/u_stats/u_irx.gen_mem[2].gen_bank[0].u_bank`) through the counter
 update to `update_word_reg[250]` of the same bank. No path between units is
 worse. The worst path of the small AES farm and of both small GCM cores runs
-from the round-12 mix register of a data pipe through the round-13 S-boxes
-to the round-13 state register (`gen_lane[0].data_pipe`).
+from the 256-bit key register of round 12 of the first key pipe
+(`gen_key[0].key_pipe.gen_round[12].key_round.out_k256_reg`) through the
+round-13 word logic to `word_reg[29]` of round 13.
 
-The large farm and GCM cores were timed from a netlist of their own modules,
-stitched by hand from the stored module netlists of the large build. The
-worst path of the large farm runs from `s0_sop_reg[1]` to the output
-`key_rd_en[1]` (596.1 ps before the 500 ps output delay). The worst path of
-each large GCM core crosses units. It starts at
-`u_ks_side_delay.g_stage[32].pipe_reg[238]` of the egress core (`[843]` in
-the ingress core), runs through the
-H-power address logic of `u_ghash/u_align` (17 of its 19 cells) and ends at
-the output `hpw_rd_addr[0]`.
+The worst path of the large farm runs from `s0_sop_reg[1]` to the output
+`key_rd_en[1]`. The worst path of each large GCM core starts at
+`u_ks_side_delay.gen_stage[32].stage_reg[238]` of the egress core (`[843]` in
+the ingress core), runs through the H-power address logic of
+`u_ghash/u_align` and ends at the output `hpw_rd_addr[6]`.
 
-The large top was timed whole from the stitched netlist of the same
-`make synth` run, with `syn/timing.tcl` and the same libraries, on a machine
-with no other jobs (OpenSTA took 16.1 GB). Its worst path runs from the input
-`m_etx_ready` through the egress tail's advance logic to the enable copies of
-the egress AES farm (`u_macsec/u_etx/u_gcm/u_farm/adv_copies`). The last
-gate of that path drives 340 pins with no buffer tree before placement
-(1,146 ps of the 1,344 ps between the ports), so the layout's repair
-decides its real margin. The mapping of each module, with its wall time and
-memory, is printed in the log of the run. The longest were the two replay
-register files of the large build (43 and 37 minutes), the large data pipe
-(45 minutes) and the large key store (45 minutes), at a machine load of
-about 22 on 8 cores.
+The worst path of the large top runs from the input `m_etx_ready` through the
+egress tail's advance logic to the enable copies of the egress AES farm
+(`u_macsec/u_etx/u_gcm/u_farm/adv_copies.copy_reg[0]`), 1,850.3 ps of
+arrival. The last gate of that path drives 340 pins with no buffer tree before
+placement, so the layout's repair decides its real margin. The run waited for
+17 GB of free memory before the large top's OpenSTA run, which started once
+the layouts beside it had finished their detailed routing.
 
-The small top's row was taken after the frame marks of the pipeline stages
-were reset so that every unit leaves reset with its control outputs known.
-That run mapped only the modules whose RTL had changed and took the others
-from the store, so all of its modules were mapped with the `syn/config.mk`
-of the stored netlists, which predates the hold buffer settings of the
-layout and keeps the platform's dont-use list. The large top's row predates
-the reset changes.
+The log of the run gives the mapping time and memory of each module. The
+longest were the large build's two replay register files (1:13:48 and
+48:59), its AES farm module without the lanes (43:15), key store and data pipe (42:30 each),
+and in the small build the register file of 85,920 cells (16:46) and the
+statistics block (16:23). No module needed more than 1.6 GB to map. The large
+build took 3 h 12 min from the start of elaboration to the end of its last
+OpenSTA run, and the small build 2 h 48 min.
 
 No make target takes the module netlists of a `make synth` run out of
 reset. `make pnr` checks the reset of every block that it lays out (see
@@ -372,16 +365,16 @@ build's parameters only.
 | `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
 | `orb_etx_tail` | `orb_etx_tail_small` | none |
 | `orb_etx_pack` | `orb_etx_pack_small` | none |
-| `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_ghash_delay` | none |
-| `orb_aes_farm`, `orb_aes_delay` | `orb_aes_farm_ctrl_small` (key and data pipes cut out) | none |
+| `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_delay` | none |
+| `orb_aes_farm` | `orb_aes_farm_ctrl_small` (key and data pipes cut out) | none |
 | `orb_aes_lane`, `orb_aes_key_pipe`, `orb_aes_data_pipe` | Through `orb_aes_key_round`, `orb_aes_round_sub` and `orb_aes_round_mix` | none |
 | `orb_aes_key_round` | `orb_aes_key_round_small` | none |
 | `orb_aes_round_sub` | `orb_aes_round_sub_small` | none |
 | `orb_aes_round_mix` | `orb_aes_round_mix_small` | none |
 | `orb_aes_sbox` | `orb_aes_sbox_layout_small` (`syn/orb_aes_sbox_layout.v`, for layout only) | none |
-| `orb_ghash` | Through `orb_ghash_align`, `orb_gf128_mul_pipe`, `orb_gf128_mul`, `orb_gf128_reduce` and `orb_ghash_delay` | none |
+| `orb_ghash` | Through `orb_ghash_align`, `orb_gf128_mul_pipe`, `orb_gf128_mul`, `orb_gf128_reduce` and `orb_delay` | none |
 | `orb_ghash_align` | `orb_ghash_align_small` | none |
-| `orb_ghash_delay` | `orb_ghash_delay_small` | none |
+| `orb_delay` | `orb_delay_small`, and inside `orb_aes_farm_ctrl_small` | none |
 | `orb_gf128_mul_pipe` | `orb_gf128_mul_pipe_small` (`REDUCE=1`) | none |
 | `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
 | `orb_irx` | Through its units | none |
