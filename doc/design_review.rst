@@ -147,8 +147,8 @@ First review
        the read, evaluate and write-back stages of ``orb_irx_replay``. The
        small ``orb_irx_validator`` with ``orb_irx_replay`` meets 2,500 ps with
        +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The large
-       one meets it with +601.7 ps, and the large ``orb_irx_replay`` alone
-       with +326.6 ps, both timed from the module netlists that ``make synth``
+       one meets it with +543.4 ps, and the large ``orb_irx_replay`` alone
+       with +275.5 ps, both timed from the module netlists that ``make synth``
        maps, and the large build top meets it whole with +406.6 ps (``make
        synth``, see ``syn/README.md``). A block run of the large validator
        with ``scripts/run_synth.sh`` still stops in ABC on its lowestPN

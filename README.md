@@ -91,7 +91,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Key install on an idle link, at the ports | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, commit `c12f922`) | 20,000 (two seeds, commit `c12f922`) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
-| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
+| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +275.5 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +406.6 ps, 5,999,583 cells | +766.3 ps, 1,873,730 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
@@ -294,7 +294,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 
 | Issue | Reason |
 |---|---|
-| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists (+601.7 ps, 1,011,893 cells, of which 867,595 in the two replay register files, and +326.6 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 42 blocks of `syn/blocks.tsv`, 15 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The ingress front buffer and three register files of the transmit SA also pass their unit test on the routed netlist. Seven more were attempted and stopped in detailed routing or at the time limit (the small register block twice, with 4,440 violations left at best, and the egress input stage twice, which needs about 10 GB), and 20 were not started for lack of machine time. The small GCM, validator and transmit SA are laid out through their parts, and the replay tables at 32 entries instead of 128. `tb_smoke_100g` has not been run on the stitched small netlist (1,873,594 cells), because no memory was free for a Verilator build of it beside the layouts. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |

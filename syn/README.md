@@ -455,8 +455,8 @@ that copies an enable needs `rtl/common.f` in `FILELISTS` now.
 | `orb_irx_precheck` | small | 36,592 | 6,050 | +1,212.6 | 17 | |
 | `orb_irx_precheck` | large | 50,671 | 8,476 | +1,152.6 | 7 | |
 | `orb_irx_validator` with `orb_irx_replay` | small | 223,358 | 26,980 | +748.0 | 26 | |
-| `orb_irx_validator` with `orb_irx_replay` | large | 1,011,893 | 89,042 | +601.7 | 36 | `make synth` modules, timed alone (see below) |
-| `orb_irx_replay` | large | 891,762 | 66,923 | +326.6 | 31 | `make synth` modules, timed alone (see below) |
+| `orb_irx_validator` with `orb_irx_replay` | large | 1,012,166 | 89,043 | +543.4 | 39 | `make synth` modules, timed alone (see below) |
+| `orb_irx_replay` | large | 891,749 | 66,923 | +275.5 | 31 | `make synth` modules, timed alone (see below) |
 | `orb_irx_outbuf` | large | 22,281 | 4,330 | +1,366.9 | 4 | |
 | `orb_irx_strip` | small | 4,934 | 869 | +1,264.0 | 6 | `FILELISTS=rtl/irx.f` |
 | `orb_irx_strip` | large | 16,704 | 3,443 | +1,142.1 | 9 | `FILELISTS=rtl/irx.f` |
@@ -504,17 +504,17 @@ shared with other runs. The small `orb_tx_sa` was 43,559 cells with its
 tables inline. The large `orb_tx_sa` worst path runs from `al_secy_reg[6]` to
 the output `sel_valid[1]`, and the small validator's from `p_desc[35]` to the
 queued-token match of the pre-check. The large
-`orb_irx_validator` was timed with `syn/timing.tcl` and the block SDC from
-the netlists of its own modules, taken from the module netlists of the large
-build that `make synth` maps (the validator, pre-check, replay with its two
-register files, walk, verdict, strip and output buffer), in 6 minutes and
-3.1 GB of OpenSTA. Its worst path runs from the replay's
-`eval_tok_sa_reg[8]` to `c_err[6]` of the verdict unit (36 cells), and its
-worst hold slack is +60.7 ps. The register files hold 867,595 of its cells. The
-large `orb_irx_replay` was timed the same way from its own module and its two
-register files (3 minutes, 2.8 GB). Its worst path runs from
-`eval_tok_sa_reg[8]` to the output `lane_update[1]` (31 cells) against the
-500 ps output delay, and its worst hold slack is +63.5 ps.
+`orb_irx_validator` was timed as a top with `syn/timing.tcl` and the block
+SDC from the stitched netlist of the large build of the `make synth` run
+above (see [Results](#results)), which holds its own modules (the validator,
+pre-check, replay with its two register files, walk, verdict, strip and
+output buffer), in 8 minutes and 3.1 GB of OpenSTA. Its worst path runs from
+the replay's `wb_tok_reg` to `c_err[0]` of the verdict unit (39 cells), and
+its worst hold slack is +60.7 ps. The two register files hold 867,586 of its
+cells. The large `orb_irx_replay` was timed the same way (6 minutes, 2.8 GB).
+Its worst path runs from `eval_tok_sa_reg[6]` to the output `lane_update[1]`
+(31 cells) against the 500 ps output delay, and its worst hold slack is
++63.5 ps. Their cell counts were added up as for the build tops.
 The following have no figure yet, and the README's known-issues list carries
 them.
 
