@@ -97,8 +97,8 @@ of `dv/lists/long.list`) or the make target that measured it.
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`). Every row was run on commit `c12f922`, and all
-ten runs passed.
+the others in `long.list`). Every row was run on commit `2115dd6`, and all
+ten runs passed with the same figures as on commit `c12f922`.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
