@@ -92,7 +92,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +326.6 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +413.0 ps, 5,998,763 cells | +766.6 ps, 1,873,594 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points, on an earlier design | 100% in all 43 units with points, on an earlier design | `make coverage` (every list but `long.list`, not finished on the current design, see below) |
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
@@ -150,7 +150,26 @@ a neighbouring unit or a limit of the specification rules out:
   (`orb_irx_replay`)
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
-The tables merge 190 tests from every list of `dv/lists/` but `long.list`
+On commit `2115dd6`, `make coverage` was started from a clean tree with
+`COV_JOBS=2` under `nice -n 15` on a machine that layout and synthesis runs
+were sharing at a load of about 10 to 44. It was stopped after 2 h 54 min of
+wall time, because at that pace it could not finish while the machine was
+available. By then it had finished 4 of its 28 lists (`aes_farm_small`,
+`aes_farm_large`, `aes_lane` and `common`) and the first test of
+`ctrl_install`, 23 tests in all, every one passing, and it had used 1,953 s
+(33 minutes) of processor time. It printed no tables, so the tables below
+still describe an earlier design, and no unit of the current design has a
+complete coverage figure.
+
+`make coverage` stays outside CI. A full CI run without coverage used 157
+processor-minutes of the about 180 that a 2-core machine can spend within
+CI's 120 minutes, which leaves about 23 minutes. The coverage run had used
+33 processor-minutes for 23 of its tests when it was stopped. The processor
+time of `make test` alone and of a whole coverage run were not measured on
+this design, so the coverage build of the tests cannot be shown to fit in
+CI.
+
+The tables below merge 190 tests from every list of `dv/lists/` but `long.list`
 (`aes_farm_large`, `aes_farm_small`, `aes_lane`, `ctrl`, `etx_framer`,
 `etx_top_large`, `etx_top_small`, `etx_units`, `gaps`, `gcm_large_dec`,
 `gcm_large_enc`, `gcm_small_dec`, `gcm_small_enc`, `ghash`, `irx_front`,
@@ -170,7 +189,12 @@ of line in simulation, a change of pragmas that moves lines in
 `orb_aes_round_mix.v` and `orb_aes_sbox_fn.vh` and no logic. It is also the
 design before the hold-enable copies moved into `orb_copy_reg`, which takes
 the copy processes out of the units that copy an enable, so their line counts
-below include those processes and `orb_copy_reg.v` has no row.
+below include those processes and `orb_copy_reg.v` has no row. The transmit
+SA and replay tables had not yet moved into `orb_regfile`, the validator and
+register block had not been split (`orb_irx_walk`, `orb_irx_verdict`,
+`orb_regs_commit`, `orb_regs_decode`), and the AES and GHASH delay lines were
+still the two units `orb_aes_delay` and `orb_ghash_delay` that `orb_delay`
+has since replaced.
 
 #### Large build
 
@@ -298,7 +322,7 @@ below include those processes and `orb_copy_reg.v` has no row.
 | Reset from X checked on part of the design | `syn/reset_parts.py` takes every module netlist of a `make synth` run out of reset from X. After the frame marks of the pipeline stages were reset, 25 modules of the small build passed, 9 have no control output or no reset input, and 7 could not be checked: the two GCM cores, `orb_etx`, `orb_irx` and both tops ran out of the 4 GB given to the Icarus compiler, and `orb_stats` only passed with black-box macro models, on its netlist from before the change. In the large build only 8 unchanged modules were checked (4 passed, 2 ran out of memory). Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
 | `make synth` figures use the stored module netlists | The module netlists of both build tops were mapped with the `syn/config.mk` from before the layout's hold-buffer settings, which changed its dont-use list. The small top was synthesized again after the reset changes with that older file (1,873,594 cells, +766.6 ps), and the large top's figure (+413.0 ps) is from before them. With the current `syn/config.mk`, `make synth` maps every module again, which takes several hours for the large build, and its OpenSTA run needs about 16.5 GB. |
 | C header names that read alike | `sw/orb_macsec_regs.h` gives each field a `_SHIFT` and a `_MASK` macro, so the mask of the `TAGGED` field of `RULE_CTRL` is `ORB_RULE_CTRL_TAGGED_MASK`, while `rtl/orb_macsec_defs.vh` uses the same name for the bit of the `TAGGED_MASK` field. The `VID_MASK` and `PCP_MASK` fields of `RULE_VLAN` read the same way. Each file is consistent in itself. |
-| Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
+| Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Two mutants survive (M23, M33) | M23 changes `q_gcm_dlast` of the pre-check on beats that are not valid only. Its miter now proves the outputs equal on valid beats by k-induction at the token depth of its test (`scripts/mutants.py equiv M23`), but it was not proved that the GCM core ignores that signal on beats that are not valid, and no test can reach the difference, because each input discards segments until the first `sop` after reset. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters, not rerun). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
