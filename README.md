@@ -323,6 +323,7 @@ has since replaced.
 | `make synth` figures use the stored module netlists | The module netlists of both build tops were mapped with the `syn/config.mk` from before the layout's hold-buffer settings, which changed its dont-use list. The small top was synthesized again after the reset changes with that older file (1,873,594 cells, +766.6 ps), and the large top's figure (+413.0 ps) is from before them. With the current `syn/config.mk`, `make synth` maps every module again, which takes several hours for the large build, and its OpenSTA run needs about 16.5 GB. |
 | C header names that read alike | `sw/orb_macsec_regs.h` gives each field a `_SHIFT` and a `_MASK` macro, so the mask of the `TAGGED` field of `RULE_CTRL` is `ORB_RULE_CTRL_TAGGED_MASK`, while `rtl/orb_macsec_defs.vh` uses the same name for the bit of the `TAGGED_MASK` field. The `VID_MASK` and `PCP_MASK` fields of `RULE_VLAN` read the same way. Each file is consistent in itself. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. |
+| Long runs not repeated on the final design | On commit `2115dd6` the ten throughput runs passed, but of the reconfiguration and pair runs of `dv/lists/long.list` only `tb_random_long_400g` was started. It was stopped at 5,000 of its 10,000 events with every check passing up to then, because the machine it shared with layout and synthesis runs gave it too little processor time. The 20,000 events per build and the pair figures are from commit `c12f922`. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Two mutants survive (M23, M33) | M23 changes `q_gcm_dlast` of the pre-check on beats that are not valid only. Its miter now proves the outputs equal on valid beats by k-induction at the token depth of its test (`scripts/mutants.py equiv M23`), but it was not proved that the GCM core ignores that signal on beats that are not valid, and no test can reach the difference, because each input discards segments until the first `sop` after reset. M33 is equivalent (`scripts/mutants.py equiv M33` passed at the small-build parameters, not rerun). Both are in `dv/mutants/known.tsv`, and `make ci` reports them as skipped, not passed. M11 left the table when its line went with the transmit SA table rewrite, and its replacement M35 is killed by `etx_tx_sa_l`. |
