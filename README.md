@@ -161,13 +161,13 @@ available. By then it had finished 4 of its 28 lists (`aes_farm_small`,
 still describe an earlier design, and no unit of the current design has a
 complete coverage figure.
 
-`make coverage` stays outside CI. A full CI run without coverage used 157
-processor-minutes of the about 180 that a 2-core machine can spend within
-CI's 120 minutes, which leaves about 23 minutes. The coverage run had used
-33 processor-minutes for 23 of its tests when it was stopped. The processor
-time of `make test` alone and of a whole coverage run were not measured on
-this design, so the coverage build of the tests cannot be shown to fit in
-CI.
+`make coverage` stays outside CI. The last full CI run, without coverage,
+used 157 processor-minutes of the about 180 that a 2-core machine can spend
+within CI's 120 minutes, which leaves about 23 minutes. The coverage run had
+used 33 processor-minutes for 23 of its tests when it was stopped. The
+processor time of `make test` alone and of a whole coverage run were not
+measured on this design, so the coverage build of the tests cannot be shown
+to fit in CI.
 
 The tables below merge 190 tests from every list of `dv/lists/` but `long.list`
 (`aes_farm_large`, `aes_farm_small`, `aes_lane`, `ctrl`, `etx_framer`,
