@@ -94,13 +94,13 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +275.5 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +406.6 ps, 5,999,583 cells | +766.3 ps, 1,873,730 cells | `make synth` (`syn/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points | 100% in all 43 units with points | `make coverage` (every list but `long.list`, see below) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points, on an earlier design | 100% in all 43 units with points, on an earlier design | `make coverage` (every list but `long.list`, not finished on the current design, see below) |
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`). Every row was run on commit `c12f922`, and all
-ten runs passed.
+the others in `long.list`). Every row was run on commit `2115dd6`, and all
+ten runs passed with the same figures as on commit `c12f922`.
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
@@ -152,7 +152,26 @@ a neighbouring unit or a limit of the specification rules out:
   (`orb_irx_replay`)
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
-The tables merge 190 tests from every list of `dv/lists/` but `long.list`
+On commit `2115dd6`, `make coverage` was started from a clean tree with
+`COV_JOBS=2` under `nice -n 15` on a machine that layout and synthesis runs
+were sharing at a load of about 10 to 44. It was stopped after 2 h 54 min of
+wall time, because at that pace it could not finish while the machine was
+available. By then it had finished 4 of its 28 lists (`aes_farm_small`,
+`aes_farm_large`, `aes_lane` and `common`) and the first test of
+`ctrl_install`, 23 tests in all, every one passing, and it had used 1,953 s
+(33 minutes) of processor time. It printed no tables, so the tables below
+still describe an earlier design, and no unit of the current design has a
+complete coverage figure.
+
+`make coverage` stays outside CI. The last full CI run, without coverage,
+used 157 processor-minutes of the about 180 that a 2-core machine can spend
+within CI's 120 minutes, which leaves about 23 minutes. The coverage run had
+used 33 processor-minutes for 23 of its tests when it was stopped. The
+processor time of `make test` alone and of a whole coverage run were not
+measured on this design, so the coverage build of the tests cannot be shown
+to fit in CI.
+
+The tables below merge 190 tests from every list of `dv/lists/` but `long.list`
 (`aes_farm_large`, `aes_farm_small`, `aes_lane`, `ctrl`, `etx_framer`,
 `etx_top_large`, `etx_top_small`, `etx_units`, `gaps`, `gcm_large_dec`,
 `gcm_large_enc`, `gcm_small_dec`, `gcm_small_enc`, `ghash`, `irx_front`,
@@ -172,7 +191,12 @@ of line in simulation, a change of pragmas that moves lines in
 `orb_aes_round_mix.v` and `orb_aes_sbox_fn.vh` and no logic. It is also the
 design before the hold-enable copies moved into `orb_copy_reg`, which takes
 the copy processes out of the units that copy an enable, so their line counts
-below include those processes and `orb_copy_reg.v` has no row.
+below include those processes and `orb_copy_reg.v` has no row. The transmit
+SA and replay tables had not yet moved into `orb_regfile`, the validator and
+register block had not been split (`orb_irx_walk`, `orb_irx_verdict`,
+`orb_regs_commit`, `orb_regs_decode`), and the AES and GHASH delay lines were
+still the two units `orb_aes_delay` and `orb_ghash_delay` that `orb_delay`
+has since replaced.
 
 #### Large build
 
@@ -298,7 +322,8 @@ below include those processes and `orb_copy_reg.v` has no row.
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | `make pnr` covers few blocks | Of the 42 blocks of `syn/blocks.tsv`, 15 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The ingress front buffer and three register files of the transmit SA also pass their unit test on the routed netlist. Seven more were attempted and stopped in detailed routing or at the time limit (the small register block twice, with 4,440 violations left at best, and the egress input stage twice, which needs about 10 GB), and 20 were not started for lack of machine time. The small GCM, validator and transmit SA are laid out through their parts, and the replay tables at 32 entries instead of 128. `tb_smoke_100g` has not been run on the stitched small netlist (1,873,594 cells), because no memory was free for a Verilator build of it beside the layouts. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
-| Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. No unit is under 90% in either build, and all 190 tests passed in the coverage build. The figures come from the lists run in groups with `scripts/run_coverage.sh`, not from one `make coverage` from a clean area. The RTL measured is the design before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split and the enable copies moved into `orb_copy_reg`. `make coverage` has not been run on the new design, so its tables have no rows for the new files. |
+| Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. |
+| Long runs not repeated on the final design | On commit `2115dd6` the ten throughput runs passed, but of the reconfiguration and pair runs of `dv/lists/long.list` only `tb_random_long_400g` was started. It was stopped at 5,000 of its 10,000 events with every check passing up to then, because the machine it shared with layout and synthesis runs gave it too little processor time. The 20,000 events per build and the pair figures are from commit `c12f922`. |
 | Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutant M23 is waived without a proof | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23.sby` proves every other output of the pre-check equal at the parameters of both builds (tasks `valid` and `valid_small`), but the miter of the GCM core that would show that the core ignores `in_dlast` on beats without `in_valid` (`M23_core.sby`) did not finish within its 3,600 s time-out, so `scripts/mutants.py equiv M23_core.sby` fails. M23 is therefore the second waiver in `dv/mutants/waivers.tsv`, beside M24, which hangs the simulator. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts them as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
