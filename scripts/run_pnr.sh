@@ -12,6 +12,7 @@ set -uo pipefail
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 LIST="${ORB_BLOCKS:-$ROOT/syn/blocks.tsv}"
 STDCELL_MODELS="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+MACRO_LIBS="$FLOW_HOME/platforms/asap7/lib/NLDM"
 TIME_LIMIT="${ORB_PNR_TIME_LIMIT:-7200}"
 MIN_FREE_GB="${ORB_PNR_MIN_FREE_GB:-5}"
 export NUM_CORES="${NUM_CORES:-4}"
@@ -123,12 +124,18 @@ run_block() {
 
   # Leave reset from X in Icarus
   if [ "$reset" = "yes" ]; then
-    local gate="$work/gate_reset"
+    local gate="$work/gate_reset" ram macro_args=() macro_models=()
     reset_result="fail"
     mkdir -p "$gate"
+
+    # Black boxes of the RAM macros, read data unknown
+    for ram in $(value "$rams"); do
+      macro_args+=(--macro "$MACRO_LIBS/$ram.lib")
+      macro_models+=("$gate/$ram.v")
+    done
     if python3 "$ROOT/syn/gate_reset_tb.py" "$results/6_final.v" "$module" "$gate/tb.v" \
-      ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"} &&
-      iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$results/6_final.v" \
+      ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"} "${macro_args[@]}" &&
+      iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$results/6_final.v" "${macro_models[@]}" \
         "$STDCELL_MODELS"/*RVT*.v "$STDCELL_MODELS/empty.v" >"$gate/compile.log" 2>&1 &&
       timeout 1800 vvp -n "$gate/tb.vvp" >"$gate/run.log" 2>&1; then
       grep -q "^gate_reset: PASS" "$gate/run.log" && reset_result="pass"

@@ -2,6 +2,7 @@
 """Write an Icarus testbench that takes a gate netlist out of reset from X."""
 
 import argparse
+import os
 import re
 import sys
 
@@ -36,6 +37,34 @@ def control_outputs(ports, pattern=CONTROL_PATTERN):
     ]
 
 
+def macro_model(liberty, folder):
+    """Black box of a RAM macro from its Liberty pins, whose read data is always unknown."""
+    text = open(liberty, encoding="utf-8").read()
+    cell = re.search(r"^\s*cell\s*\(\s*(\w+)\s*\)", text, re.M).group(1)
+    ranges = dict(
+        (name, (int(msb), int(lsb)))
+        for name, msb, lsb in re.findall(
+            r"type\s*\(\s*(\w+)\s*\)\s*\{[^}]*?bit_from\s*:\s*(\d+)\s*;\s*bit_to\s*:\s*(\d+)", text
+        )
+    )
+    ports = []
+    for kind, name, body in re.findall(
+        r"^\s*(pin|bus)\s*\(\s*(\w+)\s*\)\s*\{(.*?)(?=^\s*(?:pin|bus)\s*\(|\Z)", text, re.M | re.S
+    ):
+        direction = re.search(r"direction\s*:\s*(\w+)", body).group(1)
+        vector = "[%d:%d] " % ranges[re.search(r"bus_type\s*:\s*(\w+)", body).group(1)] if kind == "bus" else ""
+        ports.append((direction, vector, name))
+    if not any(direction == "output" for direction, _, _ in ports):
+        sys.exit(f"gate_reset_tb: no output pins found in {liberty}")
+    lines = [f"module {cell} ({', '.join(name for _, _, name in ports)});"]
+    lines += [f"  {direction} {vector}{name};" for direction, vector, name in ports]
+    lines += [f"  assign {name} = 'bx;" for direction, _, name in ports if direction == "output"]
+    path = os.path.join(folder, cell + ".v")
+    with open(path, "w", encoding="utf-8") as out:
+        out.write("\n".join(lines + ["endmodule", ""]))
+    print(f"gate_reset_tb: black box of {cell} with {len(ports)} pins, wrote {path}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -43,7 +72,12 @@ def main():
     parser.add_argument("output")
     parser.add_argument("--period", type=int, default=2500)
     parser.add_argument("--control", default=CONTROL_PATTERN)
+    parser.add_argument("--macro", action="append", default=[], help="Liberty file of a RAM macro to model")
     args = parser.parse_args()
+
+    # Model the RAM macros next to the testbench
+    for liberty in args.macro:
+        macro_model(liberty, os.path.dirname(os.path.abspath(args.output)))
 
     ports = read_ports(args.netlist, args.top)
     names = {name for _, name, _ in ports}
