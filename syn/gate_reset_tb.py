@@ -37,8 +37,8 @@ def control_outputs(ports, pattern=CONTROL_PATTERN):
     ]
 
 
-def macro_model(liberty, folder):
-    """Black box of a RAM macro from its Liberty pins, whose read data is always unknown."""
+def liberty_pins(liberty):
+    """Cell name and pins (direction, range, name) of a one-cell Liberty file."""
     text = open(liberty, encoding="utf-8").read()
     cell = re.search(r"^\s*cell\s*\(\s*(\w+)\s*\)", text, re.M).group(1)
     ranges = dict(
@@ -56,6 +56,12 @@ def macro_model(liberty, folder):
         ports.append((direction, vector, name))
     if not any(direction == "output" for direction, _, _ in ports):
         sys.exit(f"gate_reset_tb: no output pins found in {liberty}")
+    return cell, ports
+
+
+def macro_model(liberty, folder):
+    """Black box of a RAM macro, whose read data is always unknown."""
+    cell, ports = liberty_pins(liberty)
     lines = [f"module {cell} ({', '.join(name for _, _, name in ports)});"]
     lines += [f"  {direction} {vector}{name};" for direction, vector, name in ports]
     lines += [f"  assign {name} = 'bx;" for direction, _, name in ports if direction == "output"]

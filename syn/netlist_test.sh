@@ -1,29 +1,41 @@
 #!/usr/bin/env bash
 # Unit test on a routed netlist
 #
-# Usage: syn/netlist_test.sh WORK MODULE BUILD TEST
+# Usage: syn/netlist_test.sh WORK MODULE BUILD TEST [NETLIST]
 #
 # Yosys reads the cell functions of the ASAP7 libraries (flip-flops included)
 # and writes the routed netlist of WORK as a flat model of plain logic. The
 # unit testbench TEST is then built with the model in place of the module's
-# RTL and run.
+# RTL and run. Given a NETLIST, such as the stitched netlist of a build top,
+# the test runs on it instead, and WORK holds the output and, where it has a
+# flow.env, the parameters.
 set -euo pipefail
 
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
-work="$1"
+mkdir -p "$1"
+work="$(cd "$1" && pwd)"
 module="$2"
 build="$3"
 test="$4"
+netlist="${5:+$(realpath "$5")}"
 
 fail() {
   echo "netlist_test: FAIL: $*"
   exit 1
 }
 
-# shellcheck source=/dev/null
-source "$work/flow.env"
-netlist="$work/results/asap7/$ORB_NICKNAME/base/6_final.v"
-[ -s "$netlist" ] || fail "no routed netlist at $netlist"
+if [ -z "$netlist" ] || [ -f "$work/flow.env" ]; then
+  # shellcheck source=/dev/null
+  source "$work/flow.env"
+  netlist="${netlist:-$work/results/asap7/$ORB_NICKNAME/base/6_final.v}"
+else
+  # Take the macros from the netlist and the parameters from the RTL defaults
+  export ORB_ROOT="$ROOT" ORB_INCLUDE_DIR="$ROOT/rtl" ORB_TOP_PARAMS=""
+  ORB_RAMS=$(grep -oE "^\s*(fakeram|fakeregfile)\w*\s" "$netlist" | sort -u | tr -d ' ' | tr '\n' ' ' || true)
+  export ORB_RAMS
+fi
+[ -s "$netlist" ] || fail "no netlist at $netlist"
+echo "netlist_test: $module from $netlist${ORB_RAMS:+, macros $ORB_RAMS}"
 case "$build" in
   small | large) ;;
   *) fail "build must be large or small, not '$build'" ;;
@@ -78,6 +90,17 @@ case "$test" in
     done
     model_params="RESET_VALUE 0"
     ;;
+  tb_smoke)
+    # The top-level test builds the engine from a file list in which the
+    # model replaces the module's RTL, with the seed of the build's test list
+    dir="$ROOT/dv/tests/cases/tb_smoke"
+    rate=$([ "$build" = small ] && echo 100 || echo 400)
+    seed=$(awk -v name="tb_smoke_${rate}g" '$1 == name {for (i = 3; i <= NF; i++) if ($i ~ /^SEED=/) print substr($i, 6)}' \
+      "$ROOT/dv/lists/tb_${rate}g.list")
+    [ -n "$seed" ] || fail "dv/lists/tb_${rate}g.list gives no seed for tb_smoke_${rate}g"
+    args=(BUILD="$rate" SEED="$seed" RTL_FILELIST="$out/rtl.f" BUILD_ROOT="$out/tb" JOBS="${ORB_TEST_JOBS:-2}"
+      EXTRA_VFLAGS="${ORB_TEST_VFLAGS:-}")
+    ;;
   *) fail "no netlist run is defined for unit test $test" ;;
 esac
 [ -f "$dir/Makefile" ] || fail "no unit test in $dir"
@@ -86,17 +109,28 @@ esac
 libs=$(cd "$work" && make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/config.mk" \
   print-WC_LIB_FILES 2>/dev/null | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || fail "could not read the library list from the flow"
+
+# Keep the RAM macros as instances, since they have no cell function, and
+# give them behavioural models of their own
+macro_args=()
+macro_models=()
+macro_cells=""
 {
   for lib in $libs; do
     case "$lib" in
-      */fakeram* | */fakeregfile*) fail "macro $lib has no cell function" ;;
+      */fakeram* | */fakeregfile*)
+        echo "read_liberty -lib $lib"
+        macro_args+=(--macro "$lib")
+        macro_models+=("$out/$(basename "$lib" .lib).v")
+        macro_cells="$macro_cells t:$(basename "$lib" .lib) %d"
+        ;;
+      *) echo "read_liberty -ignore_miss_func $lib" ;;
     esac
-    echo "read_liberty -ignore_miss_func $lib"
   done
   echo "read_verilog $netlist"
   echo "hierarchy -check -top $module"
   echo "flatten"
-  echo "select -assert-none t:* t:\$* %d"
+  echo "select -assert-none t:* t:\$* %d$macro_cells"
   echo "opt_clean"
   echo "write_verilog -noattr $out/flat.v"
 } >"$out/model.ys"
@@ -107,12 +141,33 @@ TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
 # Give the model the parameters the block was built with, and stop the
 # testbench when it asks for other values
 python3 "$ROOT/syn/netlist_model.py" "$out/flat.v" "$model" "$module" \
-  --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --aliases "$aliases" --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
+  --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --aliases "$aliases" "${macro_args[@]}" \
+  --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
   fail "cannot finish the model"
+
+# List the build's sources with the models in place of the module
+if [ "$test" = tb_smoke ]; then
+  rtl="$(grep -l "^module $module\b" "$ROOT"/rtl/*.v | head -1)"
+  expand() {
+    local line
+    while read -r line || [ -n "$line" ]; do
+      case "$line" in
+        "" | "#"* | "//"* | +incdir+*) ;;
+        "-f "*) expand "${line#-f }" ;;
+        *) echo "$ROOT/$line" ;;
+      esac
+    done <"$ROOT/$1"
+  }
+  {
+    expand "rtl/orb_macsec_${rate}g.f" | grep -vxF "$rtl"
+    printf '%s\n' "$model" "${macro_models[@]}"
+  } >"$out/rtl.f"
+  echo "netlist_test: $(wc -l <"$out/rtl.f") files in $out/rtl.f, $module from the model"
+fi
 
 # Build and run the unit test on the model
 echo "netlist_test: make -C $dir run ${args[*]}"
-if ! timeout 3000 make --no-print-directory -C "$dir" run "${args[@]}" >"$out/test.log" 2>&1; then
+if ! timeout "${ORB_TEST_TIME_LIMIT:-3000}" make --no-print-directory -C "$dir" run "${args[@]}" >"$out/test.log" 2>&1; then
   tail -n 20 "$out/test.log"
   fail "unit test $test fails on the netlist of $module, see $out/test.log"
 fi
