@@ -110,6 +110,15 @@ libs=$(cd "$work" && make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$ROOT/syn/c
   print-WC_LIB_FILES 2>/dev/null | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || fail "could not read the library list from the flow"
 
+# Flatten the netlist into logic, or with ORB_MODEL_CELLS=1 keep its
+# hierarchy and give each cell a module of logic, which needs far less memory
+# in Yosys on a build top
+cells="${ORB_MODEL_CELLS:-0}"
+case "$cells:$test" in
+  0:* | 1:tb_smoke) ;;
+  *) fail "ORB_MODEL_CELLS=$cells is not set up for unit test $test" ;;
+esac
+
 # Keep the RAM macros as instances, since they have no cell function, and
 # give them behavioural models of their own
 macro_args=()
@@ -127,20 +136,28 @@ macro_cells=""
       *) echo "read_liberty -ignore_miss_func $lib" ;;
     esac
   done
-  echo "read_verilog $netlist"
-  echo "hierarchy -check -top $module"
-  echo "flatten"
-  echo "select -assert-none t:* t:\$* %d$macro_cells"
-  echo "opt_clean"
-  echo "write_verilog -noattr $out/flat.v"
+  if [ "$cells" = 1 ]; then
+    echo "write_verilog -noattr $out/cells.v"
+  else
+    echo "read_verilog $netlist"
+    echo "hierarchy -check -top $module"
+    echo "flatten"
+    echo "select -assert-none t:* t:\$* %d$macro_cells"
+    echo "opt_clean"
+    echo "write_verilog -noattr $out/flat.v"
+  fi
 } >"$out/model.ys"
-echo "netlist_test: writing a flat model of $netlist"
+if [ "$cells" = 1 ]; then
+  echo "netlist_test: writing the cell functions as modules, netlist kept as it is"
+else
+  echo "netlist_test: writing a flat model of $netlist"
+fi
 TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
   fail "yosys could not model the netlist, see $out/model.log"
 
 # Give the model the parameters the block was built with, and stop the
 # testbench when it asks for other values
-python3 "$ROOT/syn/netlist_model.py" "$out/flat.v" "$model" "$module" \
+python3 "$ROOT/syn/netlist_model.py" "$([ "$cells" = 1 ] && echo "$netlist" || echo "$out/flat.v")" "$model" "$module" \
   --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --aliases "$aliases" "${macro_args[@]}" \
   --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
   fail "cannot finish the model"
@@ -161,6 +178,7 @@ if [ "$test" = tb_smoke ]; then
   {
     expand "rtl/orb_macsec_${rate}g.f" | grep -vxF "$rtl"
     printf '%s\n' "$model" "${macro_models[@]}"
+    [ "$cells" = 0 ] || echo "$out/cells.v"
   } >"$out/rtl.f"
   echo "netlist_test: $(wc -l <"$out/rtl.f") files in $out/rtl.f, $module from the model"
 fi
