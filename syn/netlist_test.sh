@@ -190,4 +190,4 @@ if ! timeout "${ORB_TEST_TIME_LIMIT:-3000}" make --no-print-directory -C "$dir" 
   fail "unit test $test fails on the netlist of $module, see $out/test.log"
 fi
 tail -n 3 "$out/test.log"
-echo "netlist_test: PASS ($test on the routed $module)"
+echo "netlist_test: PASS ($test on the netlist of $module)"
