@@ -128,7 +128,7 @@ run_block() {
     reset_result="fail"
     mkdir -p "$gate"
 
-    # Black boxes of the RAM macros, read data unknown
+    # Model the RAM macros as black boxes whose read data is unknown
     for ram in $(value "$rams"); do
       macro_args+=(--macro "$MACRO_LIBS/$ram.lib")
       macro_models+=("$gate/$ram.v")
