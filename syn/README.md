@@ -331,6 +331,29 @@ Of these, only the front buffer has a routed netlist so far. The
 netlists of their blocks (`1_2_yosys.v`) in place of `6_final.v` and passed
 there.
 
+The test `tb_smoke` builds `tb_smoke_100g` or `tb_smoke_400g` with a netlist
+in place of the build top's RTL, for example the stitched netlist of
+`make synth`:
+
+    syn/netlist_test.sh build/smoke orb_macsec_100g small tb_smoke build/syn/top_small/netlist.v
+
+The RAM macros have no cell function, so they stay instances and get
+behavioural models written from the pins of their Liberty files. With
+`ORB_MODEL_CELLS=1` the script keeps the netlist's hierarchy and turns each
+cell into a module of logic instead of flattening, which needs far less
+memory in Yosys. The script passed on the synthesized small `orb_ghash_align`
+(18,908 cells) in place of its RTL inside `tb_smoke_100g`. On the stitched
+small netlist (1,873,730 cells) it has not run to the end:
+
+| Start | Memory limit | Stopped in | Wall time |
+|---|---|---|---|
+| Flat model | 4 GB (`ulimit -v`) | Yosys, out of memory while reading the netlist | 8:12 |
+| `ORB_MODEL_CELLS=1` | 4 GB | Verilator, out of memory (Yosys took 83 MB) | 5:14 |
+| `ORB_MODEL_CELLS=1` | 9 GB | Verilator at 1.5 GB, ended by hand after 4 minutes to free memory for a timing run | about 4 min |
+
+A flat model took about 12.5 kB in Yosys for each cell on the two block
+netlists measured, which puts the flat top near 24 GB (an estimate).
+
 ### Cut blocks
 
 A block whose module is too large is laid out without some of its
@@ -666,8 +689,8 @@ separately.
 
 Each block below was laid out with `NUM_CORES=N scripts/run_pnr.sh NAME`
 from `syn/blocks.tsv` (N from 1 to 4) on a machine shared with other
-synthesis, layout and simulation runs, so the wall time (synthesis, layout
-and checks) mostly shows the load. Cells, area and utilization are taken
+synthesis, layout and simulation runs (load up to 40 on 8 cores), so the wall
+time (synthesis, layout and checks) mostly shows the load. Cells, area and utilization are taken
 after global routing, hold buffers included. Rows of the packer, expander,
 strip and output buffer are of the RTL that resets their frame marks.
 
@@ -677,7 +700,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_aes_round_mix_small` (`ROUND=11`) | 2,048 | 257.1 | 57.4 % | 0 | 0 | +1,467.9 / +1,754.5 | +13.0 / +31.6 | no reset input | none | 22 min |
 | `orb_aes_round_sub_small` (`ROUND=11`) | 6,417 | 728.4 | 46.1 % | 0 | 0 | +913.1 / +1,504.0 | +18.6 / +33.0 | no reset input | none | 53 min |
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
-| `orb_ghash_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 4 min |
+| `orb_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 9 min |
 | `orb_etx_pack_small` | 7,884 | 1,140.8 | 54.0 % | 0 | 0 | +852.5 / +1,204.5 | +17.9 / +21.2 | pass | none | 93 min |
 | `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,487 | 865.1 | 44.9 % | 0 | 0 | +921.8 / +1,239.5 | +15.1 / +17.8 | pass | none | 46 min |
 | `orb_irx_strip_small` | 5,723 | 781.6 | 50.6 % | 0 | 0 | +991.4 / +1,275.5 | +9.9 / +23.8 | pass | none | 67 min |
@@ -688,9 +711,23 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_regfile_secy_an_small` | 299 | 31.5 | 52.9 % | 0 | 0 | +1,075.1 / +1,308.0 | +112.2 / +59.3 | pass | pass (`regfile`) | 7 min |
 | `orb_regfile_sa_in_use_small` | 703 | 76.4 | 48.5 % | 0 | 0 | +975.8 / +1,272.4 | +61.1 / +52.1 | pass | pass (`regfile`) | 9 min |
 | `orb_irx_validator_ctrl_small` (`CORE_UTILIZATION=5`) | 52 | 2.8 | 18.7 % | 0 | 0 | +1,303.6 / +1,407.8 | +100.0 / +100.0 | no flip-flop | none | 3 min |
+| `orb_regfile_secy_policy_small` | 6,325 | 873.1 | 47.6 % | 0 | 0 | +723.0 / +1,147.0 | +75.3 / +48.8 | no reset input | pass (`regfile`) | 114 min |
+| `orb_irx_verdict_small` | 3,007 | 444.8 | 54.9 % | 0 | 0 | +1,521.6 / +1,767.5 | +11.1 / +23.5 | pass | none | 24 min |
+| `orb_irx_walk_small` | 6,485 | 955.3 | 55.8 % | 0 | 0 | +1,218.7 / +1,627.3 | +10.4 / +24.4 | pass | none | 44 min |
+| `orb_stats_dir_ctrl_small` (`CORE_UTILIZATION=18`) | 4,212 | 436.2 | 21.7 % | 0 | 0 | +951.7 / +1,395.4 | +25.8 / +25.6 | pass | none | 26 min |
+| `orb_stats_bank_small` (`CORE_UTILIZATION=35`) | 10,414 | 1,317.0 | 36.8 % | 0 | 0 | +1,093.3 / +1,611.8 | +60.7 / +24.9 | pass, macros as black boxes | none | 88 min |
+| `orb_aes_farm_ctrl_small` | 20,245 | 2,759.4 | 51.7 % | 0 | 0 | +1,083.1 / +1,530.0 | +36.6 / +25.4 | pass | none | 178 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
-2.1 GB for the FIFO and 0.9 GB for the `in_use` register file. The register
+2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
+statistics bank and 5.9 GB for the farm control. The farm control ran for
+10,441 s, past the 7,200 s limit of `run_pnr.sh`: its time limit was lifted
+by hand in detailed routing, and its checks then ran with
+`ORB_PNR_CHECK_ONLY=1`. The policy register file's row comes from
+`ORB_PNR_CHECK_ONLY=1` on its layout, because the first check run stopped on
+an edit of `syn/netlist_test.sh` made while it ran. The reset check of the
+statistics bank compiles its nine `fakeregfile_64x64` macros as black boxes
+written from the pins of their Liberty file, with read data always unknown. The register
 file rows check `rd_data` after reset (`ORB_CONTROL_PATTERN=rd_data`), and
 their netlist test runs `dv/unit/regfile` with the row's shape and its bound
 checker. The validator's own logic, with its six units cut out, is a
@@ -707,12 +744,12 @@ The other blocks of the list have no layout yet.
 |---|---|
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. |
-| `orb_aes_farm_ctrl_small` | First attempt. It routed with 0 violations (20,245 cells, 2,759.4 um^2, 51.7 %, reset check passed), but the time limit of 5,400 s stopped the last flow step before it wrote `6_final.sdc`, so the routed timing could not run. Running only the last flow step and then `ORB_PNR_CHECK_ONLY=1` completes it. |
-| `orb_stats_bank_small` | Two attempts. The first stopped in clock tree synthesis (`DPL-0036`). The second (`CORE_UTILIZATION=35`, 9,338 cells at 37 %) passed clock tree synthesis and was ended at 30 % of the first detailed-routing pass (436 violations, 3.0 GB) when machine time ran out. |
-| `orb_stats_dir_ctrl_small` | The first attempt stopped in pin placement (`PPL-0024`). The second, with `CORE_UTILIZATION=18`, reached detailed routing and was ended when machine time ran out. |
-| `orb_regfile_secy_policy_small` | First attempt (6,325 cells, 47.6 %). Its first detailed-routing pass ended with 1,170 violations, and it was ended in the second pass when machine time ran out. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
-| `orb_etx_scan_small`, `orb_etx_tail_small`, `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_irx_walk_small`, `orb_irx_verdict_small`, `orb_irx_replay_ctrl_small`, `orb_regfile_low_small`, `orb_regfile_next_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not started, for lack of machine time or because their reset fixes reached the RTL too late. |
+| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. Most violations of the policy register file's first pass were M2 end-of-line keep-outs, so a lower `PLACE_DENSITY` is the next setting to try. |
+| `orb_irx_replay_ctrl_small` | First attempt (8,596 cells after synthesis), in its first detailed-routing pass with 1,987 violations at 30 % when machine time ran out. |
+| `orb_etx_scan_small` | Started twice (15,864 cells, 49.9 % after global routing) and ended both times in its first detailed-routing pass to free memory, at 70 % with 1,574 violations (4.5 GB) and at 40 %, so neither counts as an attempt. |
+| `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
+| `orb_etx_tail_small`, `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
