@@ -717,6 +717,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_stats_dir_ctrl_small` (`CORE_UTILIZATION=18`) | 4,212 | 436.2 | 21.7 % | 0 | 0 | +951.7 / +1,395.4 | +25.8 / +25.6 | pass | none | 26 min |
 | `orb_stats_bank_small` (`CORE_UTILIZATION=35`) | 10,414 | 1,317.0 | 36.8 % | 0 | 0 | +1,093.3 / +1,611.8 | +60.7 / +24.9 | pass, macros as black boxes | none | 88 min |
 | `orb_aes_farm_ctrl_small` | 20,245 | 2,759.4 | 51.7 % | 0 | 0 | +1,083.1 / +1,530.0 | +36.6 / +25.4 | pass | none | 178 min |
+| `orb_irx_replay_ctrl_small` | 9,703 | 1,213.3 | 50.1 % | 0 | 0 | +268.4 / +1,185.0 | +15.1 / +19.3 | pass | none | 61 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -746,7 +747,6 @@ The other blocks of the list have no layout yet.
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. Most violations of the policy register file's first pass were M2 end-of-line keep-outs, so a lower `PLACE_DENSITY` is the next setting to try. |
-| `orb_irx_replay_ctrl_small` | First attempt (8,596 cells after synthesis), in its first detailed-routing pass with 1,987 violations at 30 % when machine time ran out. |
 | `orb_etx_scan_small` | Started twice (15,864 cells, 49.9 % after global routing) and ended both times in its first detailed-routing pass to free memory, at 70 % with 1,574 violations (4.5 GB) and at 40 %, so neither counts as an attempt. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_etx_tail_small`, `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not laid out for lack of machine time. |
