@@ -37,6 +37,18 @@ wait_for_memory() {
   done
 }
 
+# Wait until NEED GB and one more are free for a heavy run, and give up
+# after ORB_STA_MEMORY_WAIT seconds
+wait_for_gb() {
+  local need="$1" what="$2" waited=0
+  while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do
+    [ "$waited" -lt "$STA_MEMORY_WAIT" ] ||
+      { fail "$what needs about $need GB, which was not free within $STA_MEMORY_WAIT s"; return 1; }
+    sleep 60
+    waited=$((waited + 60))
+  done
+}
+
 # Report wall time and peak memory from /usr/bin/time -v
 usage() {
   awk -F': ' '/Elapsed \(wall clock\)/ {wall = $2} /Maximum resident/ {mem = int($2 / 1024)}
@@ -113,14 +125,9 @@ time_top() {
   # OpenSTA took about 3.2 kB per cell on the small AES farm and 2.8 kB on the
   # large top, so 2.9 kB is allowed above three million cells. Wait for that
   # much memory, and give up when it does not come.
-  local need waited=0
+  local need
   need=$(awk '{print int($2 * ($2 > 3000000 ? 2.9 : 3.2) / 1048576) + 1}' "$work/stat_$label.txt")
-  while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do
-    [ "$waited" -lt "$STA_MEMORY_WAIT" ] ||
-      { fail "OpenSTA on $label needs about $need GB, which was not free within $STA_MEMORY_WAIT s"; return 1; }
-    sleep 60
-    waited=$((waited + 60))
-  done
+  wait_for_gb "$need" "OpenSTA on $label" || return 1
   log "$label: timing $design at the slow corner, about $need GB, started at $(date -u +%H:%M:%S)"
   ORB_LIBS="$LIBS" ORB_NETLIST="$work/netlist.v" ORB_DESIGN="$design" ORB_SDC="$ROOT/syn/constraint.sdc" \
     /usr/bin/time -v -o "$work/time_sta_$label.txt" timeout --kill-after=30 "$STA_TIME_LIMIT" \
@@ -172,14 +179,9 @@ count_cells() {
 
   # Yosys took about 42 bytes of memory for each byte of netlist read. Wait
   # for that much, and give up when it does not come.
-  local need waited=0 rc=0
+  local need rc=0
   need=$(($(wc -c <"$work/netlist.v") * 45 / 1073741824 + 1))
-  while [ "$(free -g | awk '/^Mem:/ {print $7}')" -lt $((need + 1)) ]; do
-    [ "$waited" -lt "$STA_MEMORY_WAIT" ] ||
-      { fail "Yosys needs about $need GB to count cells, which was not free within $STA_MEMORY_WAIT s"; return 1; }
-    sleep 60
-    waited=$((waited + 60))
-  done
+  wait_for_gb "$need" "Yosys counting cells" || return 1
   log "cell count of $build, about $need GB, started at $(date -u +%H:%M:%S)"
   /usr/bin/time -v -o "$work/time_stat.txt" timeout --kill-after=30 "$STA_TIME_LIMIT" \
     yosys -q -l "$work/stat.log" -s "$work/stat.ys" >/dev/null 2>&1 || rc=$?
