@@ -283,26 +283,26 @@ can enter in the first cycle after reset ends. Data, keys, H powers, tags as
 computed and the AES lanes are not reset, because the reset control bits mask
 them.
 
-================ ======================== ====================================
-Signal           Width                    Meaning
-================ ======================== ====================================
-``adv_next``     1                        Hold enable of the next cycle.
-``in_valid``     1                        Beat present.
-``in_data``      ``128*NUM_SEG``          Secured layout, bus byte order.
-``in_sop``       ``NUM_SEG``              Frame start.
-``in_dlast``     ``NUM_SEG``              Last secure-data byte.
-``in_dlast_pos`` ``4*NUM_SEG``            Its byte index.
-``in_desc``      ``MAX_SOF*ORB_DESC_W``   Descriptor per start slot.
-``in_user``      ``USER_W``               Carried unchanged to ``out_user``.
-``key_rd_*``     see above                Key memory read at the farm.
-``hpw_rd_*``     see above                H-power read at GHASH.
-``out_valid``    1                        Beat present.
-``out_data``     ``128*NUM_SEG``          C bytes XORed with keystream.
-``out_user``     ``USER_W``               As given.
-``out_tag_valid`` ``NUM_SEG``             Tag of the frame whose ``dlast`` is
-                                          in this segment.
-``out_tag``      ``MAX_SOF*128``          Tags by end slot, block order.
-================ ======================== ====================================
+================= ======================== ====================================
+Signal            Width                    Meaning
+================= ======================== ====================================
+``adv_next``      1                        Hold enable of the next cycle.
+``in_valid``      1                        Beat present.
+``in_data``       ``128*NUM_SEG``          Secured layout, bus byte order.
+``in_sop``        ``NUM_SEG``              Frame start.
+``in_dlast``      ``NUM_SEG``              Last secure-data byte.
+``in_dlast_pos``  ``4*NUM_SEG``            Its byte index.
+``in_desc``       ``MAX_SOF*ORB_DESC_W``   Descriptor per start slot.
+``in_user``       ``USER_W``               Carried unchanged to ``out_user``.
+``key_rd_*``      see above                Key memory read at the farm.
+``hpw_rd_*``      see above                H-power read at GHASH.
+``out_valid``     1                        Beat present.
+``out_data``      ``128*NUM_SEG``          C bytes XORed with keystream.
+``out_user``      ``USER_W``               As given.
+``out_tag_valid`` ``NUM_SEG``              Tag of the frame whose ``dlast`` is
+                                           in this segment.
+``out_tag``       ``MAX_SOF*128``          Tags by end slot, block order.
+================= ======================== ====================================
 
 ``in_user`` is carried on every advancing cycle, bubbles included, because
 tokens ride bubbles. The latency from ``in_*`` to ``out_*`` is
