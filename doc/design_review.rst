@@ -47,8 +47,9 @@ First review
      - Serious
      - A frame's last data block never uses a lane. A final unit computes
        ``((Y XOR X_last)*H XOR L)*H``.
-     - ``gcm_core_*`` (360 directed frames per run, every suite, offset,
-       SecTAG size and last-byte position), ``tb_suites_*``
+     - ``gcm_core_*_enc`` and ``gcm_core_*_dec`` (360 directed frames per
+       run, every suite, offset, SecTAG size and last-byte position),
+       ``tb_suites_*``
    * - R4
      - GCM-AES-128 with includeSCI off: the SCI for J0 is neither in the
        descriptor nor in the key memory.
