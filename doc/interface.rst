@@ -146,6 +146,11 @@ segment outside a frame is idle: it has ``sop``, ``eop`` and ``err`` clear,
 and its data is ignored. Idle segments can appear anywhere between frames, and
 a beat can hold only idle segments. Frames carry no preamble and no FCS.
 
+The inputs ignore a segment outside a frame even when its ``eop`` or ``err``
+is set, which breaks the bus rules, and count it nowhere. On the outputs, the
+data of an idle segment and the unused bytes of an ``eop`` segment have no
+meaning and can hold any value.
+
 Plain frames (``s_etx`` and ``m_irx``) are 14 to 9,216 bytes long. Secured
 frames are 24 bytes longer without an SCI and 32 bytes longer with one, so
 ``s_irx`` takes frames of 14 to 9,248 bytes. The engine does not pad a short
@@ -242,15 +247,16 @@ Egress
 Each frame on ``s_etx`` is classified once, at its first segment, against
 the configuration committed before it (see `Commit rule`_).
 
-1. An untagged frame whose EtherType (bytes 12 to 13) is 0x888E is EAPOL. It
-   passes unchanged, with no counter.
+1. A frame whose bytes 12 to 13 are 0x888E is EAPOL. It passes unchanged,
+   with no counter. An EAPOL frame behind a VLAN tag is not recognised and is
+   classified as in step 2.
 2. Otherwise the rule table is searched, and the lowest-numbered valid rule
    whose masked fields all match gives the action and SecY. A rule compares
    DA, SA, the EtherType, and for a frame whose bytes 12 to 13 are 0x8100 or
-   0x88A8 the outer VLAN ID and PCP (bytes 14 to 15). The ``TAGGED`` field
-   matches whether the frame has such an outer tag, and the EtherType field
-   compares bytes 12 to 13 whatever they are. With no match the port's
-   default action and SecY apply.
+   0x88A8 the outer VLAN ID and PCP (bytes 14 to 15, without the DEI bit).
+   The ``TAGGED`` field matches whether the frame has such an outer tag, and
+   the EtherType field compares bytes 12 to 13 whatever they are. With no
+   match the port's default action and SecY apply.
 3. ``BYPASS`` passes the frame unchanged and counts ``OutPktsUntagged`` on the
    rule's SecY. ``DROP`` removes it and counts ``OutPktsDropRule`` there.
 4. ``PROTECT`` with a SecY whose ``protectFrames`` is clear passes the frame
@@ -279,6 +285,14 @@ bits clear. With confidentiality, the first ``confidentialityOffset`` bytes of
 the secure data stay in clear and the rest is encrypted. An input ``err`` on
 the last segment is carried to the last segment of the output frame. Such a
 frame is otherwise processed and counted as any other, and it uses a PN.
+Frames leave ``m_etx`` in the order in which they were accepted, less the
+dropped ones.
+
+The SCI sent in the SecTAG, and used in the IV of the 32-bit suites, is the
+SecY's ``SECY_SCI``, also when the SecTAG carries no SCI. A receiver that
+derives the SCI must arrive at the same value, so with ``useES`` you must set
+``SECY_SCI`` to the source address of the SecY's frames followed by port
+0x0001.
 
 A PN is never used twice. After an SA has used PN 2^32-1 (2^64-1 with XPN) it
 is exhausted. The allocation of that last PN sets the SA's exhaustion status
@@ -350,14 +364,15 @@ made in this order, and the first that decides the frame gives its outcome.
    and ``InPktsOK`` otherwise, and ``InOctetsDecrypted`` (E set) or
    ``InOctetsValidated`` on its SecY. Then ``nextPN`` becomes
    ``max(nextPN, PN + 1)`` and ``lowestPN`` becomes
-   ``max(lowestPN, nextPN - replayWindow)``.
+   ``max(lowestPN, nextPN - replayWindow)``, where a difference below 0
+   counts as 0.
 
 The E and C bits of a received SecTAG are used separately, as in
 IEEE 802.1AE-2018 clause 10.6. E alone decides whether the secure data is
-decrypted after the confidentiality offset (E = 1) or only integrity
-checked (E = 0), and which octet counter step 9 uses. C alone decides the
-discards that the steps above make with "C set" and whether validateFrames
-Disabled skips the check in step 7. A transmitter of this engine always sends
+decrypted after the confidentiality offset of the SC's SecY (E = 1) or only
+integrity checked (E = 0), and which octet counter step 9 uses. C alone
+decides the discards that the steps above make with "C set" and whether
+validateFrames Disabled skips the check in step 7. A transmitter of this engine always sends
 E = C, and the other two combinations are processed by the same rules.
 
 ======= ======= ====================================================================
@@ -619,6 +634,10 @@ follows.
    * - A command while the engine of its direction is busy
      - It is held until the engine takes it. The engines of the two
        directions are independent.
+   * - A read of an install ``STATUS`` and a ``CMD`` write of the same block
+       accepted in one cycle
+     - The read returns ``BUSY`` from before the command. Reads accepted
+       later return 1 until the command's ``INSTALL_DONE`` bit is set.
 
 Map
 ~~~
@@ -643,7 +662,7 @@ Name                        Offset  Access  Reset       Meaning
 ``TX_PN_THR32``             0x0020  RW      0           Threshold for the 32-bit suites.
 ``TX_PN_THR64_LO``          0x0024  RW      0           Threshold for XPN, bits 31:0.
 ``TX_PN_THR64_HI``          0x0028  RW      0           Threshold for XPN, bits 63:32.
-``ETX_CUT_FRAMES``          0x0030  RO      0           Egress frames cut by a ``sop``, saturates, read clears.
+``ETX_CUT_FRAMES``          0x0030  RO      0           Egress frames cut by a ``sop``, saturates at 2^32-1, read clears.
 ``TX_PN_THR_MAP``           0x0100  W1C     0           8 words, threshold bit per transmit SA.
 ``TX_PN_EXH_MAP``           0x0120  W1C     0           8 words, exhaustion bit per transmit SA.
 ``COMMIT``                  0x0200  WO      0           Commit staged values (see `Commits`_).
@@ -689,19 +708,34 @@ Every offset not listed is unmapped. The two PN maps are mapped in full
 (words 0 to 7) in both builds, and the bits of SAs that the build does not
 have read as 0.
 
-The C header ``sw/orb_macsec_regs.h`` gives every offset of this page as
-``ORB_REG_<name>`` (install registers as ``ORB_INST_<name>``, from the base
-of the block), every code and counter number, and every field as
-``ORB_<register>_<field>_Pos`` (the position of its lowest bit) and
-``ORB_<register>_<field>_Msk`` (its mask in place), with the fields of
-``SECY_CTRL`` as ``ORB_P_<field>``. It is generated from
-``rtl/orb_macsec_defs.vh`` by ``make regs-header``, and CI fails when the two
-differ. The suffixes are in lower case, which no Verilog define uses, so a
-name of the header never means something else in ``rtl/orb_macsec_defs.vh``.
-For example, ``ORB_RULE_CTRL_TAGGED_MASK`` is the bit of the ``TAGGED_MASK``
-field in the Verilog defines and is not defined in the header, which gives
-the mask of that field as ``ORB_RULE_CTRL_TAGGED_MASK_Msk`` and the mask of
-``TAGGED`` as ``ORB_RULE_CTRL_TAGGED_Msk``.
+The C header ``sw/orb_macsec_regs.h`` gives the offset of every register of
+this page as ``ORB_REG_<name>``. For a group of words it gives the first
+(``ORB_REG_TX_PN_THR_MAP``, ``ORB_REG_TX_PN_EXH_MAP``, and the install bases
+``ORB_REG_ETX_INSTALL_BASE`` and ``ORB_REG_IRX_INSTALL_BASE``). The install
+registers are ``ORB_INST_<name>`` from the base of the block, with
+``ORB_INST_KEY0`` and ``ORB_INST_SALT0`` for the first key and salt words.
+The commit operations are ``ORB_TOK_<name>``, the counter kinds
+``ORB_KIND_<name>``, the counter numbers ``ORB_CNT_<name>`` (``ORB_CNT_SA_``
+for the ingress SA counters), the install operations ``ORB_INST_INSTALL``
+and ``ORB_INST_DISABLE``, the other codes ``ORB_SUITE_<name>``,
+``ORB_OFS_<name>``, ``ORB_VAL_<name>`` and ``ORB_ACT_<name>``, and the table
+sizes of the two builds ``ORB_L_<parameter>`` and ``ORB_S_<parameter>``.
+
+A field is ``ORB_<register>_<field>_Pos`` (the position of its lowest bit)
+and ``ORB_<register>_<field>_Msk`` (its mask in place). Some registers take a
+shorter prefix. The fields of ``SECY_CTRL`` are ``ORB_P_<field>``, the bits of
+``IRQ_STATUS``, ``IRQ_ENABLE`` and ``IRQ_CAUSE`` are ``ORB_IRQ_<name>``, the
+fields of ``PORT_ETX_DEFAULT`` are ``ORB_PORT_ETX_ACTION`` and
+``ORB_PORT_ETX_SECY``, and the field of ``PORT_IRX_SECY`` is
+``ORB_PORT_IRX_SECY``. The value fields of ``RULE_ETYPE`` and ``TXSC_AN`` are
+named ``VALUE``. The header is generated from ``rtl/orb_macsec_defs.vh`` by
+``make regs-header``, and CI fails when the two differ. The suffixes are in
+lower case, which no Verilog define uses, so a name of the header never means
+something else in ``rtl/orb_macsec_defs.vh``. For example,
+``ORB_RULE_CTRL_TAGGED_MASK`` is the bit of the ``TAGGED_MASK`` field in the
+Verilog defines and is not defined in the header, which gives the mask of
+that field as ``ORB_RULE_CTRL_TAGGED_MASK_Msk`` and the mask of ``TAGGED`` as
+``ORB_RULE_CTRL_TAGGED_Msk``.
 
 The staging registers from ``PORT_ETX_DEFAULT`` to ``RULE_VLAN`` only hold
 values until a commit copies them. They keep their values after a commit, so
@@ -772,7 +806,8 @@ Bits    Field                 Meaning
 11:10   ``SUITE``             Bit 10 a 256-bit key, bit 11 XPN.
 ======= ===================== ==================================================
 
-Code 3 of ``VALIDATE`` and ``OFFSET`` is reserved.
+Code 3 of ``VALIDATE`` and ``OFFSET`` is reserved, and so is code 3 of the
+egress action in ``RULE_CTRL`` and ``PORT_ETX_DEFAULT``.
 
 Rules and port
 ~~~~~~~~~~~~~~
@@ -873,7 +908,8 @@ Bits    Field of CMD    Meaning
 8:0     ``SLOT``        SA, below ``4*NUM_SECY`` (egress) or ``4*NUM_RXSC``
                         (ingress).
 16      ``K256``        256-bit key. Must agree with the suite of the SecY
-                        that uses the slot.
+                        that uses the slot, or the frames of the slot are
+                        processed with an undefined result.
 24      ``OP``          0 ``INSTALL``, 1 ``DISABLE``.
 ======= =============== ==========================================================
 
@@ -885,14 +921,17 @@ then sets its ``INSTALL_DONE`` bit in ``IRQ_STATUS``. ``DISABLE`` makes the
 slot not in use at its write response, and its ``INSTALL_DONE`` event comes in
 the cycle after the response. It does not wait for the frames of the slot in
 flight, which finish with the old key. A transmit SA must be installed with PN
-1 or more, and with ``PN_HI`` zero for a 32-bit suite.
+1 or more, and with ``PN_HI`` zero for a 32-bit suite, and the result of any
+other initial PN is undefined.
 
 A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
 earlier command and is given when the engine takes the command. ``BUSY``
 reads 1 while a command waits for the engine or the engine works on one, and
-``BUSY`` of the other direction is independent. You can write the
-staging registers of the block again as soon as the command has its response.
+``BUSY`` of the other direction is independent. ``BUSY`` reads 0 again from
+the first cycle in which the command's ``INSTALL_DONE`` bit reads 1, unless a
+later command of the same direction waits. You can write the staging
+registers of the block again as soon as the command has its response.
 
 SA state
 ~~~~~~~~
