@@ -127,6 +127,7 @@ class orb_tests;
       "commit_flight": test_commit_flight();
       "reset_held": test_reset_held();
       "outcomes": test_outcomes();
+      "short_ends": test_short_ends();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish();
@@ -1613,5 +1614,184 @@ class orb_tests;
     for (int i = 0; i < 4; i++) env.etx_source.push(env.make_plain(64, 1));
     env.drain();
     env.check_counters(4, 4);
+  endtask
+
+
+  // Beat layout as segment marks: [ start, ] end with its byte count, = inside a frame, . idle
+  function string beat_layout(bit [7:0] sop, bit [7:0] eop, bit [31:0] empty, inout bit open);
+    string text = "";
+    for (int k = 0; k < num_seg; k++) begin
+      if (sop[k]) open = 1;
+      if (!open) text = {text, " ."};
+      else if (eop[k]) text = {text, $sformatf(" %s%0d]", sop[k] ? "[" : "", 16 - int'(empty[4*k+:4]))};
+      else text = {text, sop[k] ? " [" : " ="};
+      if (eop[k]) open = 0;
+    end
+    return text;
+  endfunction
+
+  // Count beats with a frame end in segment k and a whole frame in segment k + 1, and print the
+  // first beats of both ingress streams
+  int short_pairs[2][8];
+  int short_trace[2];
+  bit short_open[2];
+  int short_shown;
+  int short_eops[2];
+  string short_labels[$];
+
+  function string short_label(int index);
+    return index < short_labels.size() ? short_labels[index] : "?";
+  endfunction
+
+  function void note_short_ends(int stream, virtual orb_stream_if vif);
+    bit [7:0] sop = vif.monitor_cb.sop;
+    bit [7:0] eop = vif.monitor_cb.eop;
+    bit open = short_open[stream];
+    int index = short_eops[stream];
+    string layout;
+    if (vif.monitor_cb.valid !== 1'b1 || vif.monitor_cb.ready !== 1'b1) return;
+    layout = beat_layout(sop, eop, vif.monitor_cb.empty, open);
+    short_open[stream] = open;
+    for (int k = 0; k < num_seg; k++) begin
+      if (k + 1 < num_seg && eop[k] && sop[k+1] && eop[k+1]) begin
+        short_pairs[stream][k]++;
+        if (stream == 1 && short_shown < 16) begin
+          short_shown++;
+          $display("[%0d] %s: m_irx beat%s, %s then %s", sys.cb.cycle, env.test_name, layout,
+                   short_label(index), short_label(index + 1));
+        end
+      end
+      if (eop[k]) index++;
+    end
+    short_eops[stream] = index;
+    if (short_trace[stream] > 0) begin
+      short_trace[stream]--;
+      $display("[%0d] %s: %s beat%s", sys.cb.cycle, env.test_name, choose(stream == 0, "s_irx", "m_irx"), layout);
+    end
+  endfunction
+
+  task watch_short_ends();
+    forever begin
+      @(sys.cb);
+      note_short_ends(0, env.irx_source.vif);
+      note_short_ends(1, env.irx_sink.vif);
+    end
+  endtask
+
+  // Frame that ends in segment last_seg when it starts in segment first_seg: untagged, EAPOL or
+  // secured with an SCI
+  function orb_frame lead_frame(int first_seg, int last_seg, output string label);
+    int kind = $urandom_range(2);
+    int overhead = kind == 2 ? 32 : 0;
+    int segments = (last_seg - first_seg + num_seg) % num_seg + 1 + num_seg * $urandom_range(1);
+    int low;
+    int high;
+    while (16 * segments - overhead < 14) segments += num_seg;
+    low = 16 * (segments - 1) + 1 - overhead;
+    high = 16 * segments - overhead;
+    if (low < 14) low = 14;
+    label = kind == 2 ? "secured" : kind == 1 ? "EAPOL" : "untagged";
+    if (kind == 2) return env.make_secured(0, 0, $urandom_range(low, high), IRX_GOOD, 0);
+    return env.make_plain($urandom_range(low, high), 0, 0, kind == 1);
+  endfunction
+
+  // Frame of at most 17 bytes on m_irx: untagged, EAPOL, or secured with SL > 0, either as sent
+  // or padded by the MAC to 60 bytes
+  function orb_frame short_frame(int kind, output int segments, output string label);
+    orb_frame frame;
+    case (kind)
+      0, 1, 2, 3: frame = env.make_plain(14 + kind, 0);
+      4: frame = env.make_plain($urandom_range(14, 17), 0, 0, 1);
+      default: begin
+        frame = env.make_secured(0, 0, $urandom_range(14, 16), IRX_GOOD);
+        if (kind == 6) while (frame.data.size() < 60) frame.data.push_back(8'($urandom));
+      end
+    endcase
+    segments = (frame.data.size() + 15) / 16;
+    label = kind < 4 ? "untagged" : kind == 4 ? "EAPOL" : kind == 5 ? "secured" : "padded secured";
+    label = $sformatf("%s %0d", label, frame.data.size());
+    return frame;
+  endfunction
+
+  // Back-to-back short frames behind frame ends at every segment, checked against the model
+  task test_short_ends();
+    bit [1:0] modes[3] = '{`ORB_VAL_CHECK, `ORB_VAL_DISABLED, `ORB_VAL_STRICT};
+    string mode_names[3] = '{"Check", "Disabled", "Strict"};
+    int rounds = size > 0 ? size : 2;
+    int pairs_sent = 0;
+    int latency = 0;
+    bit conf;
+    policy_t p;
+
+    // One SecY and receive SC, also the default SecY with the implicit SCI
+    p = env.random_policy();
+    p.window = 0;
+    env.setup_secy(0, p, 0);
+    env.setup_port(0, 0);
+    env.irx_source.idle_seg_percent = 0;
+    conf = p.conf;
+    fork
+      watch_short_ends();
+    join_none
+
+    foreach (modes[m]) begin
+      for (int held = 0; held < 2; held++) begin
+        p = env.secy_cfg[0];
+        p.validate = modes[m];
+        p.conf = m == 1 ? 0 : conf;
+        env.secy_cfg[0] = p;
+        env.host.set_secy(0, p);
+        env.irx_sink.ready_percent = held ? 60 : 100;
+        env.latency_max[1] = 0;
+        $display("%s: validateFrames %s, C bit %0d, %s, %0d rounds", env.test_name, mode_names[m], p.conf,
+                 choose(held, "m_irx_ready low 40% of cycles", "m_irx_ready high"), rounds);
+
+        for (int r = 0; r < rounds; r++) begin
+          int pos = 0;
+
+          // Queue the whole group before release, so that frames pack back to back
+          env.irx_source.hold = 1;
+          for (int last_seg = 0; last_seg < num_seg; last_seg++) begin
+            for (int kind = 0; kind < 7; kind++) begin
+              string label;
+              orb_frame lead;
+              int segments;
+              lead = lead_frame(pos, last_seg, label);
+              env.irx_source.push(lead);
+              short_labels.push_back($sformatf("%s %0d", label, lead.data.size()));
+              env.irx_source.push(short_frame(kind, segments, label));
+              short_labels.push_back(label);
+              if (last_seg + 1 < num_seg) pairs_sent++;
+              pos = (last_seg + 1 + segments) % num_seg;
+            end
+          end
+
+          // Then a run of short frames alone, so that whole frames share beats
+          for (int i = 0; i < 4 * num_seg; i++) begin
+            int segments;
+            string label;
+            env.irx_source.push(short_frame($urandom_range(6), segments, label));
+            short_labels.push_back(label);
+          end
+          if (m == 0 && held == 0 && r == 0) short_trace = '{24, 24};
+          env.irx_source.hold = 0;
+          env.drain();
+        end
+        env.check_counters(1, 1);
+        $display("%s: so far %0d s_irx and %0d m_irx beats with an end and a whole frame behind it, latency up to %0d cycles",
+                 env.test_name, short_pairs[0].sum(), short_pairs[1].sum(), env.latency_max[1]);
+        if (env.latency_max[1] > latency) latency = env.latency_max[1];
+      end
+    end
+    env.irx_sink.ready_percent = 100;
+    env.latency_max[1] = latency;
+
+    // Report the beats with an end in segment k and a whole frame in segment k + 1
+    for (int k = 0; k + 1 < num_seg; k++) begin
+      $display("%s: end in segment %0d and a whole frame in segment %0d, %0d s_irx and %0d m_irx beats",
+               env.test_name, k, k + 1, short_pairs[0][k], short_pairs[1][k]);
+      check(short_pairs[0][k] > 0, $sformatf("no s_irx beat held an end in segment %0d and a whole frame behind it", k));
+    end
+    $display("%s: %0d frames queued behind a frame ending in the segment before", env.test_name, pairs_sent);
   endtask
 endclass
