@@ -327,7 +327,7 @@ has since replaced.
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. The waivers of `dv/coverage/waivers.tsv` name lines by number, and some of those lines have moved since (for example `orb_etx_expand.v:250` and `orb_aes_farm.v:172` now hold other statements), so a full run may report waivers that match no point. |
 | Long runs not repeated on the final design | On commit `2115dd6` the ten throughput runs passed, but of the reconfiguration and pair runs of `dv/lists/long.list` only `tb_random_long_400g` was started. It was stopped at 5,000 of its 10,000 events with every check passing up to then, because the machine it shared with layout and synthesis runs gave it too little processor time. The 20,000 events per build and the pair figures are from commit `c12f922`. |
-| Functional cover points left unhit | 323 of 333 bins over the large-build runs and 302 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs). `dv/tb/README.rst` lists the bins that the specification rules out, each with its rule. The one feasible bin never hit is two frame ends in one `m_irx` beat in the small build. |
+| Functional cover bins ruled out | 323 of 333 bins over the large-build runs and 303 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs of `tb_400g.list` and `tb_100g.list`). Every bin not hit is ruled out by the specification, and `dv/tb/README.rst` gives the rule for each. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutant M23 is waived without a proof | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23.sby` proves every other output of the pre-check equal at the parameters of both builds (tasks `valid` and `valid_small`), but the miter of the GCM core that would show that the core ignores `in_dlast` on beats without `in_valid` (`M23_core.sby`) did not finish within its 3,600 s time-out, so `scripts/mutants.py equiv M23_core.sby` fails. M23 is therefore the second waiver in `dv/mutants/waivers.tsv`, beside M24, which hangs the simulator. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts them as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | CI time measured on a loaded machine only | The last full `.ci/run` took 43:48 of wall time and 186 processor-minutes. It ran beside layouts and a synthesis run, so it is above both the 40 minutes of an 8-core machine and the 180 processor-minutes that a 2-core machine can spend within CI's 120 minutes. Neither figure was measured on a quiet machine or on 2 cores after the mutant run began to run the tests of the two equivalent mutants. |
@@ -335,3 +335,4 @@ has since replaced.
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
+| EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
