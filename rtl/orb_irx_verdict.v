@@ -128,8 +128,9 @@ module orb_irx_verdict #(
           (outcome == `ORB_IRX_LATE) || (outcome == `ORB_IRX_NOT_VALID) ||
           (outcome == `ORB_IRX_NO_TAG) || (outcome == `ORB_IRX_BAD_TAG) ||
           (outcome == `ORB_IRX_NO_SCI) || (outcome == `ORB_IRX_NOT_USING_SA);
+      // An EAPOL frame keeps its outcome, so that it counts nothing
       lane_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] =
-          e_lane_in_err[v_lane] ? `ORB_IRX_IN_ERR : outcome;
+          (e_lane_in_err[v_lane] && outcome != `ORB_IRX_EAPOL) ? `ORB_IRX_IN_ERR : outcome;
       if (e_lane_valid[v_lane]) slot_err[e_lane_slot[v_lane*SLOT_W+:SLOT_W]] = lane_err[v_lane];
     end
   end
