@@ -212,6 +212,71 @@ module orb_model_check;
       end
     end
 
+    // An input err keeps the content of a passed frame and leaves the replay state alone
+    begin
+      automatic policy_t policy = '{default: 0};
+      automatic sa_t sa_key = '{default: 0};
+      automatic orb_result sent;
+      automatic orb_result got;
+      automatic orb_frame frame;
+      automatic orb_frame secured;
+      policy.protect = 1;
+      policy.validate = `ORB_VAL_STRICT;
+      policy.replay = 1;
+      policy.conf = 1;
+      policy.include_sci = 1;
+      policy.sci = 64'h0011_2233_4455_0001;
+      sa_key.key = {128'h00112233_44556677_8899AABB_CCDDEEFF, 128'h0};
+      tx = new("tx", 1, 1, 1);
+      rx = new("rx", 1, 1, 1);
+      configure(policy, sa_key, 0, 64'd1);
+
+      // Decrypt and strip a good frame that arrives with err
+      frame = plain_frame(100, source);
+      frame.start_cycle = ++stamp;
+      sent = tx.egress(frame);
+      secured = new();
+      secured.data = sent.data;
+      secured.err = 1;
+      secured.start_cycle = stamp;
+      got = rx.ingress(secured);
+      expect_outcome("good frame with err", got, `ORB_IRX_OK);
+      checked++;
+      if (!got.err || got.discard || got.data != frame.data) begin
+        errors++;
+        $display("FAIL good frame with err: err %0d, discard %0d, %0d bytes for %0d plain", got.err,
+                 got.discard, got.data.size(), frame.data.size());
+      end
+
+      // Accept the same PN again without err
+      secured.err = 0;
+      secured.start_cycle = ++stamp;
+      expect_outcome("same PN after the errored frame", rx.ingress(secured), `ORB_IRX_OK);
+
+      // Discard a malformed tag with err
+      secured.data[14][7] = 1;
+      secured.err = 1;
+      secured.start_cycle = ++stamp;
+      got = rx.ingress(secured);
+      expect_outcome("V set with err", got, `ORB_IRX_BAD_TAG);
+      checked++;
+      if (!got.err || !got.discard) begin
+        errors++;
+        $display("FAIL V set with err: err %0d, discard %0d", got.err, got.discard);
+      end
+
+      // Count InPktsInErr in place of the outcome counters
+      checked++;
+      if (rx.irx_secy_cnt[0][`ORB_CNT_IN_PKTS_IN_ERR] != 2 ||
+          rx.irx_sc_cnt[0][`ORB_CNT_IN_PKTS_OK] != 1 ||
+          rx.irx_secy_cnt[0][`ORB_CNT_IN_PKTS_BAD_TAG] != 0) begin
+        errors++;
+        $display("FAIL counters InErr %0d OK %0d BadTag %0d",
+                 rx.irx_secy_cnt[0][`ORB_CNT_IN_PKTS_IN_ERR], rx.irx_sc_cnt[0][`ORB_CNT_IN_PKTS_OK],
+                 rx.irx_secy_cnt[0][`ORB_CNT_IN_PKTS_BAD_TAG]);
+      end
+    end
+
     // Transmit exhaustion stops at the last PN
     begin
       automatic policy_t policy = '{default: 0};

@@ -129,7 +129,8 @@ package orb_model_pkg;
     bit [63:0] thr64;
   endclass
 
-  // Expected result of one frame
+  // Expected result of one frame. An ingress frame has err set when it is discarded or arrived
+  // with err, and only a discarded one has undefined content.
   class orb_result;
     bit drop;
     bit err;
@@ -729,9 +730,9 @@ package orb_model_pkg;
     // Count an ingress outcome, or InPktsInErr for an errored input
     function orb_result finish_irx(orb_result res, orb_frame frame, int secy_index, int secy_counter,
                                    int sc_counter, int sa_counter, int octets, int update_slot);
+      // An errored input keeps the content and discard of its outcome
       if (frame.err) begin
         res.err = 1;
-        res.discard = 1;
         irx_secy_cnt[secy_index][`ORB_CNT_IN_PKTS_IN_ERR]++;
         return count_irx(res);
       end

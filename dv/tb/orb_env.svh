@@ -51,6 +51,9 @@ class orb_env extends orb_stream_hook;
   int irx_out;
   int etx_drops;
   int irx_discards;
+  int irx_err_compared;
+  int irx_err_outcomes[16];
+  int etx_err_compared;
   int cuts_sent;
   bit irx_log;
   longint irx_log_in[$];
@@ -228,6 +231,7 @@ class orb_env extends orb_stream_hook;
           etx_log_out.push_back(frame.end_cycle);
         end
         note_latency(0, frame.start_cycle - etx_in_cycle.pop_front());
+        if (res.err && res.undefined.size() == 0) etx_err_compared++;
         if (frame.err != res.err || !defined_bytes_match(res, frame.data))
           fail($sformatf("m_etx frame %0d accepted in cycle %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
                          etx_out - 1, in_cycle, res.outcome, res.sa, res.pn, res.data.size(), res.err,
@@ -253,19 +257,27 @@ class orb_env extends orb_stream_hook;
           irx_log_out.push_back(frame.end_cycle);
         end
         note_latency(1, frame.start_cycle - irx_in_cycle.pop_front());
-        if (res.err) irx_discards++;
+        if (res.discard) irx_discards++;
         if (frame.start_seg != in_seg)
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
                          frame.start_seg, in_seg));
+
+        // Compare every passed frame in full, also one that carries an input err
         if (frame.err != res.err)
           fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes, input %s)",
                          irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.err, frame.err,
                          frame.data.size(), res.note));
-        else if (!res.err && frame.data != res.data)
-          fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected %0d bytes %s, seen %0d bytes %s",
-                         irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.data.size(),
-                         hex_diff(res.data, frame.data), frame.data.size(),
-                         hex_diff(frame.data, res.data)));
+        else if (!res.discard) begin
+          if (res.err) begin
+            irx_err_compared++;
+            irx_err_outcomes[res.outcome]++;
+          end
+          if (frame.data != res.data)
+            fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
+                           irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.data.size(),
+                           res.err, hex_diff(res.data, frame.data), frame.data.size(), frame.err,
+                           hex_diff(frame.data, res.data)));
+        end
         if (partner != null) partner.frame_event("peer_plain", frame);
       end
       default: ;
@@ -707,6 +719,11 @@ class orb_env extends orb_stream_hook;
     end
     $display("%s: egress outcomes (code:frames)%s", test_name, text[0]);
     $display("%s: ingress outcomes (code:frames)%s", test_name, text[1]);
+    text[1] = "";
+    foreach (irx_err_outcomes[code])
+      if (irx_err_outcomes[code] != 0)
+        text[1] = {text[1], $sformatf(" %0d:%0d", code, irx_err_outcomes[code])};
+    $display("%s: ingress outcomes passed with input err (code:frames)%s", test_name, text[1]);
   endfunction
 
   function void summary();
@@ -715,6 +732,8 @@ class orb_env extends orb_stream_hook;
              host.counter_reads);
     $display("%s: first-segment latency max egress %0d, ingress %0d cycles", test_name,
              latency_max[0], latency_max[1]);
+    $display("%s: frames with input err compared in full: egress %0d, ingress %0d", test_name,
+             etx_err_compared, irx_err_compared);
     host.report_mismatches();
     if (host.install_count > 0)
       $display("%s: %0d installs, longest %0d cycles (limit 600)", test_name, host.install_count,

@@ -274,7 +274,23 @@ class orb_tests;
       end
       env.drain();
       env.check_counters(4, 4);
+
+      // Send every case again with err on its last segment
+      $display("%s: validateFrames %0d with input err", env.test_name, modes[m]);
+      for (int k = 0; k < IRX_KIND_COUNT; k++) begin
+        for (int i = 0; i < 4; i++) begin
+          irx_kind_t kind = irx_kind_t'(k);
+          bit [1:0] an = kind == IRX_NO_SA ? env.unused_an(i) : env.tx_an[i];
+          orb_frame frame = env.make_secured(i, an, $urandom_range(14, 300), kind);
+          frame.err = 1;
+          env.irx_source.push(frame);
+          env.irx_source.push(env.make_secured(i, env.tx_an[i], $urandom_range(60, 200), IRX_GOOD));
+        end
+      end
+      env.drain();
+      env.check_counters(4, 4);
     end
+    check(env.irx_err_compared > 0, "no frame with input err passed to be compared");
   endtask
 
   // Reconfiguration events under saturated traffic in both directions
@@ -1052,6 +1068,8 @@ class orb_tests;
           while (frame.data.size() > keep) void'(frame.data.pop_back());
           frame.cut = 1;
           cuts++;
+        end else if ($urandom_range(3) == 0) begin
+          frame.err = 1;
         end
         env.etx_source.push(frame);
       end
@@ -1065,6 +1083,7 @@ class orb_tests;
       env.check_counters(3, 2);
     end
     $display("%s: %0d frames cut on s_etx", env.test_name, cuts);
+    check(env.etx_err_compared > 0, "no egress frame with input err left to be compared");
   endtask
 
   // Review cases: restage during an install drain, receive SC commit under traffic, two lowestPN commits in one frame
@@ -1514,6 +1533,8 @@ class orb_tests;
     bit [1:0] modes[3] = '{`ORB_VAL_STRICT, `ORB_VAL_CHECK, `ORB_VAL_DISABLED};
     irx_kind_t kinds[9] = '{IRX_GOOD, IRX_BAD_ICV, IRX_LATE, IRX_UNKNOWN_SCI, IRX_UNTAGGED, IRX_EAPOL,
                             IRX_V_BIT, IRX_NO_SA, IRX_IN_ERR};
+    int passing[8] = '{`ORB_IRX_OK, `ORB_IRX_DELAYED, `ORB_IRX_UNCHECKED, `ORB_IRX_INVALID,
+                       `ORB_IRX_UNUSED_SA, `ORB_IRX_UNTAGGED, `ORB_IRX_UNKNOWN_SCI, `ORB_IRX_EAPOL};
     int cycles;
     sa_t key;
     policy_t p;
@@ -1546,7 +1567,15 @@ class orb_tests;
           for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(s, 0, $urandom_range(60, 200), IRX_GOOD));
           foreach (kinds[k]) begin
             bit [1:0] an = kinds[k] == IRX_NO_SA ? env.unused_an(s) : 2'd0;
+            orb_frame frame;
             env.irx_source.push(env.make_secured(s, an, $urandom_range(60, 120), kinds[k]));
+            env.irx_source.push(env.make_secured(s, 0, $urandom_range(60, 120), IRX_GOOD));
+
+            // Repeat the case with err on its last segment
+            if (kinds[k] == IRX_IN_ERR) continue;
+            frame = env.make_secured(s, an, $urandom_range(60, 120), kinds[k]);
+            frame.err = 1;
+            env.irx_source.push(frame);
             env.irx_source.push(env.make_secured(s, 0, $urandom_range(60, 120), IRX_GOOD));
           end
           env.drain();
@@ -1554,6 +1583,11 @@ class orb_tests;
       end
     end
     env.check_counters(4, 4);
+
+    // Check that every passing outcome was seen with input err
+    foreach (passing[i])
+      check(env.irx_err_outcomes[passing[i]] > 0,
+            $sformatf("ingress outcome %0d never passed with input err", passing[i]));
 
     // XPN frames whose low PN half is below that of a lowestPN with an upper half of all ones. The
     // recovered upper half wraps to zero, so the PN is below lowestPN, late with replay protection
