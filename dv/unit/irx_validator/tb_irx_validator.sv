@@ -627,7 +627,7 @@ module tb_irx_validator;
     end
     f.err = f.in_err || outcome inside {`ORB_IRX_LATE, `ORB_IRX_NOT_VALID, `ORB_IRX_NO_TAG,
         `ORB_IRX_BAD_TAG, `ORB_IRX_NO_SCI, `ORB_IRX_NOT_USING_SA};
-    f.outcome = f.in_err ? `ORB_IRX_IN_ERR : outcome;
+    f.outcome = (f.in_err && outcome != `ORB_IRX_EAPOL) ? `ORB_IRX_IN_ERR : outcome;
   endfunction
 
   // Build the whole stimulus and the expected results
