@@ -718,6 +718,9 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_stats_bank_small` (`CORE_UTILIZATION=35`) | 10,414 | 1,317.0 | 36.8 % | 0 | 0 | +1,093.3 / +1,611.8 | +60.7 / +24.9 | pass, macros as black boxes | none | 88 min |
 | `orb_aes_farm_ctrl_small` | 20,245 | 2,759.4 | 51.7 % | 0 | 0 | +1,083.1 / +1,530.0 | +36.6 / +25.4 | pass | none | 178 min |
 | `orb_irx_replay_ctrl_small` | 9,703 | 1,213.3 | 50.1 % | 0 | 0 | +268.4 / +1,185.0 | +15.1 / +19.3 | pass | none | 61 min |
+| `orb_etx_tail_small` | 13,487 | 1,669.8 | 48.5 % | 0 | 0 | +933.6 / +1,335.2 | +20.3 / +21.6 | pass | none | 129 min |
+| `orb_etx_scan_small` | 15,864 | 2,359.5 | 49.9 % | 0 | 0 | +931.0 / +1,243.0 | +38.3 / +25.9 | pass | none | 129 min |
+| `orb_irx_input_small` | 15,912 | 2,225.8 | 50.3 % | 0 | 0 | +484.5 / +1,277.4 | +44.6 / +28.2 | pass | none | 131 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -734,6 +737,14 @@ their netlist test runs `dv/unit/regfile` with the row's shape and its bound
 checker. The validator's own logic, with its six units cut out, is a
 descriptor decode and two AND gates.
 
+The tail, scan and ingress input stage were laid out with `NUM_CORES=3`,
+three at a time, at a load of 10 to 20. Detailed routing took 90 to 101
+minutes each and peaked at 4.8 GB (tail), 5.5 GB (scan) and 5.6 GB (input
+stage). Their violations fell from about 4,000 after the first pass to 0 in
+the fifth to seventh pass (the tail went 4,489, 887, 700, 37, 1, 1, 0). The
+tail's earlier attempt, with the same settings, had been ended in its fourth
+pass at 700 violations.
+
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
@@ -747,8 +758,6 @@ The other blocks of the list have no layout yet.
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. Most violations of the policy register file's first pass were M2 end-of-line keep-outs, so a lower `PLACE_DENSITY` is the next setting to try. |
-| `orb_etx_scan_small` | Started three times (15,864 cells, 2,359.5 um^2, 49.9 % after global routing, +905.7 ps setup at WC before routing) and ended each time in detailed routing for memory or machine time, at 70 % of the first pass with 1,574 violations (4.5 GB), at 40 %, and in pin access, so none counts as an attempt. |
-| `orb_etx_tail_small` | First attempt (13,487 cells, 1,669.8 um^2, 48.5 % after global routing). Its detailed-routing passes ended with 4,489, 887 and 700 violations (4.1 GB), and it was ended in the fourth pass when machine time ran out. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not laid out for lack of machine time. |
 
