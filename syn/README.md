@@ -721,6 +721,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_etx_tail_small` | 13,487 | 1,669.8 | 48.5 % | 0 | 0 | +933.6 / +1,335.2 | +20.3 / +21.6 | pass | none | 129 min |
 | `orb_etx_scan_small` | 15,864 | 2,359.5 | 49.9 % | 0 | 0 | +931.0 / +1,243.0 | +38.3 / +25.9 | pass | none | 129 min |
 | `orb_irx_input_small` | 15,912 | 2,225.8 | 50.3 % | 0 | 0 | +484.5 / +1,277.4 | +44.6 / +28.2 | pass | none | 131 min |
+| `orb_tx_sa_ctrl_small` | 9,765 | 1,454.9 | 52.9 % | 0 | 0 | +652.0 / +1,256.1 | +18.2 / +23.0 | pass | none | 59 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -743,7 +744,10 @@ minutes each and peaked at 4.8 GB (tail), 5.5 GB (scan) and 5.6 GB (input
 stage). Their violations fell from about 4,000 after the first pass to 0 in
 the fifth to seventh pass (the tail went 4,489, 887, 700, 37, 1, 1, 0). The
 tail's earlier attempt, with the same settings, had been ended in its fourth
-pass at 700 violations.
+pass at 700 violations. The transmit SA control (`orb_tx_sa_ctrl_small`, 7,792 cells
+from synthesis) peaked at 3.6 GB in detailed routing and reached 0 violations
+in its fourth pass. A first start of it was ended in detailed routing to free
+memory for the other layouts.
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
