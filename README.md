@@ -163,11 +163,12 @@ available. By then it had finished 4 of its 28 lists (`aes_farm_small`,
 `ctrl_install`, 23 tests in all, every one passing, and it had used 1,953 s
 (33 minutes) of processor time. It printed no tables, so the tables below
 still describe an earlier design, and no unit of the current design has a
-complete coverage figure.
+complete coverage figure. It was not started again on the current commit,
+because the layouts used the machine.
 
 `make coverage` stays outside CI. The last full CI run, without coverage,
-used 157 processor-minutes of the about 180 that a 2-core machine can spend
-within CI's 120 minutes, which leaves about 23 minutes. The coverage run had
+used 174 processor-minutes of the about 180 that a 2-core machine can spend
+within CI's 120 minutes, which leaves about 6 minutes. The coverage run had
 used 33 processor-minutes for 23 of its tests when it was stopped. The
 processor time of `make test` alone and of a whole coverage run were not
 measured on this design, so the coverage build of the tests cannot be shown
