@@ -712,7 +712,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_regfile_sa_in_use_small` | 703 | 76.4 | 48.5 % | 0 | 0 | +975.8 / +1,272.4 | +61.1 / +52.1 | pass | pass (`regfile`) | 9 min |
 | `orb_irx_validator_ctrl_small` (`CORE_UTILIZATION=5`) | 52 | 2.8 | 18.7 % | 0 | 0 | +1,303.6 / +1,407.8 | +100.0 / +100.0 | no flip-flop | none | 3 min |
 | `orb_regfile_secy_policy_small` | 6,325 | 873.1 | 47.6 % | 0 | 0 | +723.0 / +1,147.0 | +75.3 / +48.8 | no reset input | pass (`regfile`) | 114 min |
-| `orb_irx_verdict_small` | 3,007 | 444.8 | 54.9 % | 0 | 0 | +1,521.6 / +1,767.5 | +11.1 / +23.5 | pass | none | 24 min |
+| `orb_irx_verdict_small` | 3,005 | 443.3 | 54.7 % | 0 | 0 | +1,413.1 / +1,721.6 | +9.5 / +24.2 | pass | none | 32 min |
 | `orb_irx_walk_small` | 6,485 | 955.3 | 55.8 % | 0 | 0 | +1,218.7 / +1,627.3 | +10.4 / +24.4 | pass | none | 44 min |
 | `orb_stats_dir_ctrl_small` (`CORE_UTILIZATION=18`) | 4,212 | 436.2 | 21.7 % | 0 | 0 | +951.7 / +1,395.4 | +25.8 / +25.6 | pass | none | 26 min |
 | `orb_stats_bank_small` (`CORE_UTILIZATION=35`) | 10,414 | 1,317.0 | 36.8 % | 0 | 0 | +1,093.3 / +1,611.8 | +60.7 / +24.9 | pass, macros as black boxes | none | 88 min |
@@ -748,6 +748,9 @@ pass at 700 violations. The transmit SA control (`orb_tx_sa_ctrl_small`, 7,792 c
 from synthesis) peaked at 3.6 GB in detailed routing and reached 0 violations
 in its fourth pass. A first start of it was ended in detailed routing to free
 memory for the other layouts.
+The verdict row is of a second layout, after the verdict was changed to keep
+the outcome of an EAPOL frame that arrives with `err`. Its first layout had
+passed with 3,007 cells and +1,521.6 ps setup slack at WC.
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
