@@ -748,6 +748,15 @@ pass at 700 violations. The transmit SA control (`orb_tx_sa_ctrl_small`, 7,792 c
 from synthesis) peaked at 3.6 GB in detailed routing and reached 0 violations
 in its fourth pass. A first start of it was ended in detailed routing to free
 memory for the other layouts.
+The rows of the blocks that have no layout yet pad every cell in placement
+(`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2` and
+`CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1`), which is meant to ease the M2 pin
+access behind most first-pass violations (end-of-line keep-outs on M2). The
+padded layouts of `orb_regfile_next_small`, `orb_ghash_align_small` and
+`orb_regs_large` ended their first detailed-routing pass with 7,301, 5,684
+and 6,562 violations, more than the 3,914 to 4,510 of the unpadded tail, scan
+and input stage, so the padding has not been shown to help.
+
 The verdict row is of a second layout, after the verdict was changed to keep
 the outcome of an EAPOL frame that arrives with `err`. Its first layout had
 passed with 3,007 cells and +1,521.6 ps setup slack at WC.
