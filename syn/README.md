@@ -773,9 +773,11 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
-| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. Most violations of the policy register file's first pass were M2 end-of-line keep-outs, so a lower `PLACE_DENSITY` is the next setting to try. |
+| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. A second start with `PLACE_DENSITY=0.45` was ended at 80 % of its first pass (4,904 violations, 5.4 GB) to free memory. The third start, with the cell padding as well (17,700 cells after global routing), had 7,301 violations after its first pass and 2,056 after its second, and was still routing when this table was written. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
-| `orb_etx_classifier_small`, `orb_tx_sa_ctrl_small`, `orb_regfile_sa_state_small`, `orb_irx_input_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_ghash_align_small`, `orb_etx_expand_large`, `orb_regs_large` | Not laid out for lack of machine time. |
+| `orb_ghash_align_small` | First attempt, with the cell padding (20,881 cells after global routing, 6.1 GB in detailed routing). Its first pass ended with 5,684 violations, and it was still routing when this table was written. |
+| `orb_regs_large` | First attempt, with `PLACE_DENSITY=0.40` and the cell padding (18,864 cells after global routing, 5.8 GB in detailed routing). Its first pass ended with 6,562 violations, and it was still routing when this table was written. |
+| `orb_etx_classifier_small`, `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
