@@ -62,6 +62,22 @@ module orb_model_check;
     rx.apply(action);
   endfunction
 
+  // Fresh transmitter and receiver with one strict GCM-AES-128 SecY that sends an SCI
+  function automatic void strict_gcm128_pair(bit [1:0] an, bit [63:0] pn);
+    policy_t policy = '{default: 0};
+    sa_t sa_key = '{default: 0};
+    policy.protect = 1;
+    policy.validate = `ORB_VAL_STRICT;
+    policy.replay = 1;
+    policy.conf = 1;
+    policy.include_sci = 1;
+    policy.sci = 64'h0011_2233_4455_0001;
+    sa_key.key = {128'h00112233_44556677_8899AABB_CCDDEEFF, 128'h0};
+    tx = new("tx", 1, 1, 1);
+    rx = new("rx", 1, 1, 1);
+    configure(policy, sa_key, an, pn);
+  endfunction
+
   function automatic orb_result pass_through(orb_frame frame, output orb_result sent);
     orb_frame secured = new();
     stamp++;
@@ -129,22 +145,11 @@ module orb_model_check;
 
     // Tampering, replay and tag checks on GCM-AES-128 with an SCI
     begin
-      automatic policy_t policy = '{default: 0};
-      automatic sa_t sa_key = '{default: 0};
       automatic orb_result sent;
       automatic orb_result got;
       automatic orb_frame frame;
       automatic orb_frame secured;
-      policy.protect = 1;
-      policy.validate = `ORB_VAL_STRICT;
-      policy.replay = 1;
-      policy.conf = 1;
-      policy.include_sci = 1;
-      policy.sci = 64'h0011_2233_4455_0001;
-      sa_key.key = {128'h00112233_44556677_8899AABB_CCDDEEFF, 128'h0};
-      tx = new("tx", 1, 1, 1);
-      rx = new("rx", 1, 1, 1);
-      configure(policy, sa_key, 1, 64'd5);
+      strict_gcm128_pair(1, 64'd5);
 
       // Flip one bit of the ICV
       frame = plain_frame(100, source);
@@ -214,22 +219,11 @@ module orb_model_check;
 
     // An input err keeps the content of a passed frame and leaves the replay state alone
     begin
-      automatic policy_t policy = '{default: 0};
-      automatic sa_t sa_key = '{default: 0};
       automatic orb_result sent;
       automatic orb_result got;
       automatic orb_frame frame;
       automatic orb_frame secured;
-      policy.protect = 1;
-      policy.validate = `ORB_VAL_STRICT;
-      policy.replay = 1;
-      policy.conf = 1;
-      policy.include_sci = 1;
-      policy.sci = 64'h0011_2233_4455_0001;
-      sa_key.key = {128'h00112233_44556677_8899AABB_CCDDEEFF, 128'h0};
-      tx = new("tx", 1, 1, 1);
-      rx = new("rx", 1, 1, 1);
-      configure(policy, sa_key, 0, 64'd1);
+      strict_gcm128_pair(0, 64'd1);
 
       // Decrypt and strip a good frame that arrives with err
       frame = plain_frame(100, source);
