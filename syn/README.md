@@ -722,6 +722,8 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_etx_scan_small` | 15,864 | 2,359.5 | 49.9 % | 0 | 0 | +931.0 / +1,243.0 | +38.3 / +25.9 | pass | none | 129 min |
 | `orb_irx_input_small` | 15,912 | 2,225.8 | 50.3 % | 0 | 0 | +484.5 / +1,277.4 | +44.6 / +28.2 | pass | none | 131 min |
 | `orb_tx_sa_ctrl_small` | 9,765 | 1,454.9 | 52.9 % | 0 | 0 | +652.0 / +1,256.1 | +18.2 / +23.0 | pass | none | 59 min |
+| `orb_ghash_align_small` (cell padding) | 20,881 | 2,719.6 | 50.2 % | 0 | 0 | +1,005.1 / +1,281.4 | +45.8 / +32.7 | pass | none | 107 min |
+| `orb_regs_large` (`PLACE_DENSITY=0.40`, cell padding) | 18,864 | 2,474.9 | 51.3 % | 0 | 0 | +628.2 / +1,109.4 | +51.8 / +32.1 | pass | pass (`regs`, seed `regs_default`) | 114 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -755,7 +757,10 @@ access behind most first-pass violations (end-of-line keep-outs on M2). The
 padded layouts of `orb_regfile_next_small`, `orb_ghash_align_small` and
 `orb_regs_large` ended their first detailed-routing pass with 7,301, 5,684
 and 6,562 violations, more than the 3,914 to 4,510 of the unpadded tail, scan
-and input stage, so the padding has not been shown to help.
+and input stage, so the padding has not been shown to help. All three reached
+0 violations in their sixth or seventh pass (the alignment went 5,684, 928,
+556, 17, 2, 2, 0), after 77 to 85 minutes of detailed routing that peaked at
+6.0 to 6.6 GB.
 
 The verdict row is of a second layout, after the verdict was changed to keep
 the outcome of an EAPOL frame that arrives with `err`. Its first layout had
@@ -773,10 +778,8 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
-| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. A second start with `PLACE_DENSITY=0.45` was ended at 80 % of its first pass (4,904 violations, 5.4 GB) to free memory. The third start, with the cell padding as well (17,700 cells after global routing), had 7,301 violations after its first pass and 2,056 after its second, and was still routing when this table was written. |
+| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. A second start with `PLACE_DENSITY=0.45` was ended at 80 % of its first pass (4,904 violations, 5.4 GB) to free memory. The third start, with the cell padding as well (17,700 cells after global routing), reached 0 violations in its sixth pass (7,301, 2,056, 1,695, 58, 3, 0) and passed the routed checks with +622.5 / +1,005.1 ps setup and +45.4 / +25.7 ps hold slack at WC / BC. Its netlist test (`regfile`) was still running when this table was written. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
-| `orb_ghash_align_small` | First attempt, with the cell padding (20,881 cells after global routing, 6.1 GB in detailed routing). Its first pass ended with 5,684 violations, and it was still routing when this table was written. |
-| `orb_regs_large` | First attempt, with `PLACE_DENSITY=0.40` and the cell padding (18,864 cells after global routing, 5.8 GB in detailed routing). Its first pass ended with 6,562 violations, and it was still routing when this table was written. |
 | `orb_etx_classifier_small`, `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
