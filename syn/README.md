@@ -724,6 +724,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_tx_sa_ctrl_small` | 9,765 | 1,454.9 | 52.9 % | 0 | 0 | +652.0 / +1,256.1 | +18.2 / +23.0 | pass | none | 59 min |
 | `orb_ghash_align_small` (cell padding) | 20,881 | 2,719.6 | 50.2 % | 0 | 0 | +1,005.1 / +1,281.4 | +45.8 / +32.7 | pass | none | 107 min |
 | `orb_regs_large` (`PLACE_DENSITY=0.40`, cell padding) | 18,864 | 2,474.9 | 51.3 % | 0 | 0 | +628.2 / +1,109.4 | +51.8 / +32.1 | pass | pass (`regs`, seed `regs_default`) | 114 min |
+| `orb_regfile_next_small` (`PLACE_DENSITY=0.45`, cell padding) | 17,700 | 2,280.3 | 46.8 % | 0 | 0 | +622.5 / +1,005.1 | +45.4 / +25.7 | no reset input | pass (`regfile`) | 129 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -754,8 +755,9 @@ The rows of the blocks that have no layout yet pad every cell in placement
 (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2` and
 `CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1`), which is meant to ease the M2 pin
 access behind most first-pass violations (end-of-line keep-outs on M2). The
-padded layouts of `orb_regfile_next_small`, `orb_ghash_align_small` and
-`orb_regs_large` ended their first detailed-routing pass with 7,301, 5,684
+padded layouts of `orb_regfile_next_small` (its third start, after a first
+attempt stopped at 5,175 violations in its first pass and a second start
+ended for memory), `orb_ghash_align_small` and `orb_regs_large` ended their first detailed-routing pass with 7,301, 5,684
 and 6,562 violations, more than the 3,914 to 4,510 of the unpadded tail, scan
 and input stage, so the padding has not been shown to help. All three reached
 0 violations in their sixth or seventh pass (the alignment went 5,684, 928,
@@ -778,7 +780,6 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
-| `orb_regfile_next_small` | First attempt (16,870 cells placed, 47 % after global routing with no overflow). It was stopped at 80 % of its first detailed-routing pass with 5,175 violations (4.9 GB) before its time limit. A second start with `PLACE_DENSITY=0.45` was ended at 80 % of its first pass (4,904 violations, 5.4 GB) to free memory. The third start, with the cell padding as well (17,700 cells after global routing), reached 0 violations in its sixth pass (7,301, 2,056, 1,695, 58, 3, 0) and passed the routed checks with +622.5 / +1,005.1 ps setup and +45.4 / +25.7 ps hold slack at WC / BC. Its netlist test (`regfile`) was still running when this table was written. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_etx_classifier_small`, `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
