@@ -326,10 +326,11 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
-Of these, only the front buffer has a routed netlist so far. The
-`etx_classifier`, `install` and `regs` runs were tried on the synthesized
-netlists of their blocks (`1_2_yosys.v`) in place of `6_final.v` and passed
-there.
+Of these, the front buffer and the large register block have passed on
+their routed netlists. The `etx_classifier` and `install` runs, and `regs`
+at the small build, were tried on the synthesized netlists of their blocks
+(`1_2_yosys.v`) in place of `6_final.v` and passed there. The `regfile` test of `dv/unit/regfile` has passed on the routed
+netlists of five register file blocks.
 
 The test `tb_smoke` builds `tb_smoke_100g` or `tb_smoke_400g` with a netlist
 in place of the build top's RTL, for example the stitched netlist of
