@@ -78,14 +78,19 @@ module orb_model_check;
     configure(policy, sa_key, an, pn);
   endfunction
 
-  function automatic orb_result pass_through(orb_frame frame, output orb_result sent);
+  // Secure a plain frame on the transmitter, as the receiver will see it
+  function automatic orb_frame secure(orb_frame frame, output orb_result sent);
     orb_frame secured = new();
     stamp++;
     frame.start_cycle = stamp;
     sent = tx.egress(frame);
     secured.data = sent.data;
     secured.start_cycle = stamp;
-    return rx.ingress(secured);
+    return secured;
+  endfunction
+
+  function automatic orb_result pass_through(orb_frame frame, output orb_result sent);
+    return rx.ingress(secure(frame, sent));
   endfunction
 
   initial begin
@@ -153,16 +158,11 @@ module orb_model_check;
 
       // Flip one bit of the ICV
       frame = plain_frame(100, source);
-      stamp++;
-      frame.start_cycle = stamp;
-      sent = tx.egress(frame);
-      secured = new();
-      secured.data = sent.data;
+      secured = secure(frame, sent);
       begin
         automatic int last = secured.data.size() - 1;
         secured.data[last] = secured.data[last] ^ 8'h01;
       end
-      secured.start_cycle = stamp;
       expect_outcome("flipped ICV", rx.ingress(secured), `ORB_IRX_NOT_VALID);
 
       // Replay the same frame after a good one moved lowestPN past it
@@ -195,13 +195,8 @@ module orb_model_check;
 
       // A padded runt keeps its SL
       frame = plain_frame(20, source);
-      stamp++;
-      frame.start_cycle = stamp;
-      sent = tx.egress(frame);
-      secured = new();
-      secured.data = sent.data;
+      secured = secure(frame, sent);
       while (secured.data.size() < 60) secured.data.push_back(8'h00);
-      secured.start_cycle = stamp;
       got = rx.ingress(secured);
       expect_outcome("padded runt", got, `ORB_IRX_OK);
       if (got.data != frame.data) begin
@@ -227,12 +222,8 @@ module orb_model_check;
 
       // Decrypt and strip a good frame that arrives with err
       frame = plain_frame(100, source);
-      frame.start_cycle = ++stamp;
-      sent = tx.egress(frame);
-      secured = new();
-      secured.data = sent.data;
+      secured = secure(frame, sent);
       secured.err = 1;
-      secured.start_cycle = stamp;
       got = rx.ingress(secured);
       expect_outcome("good frame with err", got, `ORB_IRX_OK);
       checked++;

@@ -265,31 +265,23 @@ class orb_tests;
         env.setup_secy(i, p, 2'(m));
       end
       env.setup_port(0, 0);
-      for (int k = 0; k < IRX_KIND_COUNT; k++) begin
-        for (int i = 0; i < 4; i++) begin
-          irx_kind_t kind = irx_kind_t'(k);
-          bit [1:0] an = kind == IRX_NO_SA ? env.unused_an(i) : env.tx_an[i];
-          env.irx_source.push(env.make_secured(i, an, $urandom_range(14, 300), kind));
-          env.irx_source.push(env.make_secured(i, env.tx_an[i], $urandom_range(60, 200), IRX_GOOD));
-        end
-      end
-      env.drain();
-      env.check_counters(4, 4);
 
-      // Send every case again with err on its last segment
-      $display("%s: validateFrames %0d with input err", env.test_name, modes[m]);
-      for (int k = 0; k < IRX_KIND_COUNT; k++) begin
-        for (int i = 0; i < 4; i++) begin
-          irx_kind_t kind = irx_kind_t'(k);
-          bit [1:0] an = kind == IRX_NO_SA ? env.unused_an(i) : env.tx_an[i];
-          orb_frame frame = env.make_secured(i, an, $urandom_range(14, 300), kind);
-          frame.err = 1;
-          env.irx_source.push(frame);
-          env.irx_source.push(env.make_secured(i, env.tx_an[i], $urandom_range(60, 200), IRX_GOOD));
+      // Send every case, then every case again with err on its last segment
+      for (int with_err = 0; with_err < 2; with_err++) begin
+        if (with_err) $display("%s: validateFrames %0d with input err", env.test_name, modes[m]);
+        for (int k = 0; k < IRX_KIND_COUNT; k++) begin
+          for (int i = 0; i < 4; i++) begin
+            irx_kind_t kind = irx_kind_t'(k);
+            bit [1:0] an = kind == IRX_NO_SA ? env.unused_an(i) : env.tx_an[i];
+            orb_frame frame = env.make_secured(i, an, $urandom_range(14, 300), kind);
+            if (with_err) frame.err = 1;
+            env.irx_source.push(frame);
+            env.irx_source.push(env.make_secured(i, env.tx_an[i], $urandom_range(60, 200), IRX_GOOD));
+          end
         end
+        env.drain();
+        env.check_counters(4, 4);
       end
-      env.drain();
-      env.check_counters(4, 4);
     end
     check(env.irx_err_compared > 0, "no frame with input err passed to be compared");
   endtask
