@@ -326,9 +326,9 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
-Of these, the front buffer and the large register block have passed on
-their routed netlists. The `etx_classifier` and `install` runs, and `regs`
-at the small build, were tried on the synthesized netlists of their blocks
+Of these, the front buffer, the classifier and the large register block
+have passed on their routed netlists. The `install` run, and `regs` at the
+small build, were tried on the synthesized netlists of their blocks
 (`1_2_yosys.v`) in place of `6_final.v` and passed there. The `regfile` test of `dv/unit/regfile` has passed on the routed
 netlists of five register file blocks.
 
@@ -726,6 +726,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_ghash_align_small` (cell padding) | 20,881 | 2,719.6 | 50.2 % | 0 | 0 | +1,005.1 / +1,281.4 | +45.8 / +32.7 | pass | none | 107 min |
 | `orb_regs_large` (`PLACE_DENSITY=0.40`, cell padding) | 18,864 | 2,474.9 | 51.3 % | 0 | 0 | +628.2 / +1,109.4 | +51.8 / +32.1 | pass | pass (`regs`, seed `regs_default`) | 114 min |
 | `orb_regfile_next_small` (`PLACE_DENSITY=0.45`, cell padding) | 17,700 | 2,280.3 | 46.8 % | 0 | 0 | +622.5 / +1,005.1 | +45.4 / +25.7 | no reset input | pass (`regfile`) | 129 min |
+| `orb_etx_classifier_small` (cell padding) | 28,410 | 4,550.9 | 50.0 % | 0 | 0 | +849.4 / +1,454.7 | +84.7 / +34.7 | pass | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 79 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -782,7 +783,7 @@ The other blocks of the list have no layout yet.
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
-| `orb_etx_classifier_small`, `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
+| `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_key_store_ctrl_small`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
