@@ -326,9 +326,9 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
-Of these, the front buffer, the classifier and the large register block
-have passed on their routed netlists. The `install` run, and `regs` at the
-small build, were tried on the synthesized netlists of their blocks
+Of these, the front buffer, the classifier, the small install engine and
+the large register block have passed on their routed netlists. The `regs`
+run at the small build was tried on the synthesized netlist of its block
 (`1_2_yosys.v`) in place of `6_final.v` and passed there. The `regfile` test of `dv/unit/regfile` has passed on the routed
 netlists of five register file blocks.
 
@@ -727,6 +727,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_regs_large` (`PLACE_DENSITY=0.40`, cell padding) | 18,864 | 2,474.9 | 51.3 % | 0 | 0 | +628.2 / +1,109.4 | +51.8 / +32.1 | pass | pass (`regs`, seed `regs_default`) | 114 min |
 | `orb_regfile_next_small` (`PLACE_DENSITY=0.45`, cell padding) | 17,700 | 2,280.3 | 46.8 % | 0 | 0 | +622.5 / +1,005.1 | +45.4 / +25.7 | no reset input | pass (`regfile`) | 129 min |
 | `orb_etx_classifier_small` (cell padding) | 28,410 | 4,550.9 | 50.0 % | 0 | 0 | +849.4 / +1,454.7 | +84.7 / +34.7 | pass | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 79 min |
+| `orb_install_engine_small` (`COPY_W=1`, cell padding) | 28,367 | 3,576.5 | 48.8 % | 0 | 0 | +984.2 / +1,271.2 | +88.2 / +41.5 | pass | pass (`install`, seed `small_back_to_back`) | 101 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -784,7 +785,7 @@ The other blocks of the list have no layout yet.
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). The second attempt drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. |
-| `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_small`, `orb_install_engine_large`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
+| `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
