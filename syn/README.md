@@ -784,7 +784,7 @@ The other blocks of the list have no layout yet.
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
-| `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). The second attempt drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. |
+| `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
 | `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
