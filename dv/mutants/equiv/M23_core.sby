@@ -6,20 +6,16 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I . orb_copy_reg.v orb_delay.v orb_aes_sbox.v orb_aes_key_round.v orb_aes_key_pipe.v orb_aes_round_sub.v orb_aes_round_mix.v orb_aes_data_pipe.v orb_aes_farm.v orb_gf128_clmul64.v orb_gf128_reduce.v orb_gf128_mul.v orb_gf128_mul_pipe.v orb_ghash_align.v orb_ghash.v orb_gcm_core.v orb_gcm_core_dlast_miter.sv --top orb_gcm_core_dlast_miter
+read_slang -I . orb_copy_reg.v orb_delay.v orb_aes_key_pipe_cut.v orb_aes_data_pipe_cut.v orb_aes_farm.v orb_gf128_clmul64_cut.v orb_gf128_reduce.v orb_gf128_mul.v orb_gf128_mul_pipe.v orb_ghash_align.v orb_ghash.v orb_gcm_core.v orb_gcm_core_dlast_miter.sv --top orb_gcm_core_dlast_miter
 prep -top orb_gcm_core_dlast_miter
 
 [files]
 orb_copy_reg.v gold/orb_copy_reg.v
 orb_delay.v gold/orb_delay.v
-orb_aes_sbox.v gold/orb_aes_sbox.v
-orb_aes_key_round.v gold/orb_aes_key_round.v
-orb_aes_key_pipe.v gold/orb_aes_key_pipe.v
-orb_aes_round_sub.v gold/orb_aes_round_sub.v
-orb_aes_round_mix.v gold/orb_aes_round_mix.v
-orb_aes_data_pipe.v gold/orb_aes_data_pipe.v
+orb_aes_key_pipe_cut.v orb_aes_key_pipe_cut.v
+orb_aes_data_pipe_cut.v orb_aes_data_pipe_cut.v
 orb_aes_farm.v gold/orb_aes_farm.v
-orb_gf128_clmul64.v gold/orb_gf128_clmul64.v
+orb_gf128_clmul64_cut.v orb_gf128_clmul64_cut.v
 orb_gf128_reduce.v gold/orb_gf128_reduce.v
 orb_gf128_mul.v gold/orb_gf128_mul.v
 orb_gf128_mul_pipe.v gold/orb_gf128_mul_pipe.v
@@ -29,6 +25,5 @@ orb_gcm_core.v gold/orb_gcm_core.v
 orb_macsec_defs.vh gold/orb_macsec_defs.vh
 orb_gcm_core.vh gold/orb_gcm_core.vh
 orb_aes_farm.vh gold/orb_aes_farm.vh
-orb_aes_sbox_fn.vh gold/orb_aes_sbox_fn.vh
 orb_gcm_core_dlast_miter.sv orb_gcm_core_dlast_miter.sv
 orb_gcm_core_state.svh orb_gcm_core_state.svh

@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
-"""Write orb_gcm_core_state.svh, the register list of the GCM core miter.
+"""Write the register list of the GCM core miter.
 
-Yosys elaborates orb_gcm_core at the miter's parameters and lists every
-flip-flop and memory. The include assumes each of them equal in the two
-copies in the first cycle and asserts them equal in every later cycle,
-apart from the registers of SAMPLED, which the miter checks only while
-their stage holds a valid beat.
+Yosys elaborates orb_gcm_core at the miter's parameters, with the AES
+pipelines and the carry-less multipliers replaced by their cuts as in the
+proof, and lists every flip-flop and memory. The include assumes each of
+them equal in the two copies in the first cycle and asserts them equal in
+every later cycle, apart from the registers of SAMPLED, which the miter
+checks only while their stage holds a valid beat.
 
 usage: gen_gcm_state.py [NUM_SEG MAX_SOF]
+(orb_gcm_core_state.svh at NUM_SEG 2 and MAX_SOF 1, the default, and
+orb_gcm_core_state_large.svh at NUM_SEG 8 and MAX_SOF 2)
 """
 
 import os
@@ -18,25 +21,25 @@ import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
-OUTPUT = os.path.join(HERE, "orb_gcm_core_state.svh")
+RTL = os.path.join(ROOT, "rtl")
 SOURCES = [
-    "orb_copy_reg.v",
-    "orb_delay.v",
-    "orb_aes_sbox.v",
-    "orb_aes_key_round.v",
-    "orb_aes_key_pipe.v",
-    "orb_aes_round_sub.v",
-    "orb_aes_round_mix.v",
-    "orb_aes_data_pipe.v",
-    "orb_aes_farm.v",
-    "orb_gf128_clmul64.v",
-    "orb_gf128_reduce.v",
-    "orb_gf128_mul.v",
-    "orb_gf128_mul_pipe.v",
-    "orb_ghash_align.v",
-    "orb_ghash.v",
-    "orb_gcm_core.v",
+    os.path.join(RTL, "orb_copy_reg.v"),
+    os.path.join(RTL, "orb_delay.v"),
+    os.path.join(HERE, "orb_aes_key_pipe_cut.v"),
+    os.path.join(HERE, "orb_aes_data_pipe_cut.v"),
+    os.path.join(RTL, "orb_aes_farm.v"),
+    os.path.join(HERE, "orb_gf128_clmul64_cut.v"),
+    os.path.join(RTL, "orb_gf128_reduce.v"),
+    os.path.join(RTL, "orb_gf128_mul.v"),
+    os.path.join(RTL, "orb_gf128_mul_pipe.v"),
+    os.path.join(RTL, "orb_ghash_align.v"),
+    os.path.join(RTL, "orb_ghash.v"),
+    os.path.join(RTL, "orb_gcm_core.v"),
 ]
+OUTPUTS = {
+    (2, 1): os.path.join(HERE, "orb_gcm_core_state.svh"),
+    (8, 2): os.path.join(HERE, "orb_gcm_core_state_large.svh"),
+}
 
 # Registers that may hold the dlast of a beat that is not valid, or a value
 # formed from it
@@ -54,14 +57,17 @@ def registers(num_seg, max_sof):
     """Return the flip-flops and memories (name, words) of the flattened core."""
     with tempfile.TemporaryDirectory() as work:
         listing = os.path.join(work, "cells.txt")
-        files = " ".join(os.path.join(ROOT, "rtl", name) for name in SOURCES)
+        files = " ".join(SOURCES)
         script = (
-            f"read_slang -I {os.path.join(ROOT, 'rtl')} -G NUM_SEG={num_seg} -G MAX_SOF={max_sof} -G ENCRYPT=0 "
+            f"read_slang -I {RTL} -G NUM_SEG={num_seg} -G MAX_SOF={max_sof} -G ENCRYPT=0 "
             f"{files} --top orb_gcm_core; prep -top orb_gcm_core; flatten; opt_clean; "
             f"tee -q -o {listing} select -list t:$*ff* t:$mem_v2"
         )
         env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
-        subprocess.run(["yosys", "-q", "-p", script], check=True, env=env)
+        # Hold back the output, because Yosys warns about every undriven bit of the cuts
+        result = subprocess.run(["yosys", "-q", "-p", script], env=env, capture_output=True, text=True)
+        if result.returncode != 0:
+            sys.exit(f"gen_gcm_state: yosys failed\n{result.stdout}{result.stderr}")
         text = open(listing).read()
     names = {}
     for line in text.splitlines():
@@ -81,6 +87,9 @@ def registers(num_seg, max_sof):
 
 def main():
     num_seg, max_sof = (int(sys.argv[1]), int(sys.argv[2])) if len(sys.argv) > 2 else (2, 1)
+    if (num_seg, max_sof) not in OUTPUTS:
+        sys.exit(f"gen_gcm_state: no include is kept for NUM_SEG {num_seg}, MAX_SOF {max_sof}")
+    output = OUTPUTS[(num_seg, max_sof)]
     print(f"gen_gcm_state: listing the registers of orb_gcm_core at NUM_SEG {num_seg}, MAX_SOF {max_sof}", flush=True)
     names = registers(num_seg, max_sof)
     refs = []
@@ -108,9 +117,9 @@ def main():
     kept = [ref for ref, name in refs if not SAMPLED.match(name)]
     lines += [f"    assert (gold.{ref} == gate.{ref});" for ref in kept]
     lines += ["  end", "end", ""]
-    with open(OUTPUT, "w") as handle:
+    with open(output, "w") as handle:
         handle.write("\n".join(lines))
-    print(f"gen_gcm_state: {len(refs)} registers, {len(refs) - len(kept)} checked on valid beats only, written to {OUTPUT}")
+    print(f"gen_gcm_state: {len(refs)} registers, {len(refs) - len(kept)} checked on valid beats only, written to {output}")
 
 
 if __name__ == "__main__":

@@ -108,6 +108,73 @@ module orb_gcm_core_dlast_miter #(
     if (!init) assert (gold_out == gate_out);
   end
 
+  // Tie the cut AES pipelines together. Both copies share each pipeline's
+  // output, so its inputs must be equal from the first cycle on, because
+  // the real pipeline's output follows from its input history.
+  genvar key;
+  genvar lane;
+  genvar slot;
+  generate
+    for (key = 0; key <= MAX_SOF; key = key + 1) begin : gen_key_cut
+      always @(*) begin
+        assume (gold.u_farm.gen_key[key].key_pipe.round_keys ==
+                gate.u_farm.gen_key[key].key_pipe.round_keys);
+        assert (gold.u_farm.gen_key[key].key_pipe.in_key ==
+                gate.u_farm.gen_key[key].key_pipe.in_key);
+        assert (gold.u_farm.gen_key[key].key_pipe.in_k256 ==
+                gate.u_farm.gen_key[key].key_pipe.in_k256);
+      end
+    end
+
+    for (lane = 0; lane < NUM_SEG; lane = lane + 1) begin : gen_lane_cut
+      always @(*) begin
+        assume (gold.u_farm.gen_lane[lane].data_pipe.out_block ==
+                gate.u_farm.gen_lane[lane].data_pipe.out_block);
+        assert (gold.u_farm.gen_lane[lane].data_pipe.in_block ==
+                gate.u_farm.gen_lane[lane].data_pipe.in_block);
+        assert (gold.u_farm.gen_lane[lane].data_pipe.in_first_key ==
+                gate.u_farm.gen_lane[lane].data_pipe.in_first_key);
+        assert (gold.u_farm.gen_lane[lane].data_pipe.in_select ==
+                gate.u_farm.gen_lane[lane].data_pipe.in_select);
+        assert (gold.u_farm.gen_lane[lane].data_pipe.in_k256 ==
+                gate.u_farm.gen_lane[lane].data_pipe.in_k256);
+        assert (gold.u_farm.gen_lane[lane].data_pipe.round_keys ==
+                gate.u_farm.gen_lane[lane].data_pipe.round_keys);
+      end
+    end
+  endgenerate
+
+  // Give the cut carry-less products of both copies the same value whenever
+  // their operands agree. The final multipliers may see other operands on
+  // beats that are not valid, so their inputs are not asserted equal.
+  `define ORB_CUT_CLMUL(path) \
+    always @(*) begin \
+      if (gold.path.a == gate.path.a && gold.path.b == gate.path.b) \
+        assume (gold.path.p == gate.path.p); \
+    end
+
+  generate
+    for (lane = 0; lane < NUM_SEG; lane = lane + 1) begin : gen_lane_product
+      `ORB_CUT_CLMUL(u_ghash.gen_lane[lane].u_mul.u_low)
+      `ORB_CUT_CLMUL(u_ghash.gen_lane[lane].u_mul.u_mid)
+      `ORB_CUT_CLMUL(u_ghash.gen_lane[lane].u_mul.u_high)
+    end
+
+    for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_final_product
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_first.u_low)
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_first.u_mid)
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_first.u_high)
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_second.u_low)
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_second.u_mid)
+      `ORB_CUT_CLMUL(u_ghash.gen_final[slot].u_second.u_high)
+    end
+  endgenerate
+
+  `ORB_CUT_CLMUL(u_ghash.u_acc_mul.u_low)
+  `ORB_CUT_CLMUL(u_ghash.u_acc_mul.u_mid)
+  `ORB_CUT_CLMUL(u_ghash.u_acc_mul.u_high)
+  `undef ORB_CUT_CLMUL
+
   `include "orb_gcm_core_state.svh"
 
   // Strengthen the induction: a register that may hold a sampled dlast
@@ -144,7 +211,6 @@ module orb_gcm_core_dlast_miter #(
   // Pair each stage of the keystream sideband delay with the farm's valid
   // bit of the same stage
   genvar stage;
-  genvar slot;
   generate
     for (stage = 0; stage < `ORB_AES_FARM_LATENCY; stage = stage + 1) begin : gen_side
       wire valid;
