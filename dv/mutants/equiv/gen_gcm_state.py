@@ -117,9 +117,26 @@ def main():
     kept = [ref for ref, name in refs if not SAMPLED.match(name)]
     lines += [f"    assert (gold.{ref} == gate.{ref});" for ref in kept]
     lines += ["  end", "end", ""]
+
+    # Every copy register holds adv_next of the cycle before, so after the
+    # first cycle all of them agree. Asserting that lets the induction start
+    # from any single state rather than need a second step to line up the
+    # stages.
+    copies = [ref for ref, name in refs if name.endswith("copy_reg")]
+    first = f"gold.{copies[0]}[0]"
+    lines += [
+        "// Keep the hold-enable copies in step, which the gate copy follows by the equalities above",
+        "always @(*) begin",
+        "  if (!init) begin",
+    ]
+    lines += [f"    assert (&gold.{ref} == {first} && |gold.{ref} == {first});" for ref in copies]
+    lines += ["  end", "end", ""]
     with open(output, "w") as handle:
         handle.write("\n".join(lines))
-    print(f"gen_gcm_state: {len(refs)} registers, {len(refs) - len(kept)} checked on valid beats only, written to {output}")
+    print(
+        f"gen_gcm_state: {len(refs)} registers, {len(refs) - len(kept)} checked on valid beats only, "
+        f"{len(copies)} hold-enable copies, written to {output}"
+    )
 
 
 if __name__ == "__main__":

@@ -483,3 +483,30 @@ always @(*) begin
     assert (gold.u_user_delay.gen_stage[9].stage_reg == gate.u_user_delay.gen_stage[9].stage_reg);
   end
 end
+
+// Keep the hold-enable copies in step, which the gate copy follows by the equalities above
+always @(*) begin
+  if (!init) begin
+    assert (&gold.u_farm.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_farm.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_farm.side_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_farm.side_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.gen_final[0].u_first.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.gen_final[0].u_first.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.gen_final[0].u_second.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.gen_final[0].u_second.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.gen_lane[0].u_mul.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.gen_lane[0].u_mul.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.gen_lane[1].u_mul.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.gen_lane[1].u_mul.adv_copy.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_acc_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_acc_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_align.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_align.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_ej0_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_ej0_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_end_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_end_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_lane_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_lane_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_open_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_open_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_owner_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_owner_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_second_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_second_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_tag_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_tag_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ghash.u_valid_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ghash.u_valid_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ks_data_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ks_data_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_ks_side_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_ks_side_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_out_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_out_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+    assert (&gold.u_user_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0] && |gold.u_user_delay.adv_copies.copy_reg == gold.u_farm.adv_copies.copy_reg[0]);
+  end
+end
