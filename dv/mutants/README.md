@@ -121,18 +121,30 @@ hold the `dlast` of a beat that is not valid (the farm's first stage, the
 sideband delay, the end blocks of the GHASH alignment and the final
 multipliers) are compared by the miter itself, only while the valid bit of
 the same stage is set. Every copy register of the hold enable is asserted
-to hold the same value as the others after the first cycle, which makes the
-invariants hold one step after any state that keeps them. Rerun the
-generator when the core's registers change. Read whole, without the cuts, the small-build miter did not finish:
-on a machine with a load of 30 to 40 on 8 cores, Yosys took 52 minutes to
-build the model and the solver gave no answer before the 3,600 s time-out.
+to hold the same value as the others after the first cycle. With that, the
+invariants are inductive in one step at both builds' parameters. Rerun the
+generator when the core's registers change. Read whole, without the cuts,
+the small-build miter did not finish: on a machine with a load of 30 to 40
+on 8 cores, Yosys took 52 minutes to build the model and the solver gave no
+answer before the 3,600 s time-out. With the cuts, the small-build run takes
+about two minutes. The large-build run takes about 21 minutes, and its
+solver for the induction step holds about 2.6 GB, so it needs that much
+free memory. A run of it through `equiv` on a machine whose memory was
+taken by other jobs was ended by the kernel out of memory after 173 s, and
+the large-build time in the table comes from `sby` run directly on the same
+files.
 
 To check that the core proof can fail, plant a fault in a copy of the RTL
 only. With the valid mask of the end flags in stage A of `orb_ghash_align.v`
 removed (`a_end_valid_reg <= end_valid;`), a `dlast` on a beat that is not
 valid closes a frame. Copy `rtl/` to `gold/` beside the files of `equiv/`,
-make that change in `gold/orb_ghash_align.v` and run
-`sby -f M23_core.sby`. FAULT_RESULT
+make that change in `gold/orb_ghash_align.v` and run `sby -f M23_core.sby`.
+The run ends UNKNOWN instead of PASS, so `equiv` would fail: the base case
+passes, and the induction step finds the two copies' `a_end_valid_reg`
+apart. The base case covers three cycles from reset, too few for a `dlast`
+to reach the alignment stage, so this run gives no trace from reset. A
+bounded run to 48 cycles, which would reach `out_tag`, ran out of memory
+at cycle 41 with bitwuzla and has not been completed.
 
 The pre-check miter drives the evaluate and write-back inputs (`eval_tok_*`,
 `wb_lane_*` and `wb_tok_*`) from the same free inputs in both copies. Left
