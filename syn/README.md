@@ -383,7 +383,7 @@ build's parameters only.
 | `orb_etx` | Through its units | none |
 | `orb_etx_input` | `orb_etx_input_small` | none |
 | `orb_etx_classifier` | `orb_etx_classifier_small` | `etx_classifier` |
-| `orb_tx_sa` | `orb_tx_sa_ctrl_small` (register files cut out) and `orb_regfile_secy_protect_small`, `orb_regfile_secy_an_small`, `orb_regfile_secy_policy_small`, `orb_regfile_sa_in_use_small`, `orb_regfile_sa_state_small` | not set up (its checkers read signals inside the unit) |
+| `orb_tx_sa` | `orb_tx_sa_ctrl_small` (register files cut out) and `orb_regfile_secy_protect_small`, `orb_regfile_secy_an_small`, `orb_regfile_secy_policy_small`, `orb_regfile_sa_in_use_small`, `orb_regfile_sa_state_small` (32 entries, reduced) | not set up (its checkers read signals inside the unit) |
 | `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
 | `orb_etx_scan` | `orb_etx_scan_small` | none |
 | `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
@@ -785,13 +785,15 @@ The other blocks of the list have no layout yet.
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
-| `orb_regfile_sa_state_small`, `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large`, `orb_gf128_mul_pipe_small`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
+| `orb_regfile_sa_state_small` | A start at the table's full 64 entries synthesized to 43,252 cells (4,160 flip-flops), past the 40,000 of a block laid out as it is, and had 15,822 violations after its first detailed-routing pass (38,748 instances, 11.9 GB). It was ended in the second pass to free memory for other runs. The row is now reduced to 32 entries, like the replay tables, with `PLACE_DENSITY=0.45`, and has not been laid out. |
+| `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
-of the five register file shapes that it uses. The replay unit is laid out
-the same way, with its two tables at 32 entries instead of 128, a reduced
-size.
+of the five register file shapes that it uses. Its SA state table is laid
+out at 32 entries instead of 64, a reduced size, because the full table
+synthesizes to 43,252 cells. The replay unit is laid out the same way, with
+its two tables at 32 entries instead of 128.
 
 ## Known limitations
 
