@@ -61,14 +61,13 @@ tests, and the proofs alone after the mutants. Runs too long for CI (the
 runs and the GCM length sweeps to 9,248 bytes) are in `dv/lists/long.list`,
 and the two-lane replay proof runs with `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of this design (commit `59e0413`), from a fresh clone with
-an empty HOME, ended with 262 passed, 0 failed and 0 skipped. It took 2,909 s
-of wall time and 174 minutes of processor time on a machine with 8 cores and
-24 GB that also ran four layouts and two long simulations (load 10 to 25):
-the tests and static checks 1,916 s, then the mutants and the proofs. CI's
-own run of the previous landing, on a machine of its own, took 1,808 s of
-wall time; its processor time was not reported. A 2-core run was not
-measured.
+A full `.ci/run` of this design (commit `b339301`), from a fresh clone with
+an empty HOME, ended with 262 passed, 0 failed and 0 skipped. It took 1,683 s
+of wall time and 142 minutes of processor time on a machine with 8 cores and
+24 GB that also ran two layouts (load 11 to 14). It was started with
+`TEST_JOBS=3`, which `scripts/run_tests.sh` takes in place of its own bound,
+to leave memory to the layouts: the tests and static checks took 1,124 s,
+then the mutants and the proofs. A 2-core run was not measured.
 
 Outside CI, `make model` checks the Rumur models, `make coverage` measures
 line and branch coverage per unit and build, `make synth` synthesizes both
@@ -329,7 +328,7 @@ has since replaced.
 | Functional cover bins ruled out | 323 of 333 bins over the large-build runs and 303 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs of `tb_400g.list` and `tb_100g.list`). Every bin not hit is ruled out by the specification, and `dv/tb/README.rst` gives the rule for each. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutant M23 is equivalent under the reset rule only | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23` proves every other output of the pre-check equal (`M23.sby`) and the GCM core, which reads `q_gcm_dlast` only as `in_dlast`, indifferent to `in_dlast` on beats without `in_valid` (`M23_core.sby` and `M23_core_large.sby`), at the parameters of both builds. The pre-check proofs assume that no `dlast` comes before the first `sop` after reset, as `doc/interface.rst` (Reset) requires of every input. The core proofs read cuts in place of the AES pipelines and the carry-less products, and `dv/mutants/README.md` gives the reason each cut is sound. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts M01, M23 and M33 as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
-| CI time on 2 cores not measured | The last full `.ci/run` here took 2,909 s of wall time and 174 processor-minutes beside four layouts, and CI's own run of the previous landing took 1,808 s of wall time, within the 40 minutes of an 8-core machine. The 174 processor-minutes are within the about 180 that a 2-core machine can spend in CI's 120 minutes, with little to spare, and a 2-core run has not been made. |
+| CI time on 2 cores not measured | The last full `.ci/run` here took 1,683 s of wall time and 142 processor-minutes with three test lists at a time beside two layouts, within the 40 minutes of an 8-core machine. The 142 processor-minutes are within the about 180 that a 2-core machine can spend in CI's 120 minutes, but a 2-core run has not been made. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
