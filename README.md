@@ -165,12 +165,12 @@ complete coverage figure. It was not started again on the current commit,
 because the layouts used the machine.
 
 `make coverage` stays outside CI. The last full CI run, without coverage,
-used 174 processor-minutes of the about 180 that a 2-core machine can spend
-within CI's 120 minutes, which leaves about 6 minutes. The coverage run had
-used 33 processor-minutes for 23 of its tests when it was stopped. The
-processor time of `make test` alone and of a whole coverage run were not
-measured on this design, so the coverage build of the tests cannot be shown
-to fit in CI.
+used 142 processor-minutes of the about 180 that a 2-core machine can spend
+within CI's 120 minutes, and its tests alone (`scripts/run_tests.sh` over
+every list but `long.list`) used 85 of them. The coverage run had used 33
+processor-minutes for 23 of its tests when it was stopped. A whole coverage
+run was not measured on this design, so the coverage build of the tests
+cannot be shown to fit in the 38 minutes left.
 
 The tables below merge 190 tests from every list of `dv/lists/` but `long.list`
 (`aes_farm_large`, `aes_farm_small`, `aes_lane`, `ctrl`, `etx_framer`,
