@@ -93,6 +93,7 @@ of `dv/lists/long.list`) or the make target that measured it.
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, commit `dfe002c`) | 20,000 (two seeds, commit `dfe002c`) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
 | Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +275.5 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +406.6 ps, 5,999,583 cells | +766.3 ps, 1,873,730 cells | `make synth` (`syn/README.md`) |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 26 killed, 3 equivalent by proof (M01, M23, M33), 1 waived (M24, hangs the simulator) | | `make mutants` in the CI run above (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 43 units with points, on an earlier design | 100% in all 43 units with points, on an earlier design | `make coverage` (every list but `long.list`, not finished on the current design, see below) |
 
