@@ -786,7 +786,8 @@ The other blocks of the list have no layout yet.
 | `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
 | `orb_regfile_sa_state_small` | A start at the table's full 64 entries synthesized to 43,252 cells (4,160 flip-flops), past the 40,000 of a block laid out as it is, and had 15,822 violations after its first detailed-routing pass (38,748 instances, 11.9 GB). It was ended in the second pass to free memory for other runs. The row is now reduced to 32 entries, like the replay tables, with `PLACE_DENSITY=0.45`, and has not been laid out. |
-| `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large`, `orb_etx_expand_large` | Not laid out for lack of machine time. |
+| `orb_etx_expand_large` | First attempt, with cell padding at the default utilization, failed in pin placement after 3 minutes: its 6,095 ports need a die perimeter of 585 um, and the 19,639 cells from synthesis gave 321 um (`PPL-0024`). Its row now sets `CORE_UTILIZATION=11`, which gives about 620 um, and `PLACE_DENSITY=0.30` to spread the cells toward the pins. |
+| `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
