@@ -322,7 +322,7 @@ has since replaced.
 |---|---|
 | The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
-| `make pnr` covers 31 of 42 blocks | Of the 42 blocks of `syn/blocks.tsv`, 31 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The egress classifier, the small install engine, the ingress front buffer, the large register block and five register files also pass their unit test on the routed netlist. Two blocks have failed twice and are misses with their best figures: the small register block (4,440 violations left in detailed routing) and the egress input stage (about 10 GB, never free beside the other runs). Of the other 9, the key store control failed its first attempt in clock tree synthesis (hold buffers on the RAM macro inputs that its cut ports drive could not all be placed), the large strip had an attempt that ended in global placement, and the rest have had no attempt. A block of 15,000 to 20,000 cells takes about two hours with `NUM_CORES=3` beside two other layouts, most of it in detailed routing, and peaks at 5 to 6.6 GB, so the machine runs three or four at a time. The small GCM, validator and transmit SA are laid out through their parts, the replay tables at 32 entries instead of 128 and the transmit SA state table at 32 entries instead of 64 (43,252 cells at full size). `tb_smoke_100g` has not run on the stitched small netlist of `make synth` (1,873,730 cells): two starts at 4 GB stopped for memory in Yosys and in Verilator, and a start at 9 GB was ended to free memory for the large top's timing run. |
+| `make pnr` covers 32 of 42 blocks | Of the 42 blocks of `syn/blocks.tsv`, 32 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The egress classifier, the small install engine, the ingress front buffer, the large register block and five register files also pass their unit test on the routed netlist. Two blocks have failed twice and are misses with their best figures: the small register block (4,440 violations left in detailed routing) and the egress input stage (about 10 GB, never free beside the other runs). Of the other 8, three have failed once: the key store control in clock tree synthesis (hold buffers on the RAM macro inputs that its cut ports drive could not all be placed), the large expander in pin placement (6,095 ports on too small a die) and the large strip, whose attempt ended in global placement. Their rows have been changed for the next attempt where the cause is known. The transmit SA state table, the replay lowestPN table, the parser, the pre-check and the large install engine have had no attempt. A block of 15,000 to 20,000 cells takes about two hours with `NUM_CORES=3` beside two other layouts, most of it in detailed routing, and peaks at 5 to 6.6 GB, and one of 25,000 to 33,000 cells peaks at 8.7 to 10.9 GB, so the machine runs two or three at a time. The small GCM, validator and transmit SA are laid out through their parts, the replay tables at 32 entries instead of 128 and the transmit SA state table at 32 entries instead of 64 (43,252 cells at full size). `tb_smoke_100g` has not run on the stitched small netlist of `make synth` (1,873,730 cells): two starts at 4 GB stopped for memory in Yosys and in Verilator, and a start at 9 GB was ended to free memory for the large top's timing run. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown and has run on the statistics bank only, which has one control output. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The results of an earlier check of every module netlist came from a script that has been removed, and are left out. Inside `orb_etx`, the classifier's and transmit SA's `out_sop` and `out_eop` load from beat registers without reset at the first advance after reset, so they may be unknown for one or two advances, which no check could show. |
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. The waivers of `dv/coverage/waivers.tsv` name lines by number, and some of those lines have moved since (for example `orb_etx_expand.v:250` and `orb_aes_farm.v:172` now hold other statements), so a full run may report waivers that match no point. |

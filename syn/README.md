@@ -728,6 +728,7 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_regfile_next_small` (`PLACE_DENSITY=0.45`, cell padding) | 17,700 | 2,280.3 | 46.8 % | 0 | 0 | +622.5 / +1,005.1 | +45.4 / +25.7 | no reset input | pass (`regfile`) | 129 min |
 | `orb_etx_classifier_small` (cell padding) | 28,410 | 4,550.9 | 50.0 % | 0 | 0 | +849.4 / +1,454.7 | +84.7 / +34.7 | pass | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 79 min |
 | `orb_install_engine_small` (`COPY_W=1`, cell padding) | 28,367 | 3,576.5 | 48.8 % | 0 | 0 | +984.2 / +1,271.2 | +88.2 / +41.5 | pass | pass (`install`, seed `small_back_to_back`) | 101 min |
+| `orb_gf128_mul_pipe_small` (`REDUCE=1`, cell padding) | 33,030 | 4,351.1 | 45.1 % | 0 | 0 | +1,115.5 / +1,595.8 | +79.2 / +47.6 | no reset input | none | 96 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -766,6 +767,13 @@ and input stage, so the padding has not been shown to help. All three reached
 0 violations in their sixth or seventh pass (the alignment went 5,684, 928,
 556, 17, 2, 2, 0), after 77 to 85 minutes of detailed routing that peaked at
 6.0 to 6.6 GB.
+
+The classifier, the small install engine and the GF(2^128) multiplier were
+laid out with `NUM_CORES=3`, two or three at a time. Their detailed routing
+peaked at 9.7, 8.7 and 10.9 GB, more than the blocks of 15,000 to 21,000
+cells, and took 59, 80 and 80 minutes. Their violations went 5,575, 528,
+217, 0 (classifier), 7,571, 1,198, 905, 49, 7, 7, 0 (install engine) and
+7,028, 1,374, 1,099, 6, 0 (multiplier).
 
 The verdict row is of a second layout, after the verdict was changed to keep
 the outcome of an EAPOL frame that arrives with `err`. Its first layout had
