@@ -328,7 +328,7 @@ has since replaced.
 | Code coverage leaves out the long runs and eight units, and predates the latest RTL | `make coverage` merges every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. The tables come from an earlier design, before the transmit SA and replay tables moved into `orb_regfile`, the validator and register block were split, the enable copies moved into `orb_copy_reg` and the delay lines were merged into `orb_delay`, and from lists run in groups with `scripts/run_coverage.sh`. On that design no unit was under 90% in either build and all 190 tests passed in the coverage build. `make coverage` from a clean tree on commit `2115dd6` was stopped unfinished after 2 h 54 min on a shared machine, with 23 tests passed, none failed and 1,953 s of processor time, so the current design has no coverage figure and the tables have no rows for the new files. Whether the coverage build of the tests fits in CI's processor time is not known, so `make coverage` stays outside CI. The waivers of `dv/coverage/waivers.tsv` name lines by number, and some of those lines have moved since (for example `orb_etx_expand.v:250` and `orb_aes_farm.v:172` now hold other statements), so a full run may report waivers that match no point. |
 | Functional cover bins ruled out | 323 of 333 bins over the large-build runs and 303 of 333 over the small-build runs (`make -C dv/tests/cases/tb_smoke coverage` after the runs of `tb_400g.list` and `tb_100g.list`). Every bin not hit is ruled out by the specification, and `dv/tb/README.rst` gives the rule for each. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
-| Mutant M23 is equivalent under the reset rule only | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23` proves every other output of the pre-check equal (`M23.sby`) and the GCM core, which reads `q_gcm_dlast` only as `in_dlast`, indifferent to `in_dlast` on beats without `in_valid` (`M23_core.sby` and `M23_core_large.sby`), at the parameters of both builds. The pre-check proofs assume that no `dlast` comes before the first `sop` after reset, as `doc/interface.rst` (Reset) requires of every input. The core proofs read cuts in place of the AES pipelines and the carry-less products, and `dv/mutants/README.md` gives the reason each cut is sound. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts M01, M23 and M33 as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
+| Mutant M23 is equivalent under the reset rule only | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23` proves every other output of the pre-check equal (`M23.sby`) and the GCM core, which reads `q_gcm_dlast` only as `in_dlast`, indifferent to `in_dlast` on beats without `in_valid` (`M23_core.sby`, tasks `small` and `large`), at the parameters of both builds. The pre-check proofs assume that no `dlast` comes before the first `sop` after reset, as `doc/interface.rst` (Reset) requires of every input. The core proofs read cuts in place of the AES pipelines and the carry-less products, and `dv/mutants/README.md` gives the reason each cut is sound. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts M01, M23 and M33 as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | CI time on 2 cores not measured | The last full `.ci/run` here took 1,683 s of wall time and 142 processor-minutes with three test lists at a time beside two layouts, within the 40 minutes of an 8-core machine. The 142 processor-minutes are within the about 180 that a 2-core machine can spend in CI's 120 minutes, but a 2-core run has not been made. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |

@@ -71,8 +71,8 @@ proofs:
    `q_gcm_dlast` only on valid beats, assume that no `dlast` comes before the
    first `sop` after reset (each input discards segments until then,
    `doc/interface.rst`, Reset), and prove every output equal by k-induction.
-2. The GCM core miter `orb_gcm_core_dlast_miter.sv` (`M23_core.sby` at the
-   small-build parameters, `M23_core_large.sby` at the large build's) feeds
+2. The GCM core miter `orb_gcm_core_dlast_miter.sv` (`M23_core.sby`, task `small` at the
+   small-build parameters and task `large` at the large build's) feeds
    two copies of `orb_gcm_core` the same inputs, except that `in_dlast` may
    differ on beats without `in_valid`, and proves every output equal in
    every cycle by k-induction.
@@ -131,13 +131,14 @@ about two minutes. The large-build run takes about 21 minutes, and its
 solver for the induction step holds about 2.6 GB, so it needs that much
 free memory. A run of it through `equiv` on a machine whose memory was
 taken by other jobs was ended by the kernel out of memory after 173 s. The
-run on a machine with memory free passed in 1,216 s and peaked at 4.2 GB.
+run on a machine with memory free passed in about 20 minutes and peaked at
+4.2 GB.
 
 To check that the core proof can fail, plant a fault in a copy of the RTL
 only. With the valid mask of the end flags in stage A of `orb_ghash_align.v`
 removed (`a_end_valid_reg <= end_valid;`), a `dlast` on a beat that is not
 valid closes a frame. Copy `rtl/` to `gold/` beside the files of `equiv/`,
-make that change in `gold/orb_ghash_align.v` and run `sby -f M23_core.sby`.
+make that change in `gold/orb_ghash_align.v` and run `sby -f M23_core.sby small`.
 The run ends UNKNOWN instead of PASS, so `equiv` would fail: the base case
 passes, and the induction step finds the two copies' `a_end_valid_reg`
 apart. The base case covers three cycles from reset, too few for a `dlast`
