@@ -62,7 +62,7 @@ mutants-draw:
 regs-header:
 	@python3 scripts/gen_regs_header.py rtl/orb_macsec_defs.vh sw/orb_macsec_regs.h
 
-# Line and branch coverage of every test list, outside CI
+# Every test list in its coverage build, with the coverage checks that CI runs
 coverage:
 	@scripts/run_coverage.sh
 

@@ -26,7 +26,7 @@ counted() {
   local name=$1
   shift
   echo "ci: $name"
-  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep --line-buffered -E "^(PASS|FAIL|SKIP|run_tests:)"
+  "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep --line-buffered -E "^(PASS|FAIL|SKIP|run_tests:|run_coverage:)|: FAIL"
   local line
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "build/logs/ci-$name.log" | tail -n 1)
   if [ -z "$line" ]; then
@@ -51,8 +51,10 @@ static_checks() {
 static_checks >build/logs/ci-static.run 2>&1 &
 static_pid=$!
 
-# Elaboration takes up to 6 GB, so the tests keep that much for it
-TEST_RESERVE_GB=6 counted test scripts/run_tests.sh dv/lists
+# Run every list but long.list in its coverage build, then check the line
+# and branch coverage and the cover bins. Elaboration takes up to 6 GB, so
+# the tests keep that much for it.
+TEST_RESERVE_GB=6 counted test scripts/run_coverage.sh
 wait $static_pid
 counted static cat build/logs/ci-static.run
 if grep -q "^FAIL" build/logs/ci-static.run; then

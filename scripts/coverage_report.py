@@ -85,29 +85,47 @@ def read_points(path):
                    line_set(fields.get("S", "")), int(count))
 
 
-def read_waivers(path):
-    """Return {(build, file, line, kind): reason}
+def resolve(name, start):
+    """Return the numbers of the lines of a unit that begin with the given text"""
+    with open(os.path.join(ROOT, name)) as handle:
+        return [number for number, text in enumerate(handle, 1) if text.strip().startswith(start)]
 
-    A line of * stands for a whole unit that is not in the build, and a line
-    such as 120/else names one kind of point on that line only."""
+
+def read_waivers(path, errors):
+    """Return {(build, file, line, kind): reason} and a list of the waivers read
+
+    A waiver names its line by the text that the line begins with, which must
+    fit exactly one line of the unit. A line of * stands for a whole unit that
+    is not in the build, and an arm such as else names one kind of point on
+    that line only."""
     waivers = {}
-    if not os.path.exists(path):
-        return waivers
+    listed = []
     with open(path) as handle:
         for text in handle:
             if not text.strip() or text.startswith("#"):
                 continue
             parts = text.rstrip("\n").split("\t")
-            if len(parts) != 4 or not parts[3].strip() or parts[0] not in ("large", "small", "both"):
-                raise SystemExit(f"coverage: FAIL: waiver line without build, file, line and reason: {text.strip()}")
-            build, name, line, reason = parts
-            kind = ""
-            if "/" in line:
-                line, kind = line.split("/", 1)
-            line = WHOLE if line == "*" else int(line)
+            if len(parts) != 5 or not parts[4].strip() or parts[0] not in ("large", "small", "both"):
+                errors.append(f"waiver line without build, file, line, arm and reason: {text.strip()}")
+                continue
+            build, name, start, kind, reason = parts
+            kind = "" if kind == "-" else kind
+            if start == "*":
+                line = WHOLE
+            elif not os.path.exists(os.path.join(ROOT, name)):
+                errors.append(f"waiver names {name}, which does not exist")
+                continue
+            else:
+                found = resolve(name, start)
+                if len(found) != 1:
+                    where = f"{len(found)} lines ({', '.join(map(str, found[:6]))})" if found else "no line"
+                    errors.append(f"waiver of {name} '{start}' matches {where}, and must match exactly one")
+                    continue
+                line = found[0]
+            listed.append((build, name, line, kind, start))
             for each in (["large", "small"] if build == "both" else [build]):
                 waivers[(each, name, line, kind)] = reason
-    return waivers
+    return waivers, listed
 
 
 def read_data(data):
@@ -198,14 +216,19 @@ def main():
         print("usage: coverage_report.py DATA_DIR WAIVERS [REPORT.txt]")
         return 2
     data, waiver_path = sys.argv[1:3]
-    waivers = read_waivers(waiver_path)
+    errors = []
+    if not os.path.exists(waiver_path):
+        print(f"coverage: FAIL: no waiver file {waiver_path}")
+        return 1
+    waivers, listed = read_waivers(waiver_path, errors)
     points, tests = read_data(data)
     if not points:
+        for error in errors:
+            print(f"coverage: FAIL: {error}")
         print("coverage: FAIL: no coverage data")
         return 1
     out = []
     table = []
-    errors = []
     used = set()
     below = 0
     lists = sorted({each[0] for each in tests})
@@ -269,12 +292,15 @@ def main():
                 out.append(f"missed {build} {name}: lines {ranges(missed_lines) or 'none'}; "
                            f"branches {' '.join(missed_branches) or 'none'}")
 
+    # List the waivers at the lines they resolved to
     out.append("")
+    for build, name, line, kind, start in listed:
+        out.append(f"waiver {build} {name}:{line or '*'}{'/' + kind if kind else ''}  {start}")
     for key, reason in sorted(waivers.items()):
         if key not in used:
             line = f"{key[2] or '*'}{'/' + key[3] if key[3] else ''}"
             errors.append(f"waiver of {key[1]} line {line} in the {key[0]} build matches no point")
-    out.append(f"waivers: {len(waivers)} (build, line) pairs read, {len(used & set(waivers))} used")
+    out.append(f"waivers: {len(listed)} read, {len(waivers)} (build, line) pairs, {len(used & set(waivers))} used")
     for error in errors:
         out.append(f"coverage: FAIL: {error}")
     state = "PASS" if below == 0 and not errors else "FAIL"

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Line and branch coverage of the test lists
+# Test lists in their coverage build, then the coverage and cover bin checks
 set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 COV="$ROOT/build/cov"
+begin=$(date +%s)
 
 fail() {
   echo "run_coverage: FAIL: $*"
@@ -12,11 +13,15 @@ fail() {
 real=$(command -v verilator) || fail "verilator is not on PATH"
 command -v rsync >/dev/null || fail "rsync is not on PATH"
 # Run the lists given and keep the data of the others, or start clean with
-# every list but long.list
+# every list but long.list, longest first by its "# minutes" line
 if [ $# -gt 0 ]; then
   lists="$*"
 else
-  lists=$(ls "$ROOT"/dv/lists/*.list | grep -v "/long.list$")
+  lists=$(for list in "$ROOT"/dv/lists/*.list; do
+    [ "$list" = "$ROOT/dv/lists/long.list" ] && continue
+    minutes=$(sed -n 's/^# minutes \([0-9]*\).*/\1/p' "$list" | head -n 1)
+    echo "${minutes:-0} $list"
+  done | sort -k1,1nr -k2 | cut -d' ' -f2)
   rm -rf "$COV"
 fi
 for list in $lists; do
@@ -24,10 +29,12 @@ for list in $lists; do
 done
 
 # Take one list per core, but at most one per 5 GB, because a top-level
-# testbench build with coverage takes about 4 GB
+# testbench build with coverage takes about 4 GB. A caller that runs other
+# work beside the lists can keep TEST_RESERVE_GB of memory for it.
 if [ -z "${COV_JOBS:-}" ]; then
   COV_JOBS=$(nproc 2>/dev/null || echo 2)
-  memory=$(awk '/^MemTotal/ {print int($2 / 5242880)}' /proc/meminfo 2>/dev/null || echo 1)
+  memory=$(awk -v reserve="${TEST_RESERVE_GB:-0}" \
+    '/^MemTotal/ {print int(($2 - reserve * 1048576) / 5242880)}' /proc/meminfo 2>/dev/null || echo 1)
   [ "$memory" -lt 1 ] && memory=1
   [ "$memory" -lt "$COV_JOBS" ] && COV_JOBS=$memory
 fi
@@ -50,7 +57,7 @@ done <"$ROOT/dv/coverage/no_rtl.tsv"
 
 # Run one list in its own tree
 run_list() {
-  local list=$1 name tree data test dir args status count file start
+  local list=$1 name tree data test dir args status count file start seconds
   name=$(basename "$list" .list)
   tree="$COV/tree/$name"
   data="$COV/data/$name"
@@ -60,10 +67,6 @@ run_list() {
   echo "start $name $(date -u +%H:%M:%S)"
   while read -r test dir args; do
     case "$test" in '' | '#'*) continue ;; esac
-    if [ -n "${no_rtl[$test]+set}" ]; then
-      echo "SKIP $test (${no_rtl[$test]})"
-      continue
-    fi
     touch "$tree/.mark"
     sleep 1
     start=$(date +%s)
@@ -72,6 +75,17 @@ run_list() {
       status=PASS
     else
       status=FAIL
+    fi
+    seconds=$(($(date +%s) - start))
+
+    # Tests that simulate no RTL still run, but leave no coverage data
+    if [ -n "${no_rtl[$test]+set}" ]; then
+      if [ "$status" = PASS ]; then
+        echo "PASS $test (no RTL, $seconds s)"
+      else
+        echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($seconds s)"
+      fi
+      continue
     fi
 
     # Copy the coverage files the test wrote
@@ -83,11 +97,11 @@ run_list() {
     done < <(find "$tree" -name "*.dat" -newer "$tree/.mark")
     printf '%s\t%s\n' "$test" "$args" >"$data/$test.args"
     if [ "$status" = PASS ] && [ "$count" -eq 0 ]; then
-      echo "FAIL $test: no coverage file ($(($(date +%s) - start)) s)"
+      echo "FAIL $test: no coverage file ($seconds s)"
     elif [ "$status" = FAIL ]; then
-      echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($count coverage files, $(($(date +%s) - start)) s)"
+      echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($count coverage files, $seconds s)"
     else
-      echo "PASS $test ($count coverage files, $(($(date +%s) - start)) s)"
+      echo "PASS $test ($count coverage files, $seconds s)"
     fi
   done <"$list"
   echo "done $name $(date -u +%H:%M:%S)"
@@ -109,13 +123,39 @@ wait
 
 failed=$(grep -c "^FAIL" "$results")
 passed=$(grep -c "^PASS" "$results")
+for test in $(grep "^FAIL" "$results" | cut -d' ' -f2 | tr -d :); do
+  log=$(find "$COV/logs" -name "$test.log" | head -n 1)
+  [ -n "$log" ] || continue
+  echo "--- tail of ${log#$ROOT/}"
+  tail -n 20 "$log"
+done
 rm -f "$results"
 echo "run_coverage: $passed tests passed, $failed failed"
 
-python3 "$ROOT/scripts/coverage_report.py" "$COV/data" "$ROOT/dv/coverage/waivers.tsv" "$COV/report.txt"
-report=$?
-if [ "$failed" -gt 0 ]; then
-  echo "run_coverage: FAIL: $failed tests failed or left no coverage file"
-  exit 1
+# Lines and branches of every unit against the target, and the waivers
+if python3 "$ROOT/scripts/coverage_report.py" "$COV/data" "$ROOT/dv/coverage/waivers.tsv" "$COV/report.txt"; then
+  echo "PASS coverage-report (build/cov/report.txt)"
+  passed=$((passed + 1))
+else
+  echo "FAIL coverage-report (build/cov/report.txt)"
+  failed=$((failed + 1))
 fi
-exit $report
+
+# Cover bins of the top-level runs, which leave their data in the build
+# folders of each list's tree
+python3 "$ROOT/dv/tb/orb_cover_report.py" --ruled-out "$ROOT/dv/tb/cover_ruled_out.tsv" \
+  "$COV"/tree/*/build/tb/tb_*/coverage_*.dat >"$COV/cover.txt" 2>&1
+status=$?
+cat "$COV/cover.txt"
+if [ "$status" -eq 0 ]; then
+  echo "PASS cover-bins (build/cov/cover.txt)"
+  passed=$((passed + 1))
+else
+  echo "FAIL cover-bins (build/cov/cover.txt)"
+  failed=$((failed + 1))
+fi
+
+times >"$COV/times.txt"
+echo "run_coverage: $(echo $lists | wc -w) lists, $COV_JOBS at once, in $(($(date +%s) - begin)) s, processor time $(tail -n 1 "$COV/times.txt")"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

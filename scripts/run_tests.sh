@@ -26,8 +26,9 @@ run_list() {
   done <"$list"
 }
 
-# Start the longest lists first. A list gives its run time on one core in
-# a "# minutes N" line, and a list without one goes last.
+# Start the longest lists first. A list gives its run time in the coverage
+# build, four lists at a time on 8 cores, in a "# minutes N" line, and a
+# list without one goes last.
 if [ -d "$target" ]; then
   lists=$(for list in "$target"/*.list; do
     [ "$list" = "$target/long.list" ] && continue

@@ -51,9 +51,10 @@ run-top: $(TOP_BIN)
 		if [ $$status -eq 0 ] && grep -qx PASS sim_$(TEST)_$(or $(SEED),$(TEST)).log; then echo PASS; \
 		else echo FAIL; exit 1; fi
 
-# Cover points summed over every top-level run so far
+# Cover points of every top-level run so far, per build, each bin hit or ruled out
 coverage:
-	python3 $(REPO)/dv/tb/orb_cover_report.py $(wildcard $(BUILD_ROOT)/tb_*/coverage_*.dat)
+	python3 $(REPO)/dv/tb/orb_cover_report.py --ruled-out $(REPO)/dv/tb/cover_ruled_out.tsv \
+		$(wildcard $(BUILD_ROOT)/tb_*/coverage_*.dat)
 
 # Reference model self-check, which also writes the vectors for scapy
 MODEL_OBJ = $(BUILD_ROOT)/model
