@@ -55,6 +55,47 @@ wait_for_memory() {
   done
 }
 
+# Leave reset from X in Icarus, with the RAM macros as black boxes whose read
+# data is unknown
+reset_check() {
+  local work="$1" netlist="$2" module="$3" rams="$4" gate="$1/gate_reset" ram rc=1
+  local macro_args=() macro_models=()
+  mkdir -p "$gate"
+  rm -f "$gate/run.log"
+  for ram in $(value "$rams"); do
+    macro_args+=(--macro "$MACRO_LIBS/$ram.lib")
+    macro_models+=("$gate/$ram.v")
+  done
+  if python3 "$ROOT/syn/gate_reset_tb.py" "$netlist" "$module" "$gate/tb.v" \
+    ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"} \
+    ${ORB_ADVANCE_PATTERN+--advance "$ORB_ADVANCE_PATTERN"} "${macro_args[@]}" &&
+    iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$netlist" "${macro_models[@]}" \
+      "$STDCELL_MODELS"/*RVT*.v "$STDCELL_MODELS/empty.v" >"$gate/compile.log" 2>&1 &&
+    timeout 1800 vvp -n "$gate/tb.vvp" >"$gate/run.log" 2>&1; then
+    grep -q "^gate_reset: PASS" "$gate/run.log" && rc=0
+  fi
+  grep -E "^gate_reset: ([0-9]|driven|PASS|FAIL)" "$gate/run.log" 2>/dev/null
+  grep "^gate_reset: cycle" "$gate/run.log" 2>/dev/null | head -n 40
+  return $rc
+}
+
+# Check reset from X on the synthesized netlist and stop before the layout
+synth_only() {
+  local name="$1" module="$2" build="$3" rams="$4" reset="$5" start="$6"
+  local work="$ROOT/build/syn/$name" status="pass" reason="" reset_result="none"
+  local netlist="$work/results/asap7/$name/base/1_2_yosys.v"
+  if [ "$reset" = "yes" ]; then
+    reset_result="fail"
+    reset_check "$work" "$netlist" "$module" "$rams" && reset_result="pass"
+    [ "$reset_result" = "pass" ] || { status="fail"; reason="reset from X on the synthesized netlist"; }
+  elif [ "$reset" != "no" ]; then
+    status="fail"
+    reason="reset column '$reset'"
+  fi
+  RESET_RESULT="$reset_result" result_line "$name" "$build" "$status" "${reason:-synthesis only}" "$start"
+  [ "$status" = "pass" ]
+}
+
 # Lay out one block and check it. Prints its result line last.
 run_block() {
   local name="$1" module build lists params rams cut settings reset test
@@ -93,6 +134,10 @@ run_block() {
       result_line "$name" "$build" fail "synthesis" "$start"
       return 1
     fi
+    if [ -n "${ORB_PNR_SYNTH_ONLY:-}" ]; then
+      synth_only "$name" "$module" "$build" "$rams" "$reset" "$start"
+      return
+    fi
 
     # Place and route
     # shellcheck source=/dev/null
@@ -124,23 +169,8 @@ run_block() {
 
   # Leave reset from X in Icarus
   if [ "$reset" = "yes" ]; then
-    local gate="$work/gate_reset" ram macro_args=() macro_models=()
     reset_result="fail"
-    mkdir -p "$gate"
-
-    # Model the RAM macros as black boxes whose read data is unknown
-    for ram in $(value "$rams"); do
-      macro_args+=(--macro "$MACRO_LIBS/$ram.lib")
-      macro_models+=("$gate/$ram.v")
-    done
-    if python3 "$ROOT/syn/gate_reset_tb.py" "$results/6_final.v" "$module" "$gate/tb.v" \
-      ${ORB_CONTROL_PATTERN:+--control "$ORB_CONTROL_PATTERN"} "${macro_args[@]}" &&
-      iverilog -g2012 -o "$gate/tb.vvp" "$gate/tb.v" "$results/6_final.v" "${macro_models[@]}" \
-        "$STDCELL_MODELS"/*RVT*.v "$STDCELL_MODELS/empty.v" >"$gate/compile.log" 2>&1 &&
-      timeout 1800 vvp -n "$gate/tb.vvp" >"$gate/run.log" 2>&1; then
-      grep -q "^gate_reset: PASS" "$gate/run.log" && reset_result="pass"
-    fi
-    grep "^gate_reset: [0-9P]" "$gate/run.log" 2>/dev/null
+    reset_check "$work" "$results/6_final.v" "$module" "$rams" && reset_result="pass"
     [ "$reset_result" = "pass" ] || { status="fail"; reason="${reason:+$reason, }reset from X"; }
   elif [ "$reset" != "no" ]; then
     status="fail"

@@ -7,6 +7,8 @@ import re
 import sys
 
 CONTROL_PATTERN = r"(valid|ready|sop|eop|err|irq|resp|_en)$"
+ADVANCE_PATTERN = r"((^|_)adv(_next)?|ready|_idle|_pop)$"
+VALID_PATTERN = r"valid$"
 RESET_CYCLES = 16
 CHECK_CYCLES = 8
 
@@ -34,6 +36,20 @@ def control_outputs(ports, pattern=CONTROL_PATTERN):
         (name, width)
         for direction, name, width in ports
         if direction == "output" and (width == 1 or re.search(pattern, name))
+    ]
+
+
+def advance_inputs(ports, pattern=ADVANCE_PATTERN):
+    """Inputs that let the block advance, valid inputs excepted."""
+    if not pattern:
+        return []
+    return [
+        (name, width)
+        for direction, name, width in ports
+        if direction == "input"
+        and name not in ("clk", "rst")
+        and re.search(pattern, name)
+        and not re.search(VALID_PATTERN, name)
     ]
 
 
@@ -78,6 +94,9 @@ def main():
     parser.add_argument("output")
     parser.add_argument("--period", type=int, default=2500)
     parser.add_argument("--control", default=CONTROL_PATTERN)
+    parser.add_argument(
+        "--advance", default=ADVANCE_PATTERN, help="inputs driven high after reset, empty for none"
+    )
     parser.add_argument("--macro", action="append", default=[], help="Liberty file of a RAM macro to model")
     args = parser.parse_args()
 
@@ -93,6 +112,9 @@ def main():
     controls = control_outputs(ports, args.control)
     if not controls:
         sys.exit(f"gate_reset_tb: {args.top} has no control outputs to check")
+    advances = advance_inputs(ports, args.advance)
+    listed = " ".join(name for name, _ in advances) or "none"
+    print(f"gate_reset_tb: inputs driven high after reset: {listed}")
 
     lines = ["`timescale 1ps / 1ps", "", "module orb_gate_reset_tb;", ""]
     for direction, name, width in ports:
@@ -123,6 +145,12 @@ def main():
         f'    $display("gate_reset: reset held for {RESET_CYCLES} cycles");',
         f"    repeat ({RESET_CYCLES}) @(posedge clk);",
         "    #1 rst = 1'b0;",
+    ]
+
+    # Let the pipelines advance, with nothing valid
+    lines += [f"    {name} = {{{width}{{1'b1}}}};" for name, width in advances]
+    lines += [
+        f'    $display("gate_reset: driven high after reset: {listed}");',
         "    unknown = 0;",
         f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin",
         "      @(negedge clk);",
