@@ -232,6 +232,13 @@ module orb_etx_classifier #(
     end
   end
 
+  // The beat register has no reset, so its marks are cleared without a valid beat
+  wire [NUM_SEG-1:0] match_mask = {NUM_SEG{match_valid_reg}};
+  wire [NUM_SEG-1:0] match_live = match_beat_reg[0+:NUM_SEG] & match_mask;
+  wire [NUM_SEG-1:0] match_sop = match_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG] & match_mask;
+  wire [NUM_SEG-1:0] match_eop = match_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG] & match_mask;
+  wire [NUM_SEG-1:0] match_err = match_beat_reg[NUM_SEG+:NUM_SEG] & match_mask;
+
   always @(posedge clk) begin
     if (rst) begin
       out_valid <= 1'b0;
@@ -246,10 +253,10 @@ module orb_etx_classifier #(
       out_start <= match_valid_reg ? match_slot_reg : {MAX_SOF{1'b0}};
       out_valid <= match_valid_reg;
       out_tok   <= match_tok_reg;
-      out_live  <= match_beat_reg[0+:NUM_SEG];
-      out_sop   <= match_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG];
-      out_eop   <= match_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG];
-      out_err   <= match_beat_reg[NUM_SEG+:NUM_SEG];
+      out_live  <= match_live;
+      out_sop   <= match_sop;
+      out_eop   <= match_eop;
+      out_err   <= match_err;
       out_eapol <= match_eapol_reg & match_slot_reg;
     end
   end

@@ -311,12 +311,13 @@ module orb_etx_expand #(
     end
   end
 
-  // Return flags are control, so they leave reset known
+  // Return flags are control, so they leave reset known and are taken only
+  // with a valid beat
   always @(posedge clk) begin
     if (rst) begin
       xa_ret <= {MAX_SOF{1'b0}};
     end else if (mid_adv) begin
-      xa_ret <= end_ret;
+      xa_ret <= a_valid ? end_ret : {MAX_SOF{1'b0}};
     end
   end
 

@@ -298,7 +298,7 @@ module orb_etx_input #(
         out_live  <= head_on ? (emit_main | emit_cut) : {NUM_SEG{1'b0}};
         out_sop   <= head_on ? (head_sop & emit_main) : {NUM_SEG{1'b0}};
         out_eop   <= head_on ? ((head_eop & emit_main) | emit_cut) : {NUM_SEG{1'b0}};
-        out_err   <= (head_err & emit_main) | emit_cut;
+        out_err   <= head_on ? ((head_err & emit_main) | emit_cut) : {NUM_SEG{1'b0}};
         out_tok   <= (head_on && sub_reg == {SUB_W{1'b0}}) ? head_tok : {`ORB_TOK_W{1'b0}};
       end
     end

@@ -402,7 +402,8 @@ module orb_etx_scan #(
     end
   end
 
-  // Frame marks of each lane
+  // Frame marks of each lane, cleared while the buffer entry at the head has
+  // never been written
   always @(posedge clk) begin : scanned_marks
     integer i;
     for (i = 0; i < NUM_SEG; i = i + 1) begin
@@ -411,9 +412,9 @@ module orb_etx_scan #(
         a_eop[i] <= 1'b0;
         a_err[i] <= 1'b0;
       end else if (mid_adv_copy[i]) begin
-        a_sop[i] <= head_sop[i];
-        a_eop[i] <= head_eop[i];
-        a_err[i] <= head_err[i];
+        a_sop[i] <= head_ok && head_sop[i];
+        a_eop[i] <= head_ok && head_eop[i];
+        a_err[i] <= head_ok && head_err[i];
       end
     end
   end

@@ -470,7 +470,7 @@ module orb_irx_input #(
       out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_dlast_reg <= releasable ? head_dlast & part : {NUM_SEG{1'b0}};
-      out_err_reg   <= head_err & part;
+      out_err_reg   <= releasable ? head_err & part : {NUM_SEG{1'b0}};
       out_tok_reg   <= tok_emit ? tok_hold_reg : {`ORB_TOK_W{1'b0}};
     end
   end

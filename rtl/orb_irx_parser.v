@@ -467,7 +467,11 @@ module orb_irx_parser #(
     open_keep_next = own_keep;
   end
 
-  // Register the outputs
+  // Register the outputs. The beat registers have no reset, so the marks and
+  // the key selects are taken only with a valid beat.
+  wire valid4 = beat4_reg[B_VALID];
+  wire [NUM_SEG-1:0] mask4 = {NUM_SEG{valid4}};
+
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
@@ -482,16 +486,16 @@ module orb_irx_parser #(
       sel_valid_reg <= {MAX_SOF{1'b0}};
     end else begin
       ack_valid_reg <= adv && tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK];
-      sel_valid_reg <= adv ? sel_next : {MAX_SOF{1'b0}};
+      sel_valid_reg <= (adv && valid4) ? sel_next : {MAX_SOF{1'b0}};
       if (adv) begin
-        out_valid_reg <= beat4_reg[B_VALID];
-        out_sop_reg   <= sop4;
-        out_eop_reg   <= beat4_reg[B_EOP+:NUM_SEG];
-        out_dlast_reg <= dlast_next;
-        out_err_reg   <= beat4_reg[B_ERR+:NUM_SEG];
+        out_valid_reg <= valid4;
+        out_sop_reg   <= sop4 & mask4;
+        out_eop_reg   <= beat4_reg[B_EOP+:NUM_SEG] & mask4;
+        out_dlast_reg <= dlast_next & mask4;
+        out_err_reg   <= beat4_reg[B_ERR+:NUM_SEG] & mask4;
         out_tok_reg   <= tok4;
-        ack_src_reg   <= tok4[`ORB_T_SRC];
-        if (beat4_reg[B_VALID]) open_keep_reg <= open_keep_next;
+        ack_src_reg   <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
+        if (valid4) open_keep_reg <= open_keep_next;
       end
     end
   end

@@ -293,8 +293,8 @@ module orb_irx_precheck #(
       q_sop    <= look_sop;
       q_eop    <= look_eop;
       q_err    <= look_err;
-      q_strip  <= strip_next;
-      q_replay <= replay_next;
+      q_strip  <= look_valid ? strip_next : {MAX_SOF{1'b0}};
+      q_replay <= look_valid ? replay_next : {MAX_SOF{1'b0}};
     end
   end
 

@@ -531,7 +531,13 @@ module orb_tx_sa #(
     end
   end
 
-  // Output stage
+  // Output stage. The beat register has no reset, so its marks are cleared
+  // without a valid beat.
+  wire [NUM_SEG-1:0] al_mask = {NUM_SEG{al_valid_reg}};
+  wire [NUM_SEG-1:0] al_sop = al_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG] & al_mask;
+  wire [NUM_SEG-1:0] al_eop = al_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG] & al_mask;
+  wire [NUM_SEG-1:0] al_err = al_beat_reg[NUM_SEG+:NUM_SEG] & al_mask;
+
   always @(posedge clk) begin
     if (rst) begin
       out_valid <= 1'b0;
@@ -542,9 +548,9 @@ module orb_tx_sa #(
     end else if (adv) begin
       out_valid <= al_valid_reg;
       out_live  <= al_valid_reg ? al_beat_reg[0+:NUM_SEG] : {NUM_SEG{1'b0}};
-      out_sop   <= al_beat_reg[NUM_SEG*(3+`ORB_EMPTY_W)+:NUM_SEG];
-      out_eop   <= al_beat_reg[NUM_SEG*(2+`ORB_EMPTY_W)+:NUM_SEG];
-      out_err   <= al_beat_reg[NUM_SEG+:NUM_SEG];
+      out_sop   <= al_sop;
+      out_eop   <= al_eop;
+      out_err   <= al_err;
     end
   end
 
