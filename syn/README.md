@@ -190,6 +190,14 @@ capture, a macro included.
 | `orb_gcm_core`, ingress | large | 1,932,705 | 165,289 | 0 | +780.1 | 18 | +32.6 | 5:05, 5.0 GB |
 | `orb_macsec_400g` | large | 5,999,583 | 557,460 | 204 | +406.6 | 7 | +32.6 | 12:17, 16.1 GB |
 
+After the frame-mark fixes of this version, `scripts/synth_top.sh small`
+(`make synth` of the small build) ran again from the store of that run, with
+`ORB_SYNTH_JOBS=4` on an otherwise idle machine, and resynthesized the units
+whose RTL changed. The small top then has 1,876,953 cells, 219,606
+flip-flops and 111 macros, with +766.3 ps of setup slack over 23 levels on
+the same statistics path and +32.6 ps of hold slack (OpenSTA 1:28, 5.0 GB).
+The large build has not been synthesized again since the fixes.
+
 The worst path of the small top runs inside the statistics block, from the
 read data of a `fakeregfile_128x64` macro of an ingress bank
 (`u_macsec/u_stats/u_irx.gen_mem[2].gen_bank[0].u_bank`) through the counter
@@ -278,7 +286,9 @@ Columns are separated by tabs, and `-` marks an empty field.
 | `NUM_CORES` | Threads for OpenROAD | 4 |
 | `ORB_PNR_MIN_FREE_GB` | Available memory that a layout waits for | 5 |
 | `ORB_PNR_CHECK_ONLY` | Set to 1 to check an existing layout again without running the flow | unset |
+| `ORB_PNR_SYNTH_ONLY` | Set to 1 to stop after synthesis and run the reset check on the synthesized netlist (`1_2_yosys.v`) | unset |
 | `ORB_CONTROL_PATTERN` | Names of the wide outputs that the reset check watches | see below |
+| `ORB_ADVANCE_PATTERN` | Names of the inputs that the reset check drives high after reset, empty for none | see below |
 | `ORB_HOLD_BUFFER_PERCENT` | Hold buffers that timing repair may insert, in percent of the instances | 60 |
 
 ### Checks
@@ -291,7 +301,7 @@ A block passes when all of the following hold:
   parasitics extracted from the routed layout,
 - the routed netlist, simulated in Icarus with the PDK's RVT cell models from
   X, leaves 16 cycles of reset with every control output known for the next
-  8 cycles,
+  8 cycles, while its advancing inputs are held high,
 - the block's unit test, where the list names one, passes on the routed
   netlist.
 
@@ -307,6 +317,24 @@ Control outputs are the 1-bit outputs and the outputs whose names end in
 is written by `syn/gate_reset_tb.py` from the netlist ports. Blocks without
 a reset input (the AES round stages and the GF(2^128) multiplier) skip this
 check, and the table below says so.
+
+Every input is held at 0 during reset. When reset is released, the testbench
+drives high the inputs that let the block advance, so that empty beats move
+through every pipeline stage during the 8 checked cycles. These are the
+inputs whose names end in `ready`, `_idle` or `_pop`, and the advance inputs
+`adv` and `adv_next` with their prefixed forms (`back_adv`,
+`mid_adv_next`). Valid inputs and every other input stay at 0. A control
+output that loads from a register without reset at the first advance is then
+unknown, which a testbench without advances cannot show. The advancing
+inputs stay low during reset on purpose, because 16 advances would fill the
+registers without reset with known values and hide them. The testbench
+prints the inputs that it drives high. `ORB_ADVANCE_PATTERN` replaces the
+pattern (`--advance` of the script), and an empty value gives the earlier
+check, which holds every input at 0 after reset.
+
+`ORB_PNR_SYNTH_ONLY=1` stops each block after synthesis and runs the reset
+check on the synthesized netlist instead of the routed one. The other checks
+and the unit test are not run, and the result line names the mode.
 
 ### Unit tests on the routed netlist
 
@@ -344,13 +372,16 @@ behavioural models written from the pins of their Liberty files. With
 cell into a module of logic instead of flattening, which needs far less
 memory in Yosys. The script passed on the synthesized small `orb_ghash_align`
 (18,908 cells) in place of its RTL inside `tb_smoke_100g`. On the stitched
-small netlist (1,873,730 cells) it has not run to the end:
+small netlist (1,873,730 cells) it has not run to the end in four starts.
+The last had the machine to itself and no memory limit, and its peak memory
+was not recorded:
 
 | Start | Memory limit | Stopped in | Wall time |
 |---|---|---|---|
 | Flat model | 4 GB (`ulimit -v`) | Yosys, out of memory while reading the netlist | 8:12 |
 | `ORB_MODEL_CELLS=1` | 4 GB | Verilator, out of memory (Yosys took 83 MB) | 5:14 |
 | `ORB_MODEL_CELLS=1` | 9 GB | Verilator at 1.5 GB, ended by hand after 4 minutes to free memory for a timing run | about 4 min |
+| `ORB_MODEL_CELLS=1` | none, the machine to itself (24 GB) | Verilator, still compiling the model when the run's time limit of 4,200 s ended it | 70 min |
 
 A flat model took about 12.5 kB in Yosys for each cell on the two block
 netlists measured, which puts the flat top near 24 GB (an estimate).
@@ -694,6 +725,10 @@ synthesis, layout and simulation runs (load up to 40 on 8 cores), so the wall
 time (synthesis, layout and checks) mostly shows the load. Cells, area and utilization are taken
 after global routing, hold buffers included. Rows of the packer, expander,
 strip and output buffer are of the RTL that resets their frame marks.
+The column Reset from X gives the check of the routed netlist as it was then,
+with every input held at 0 after reset, so no pipeline advanced during it.
+The check with the advancing inputs driven high has run on the synthesized
+netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advancing-inputs)).
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -729,6 +764,8 @@ strip and output buffer are of the RTL that resets their frame marks.
 | `orb_etx_classifier_small` (cell padding) | 28,410 | 4,550.9 | 50.0 % | 0 | 0 | +849.4 / +1,454.7 | +84.7 / +34.7 | pass | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 79 min |
 | `orb_install_engine_small` (`COPY_W=1`, cell padding) | 28,367 | 3,576.5 | 48.8 % | 0 | 0 | +984.2 / +1,271.2 | +88.2 / +41.5 | pass | pass (`install`, seed `small_back_to_back`) | 101 min |
 | `orb_gf128_mul_pipe_small` (`REDUCE=1`, cell padding) | 33,030 | 4,351.1 | 45.1 % | 0 | 0 | +1,115.5 / +1,595.8 | +79.2 / +47.6 | no reset input | none | 96 min |
+| `orb_regfile_sa_state_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 17,880 | 2,313.8 | 44.5 % | 0 | 0 | +501.0 / +1,004.2 | +50.1 / +30.2 | pass | pass (`regfile`) | 41 min |
+| `orb_etx_expand_large` (`CORE_UTILIZATION=11`, `PLACE_DENSITY=0.30`) | 35,848 | 4,116.5 | 17.4 % | 0 | 0 | +537.5 / +1,086.9 | +101.3 / +49.7 | pass | none | 35 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -779,6 +816,20 @@ The verdict row is of a second layout, after the verdict was changed to keep
 the outcome of an EAPOL frame that arrives with `err`. Its first layout had
 passed with 3,007 cells and +1,521.6 ps setup slack at WC.
 
+The transmit SA state table and the large expander were laid out with
+`NUM_CORES=4` beside one other layout. The SA state table is laid out at 32
+entries instead of 64, a reduced size, because its first start at the full
+64 entries synthesized to 43,252 cells, past the 40,000 of a block laid out
+as it is, and had 15,822 violations after its first detailed-routing pass
+(11.9 GB) before it was ended to free memory. At 32 entries its detailed
+routing peaked at 6.9 GB. The large expander row is its second attempt. The
+first, with cell padding at the default utilization, failed in pin placement
+because its 6,095 ports need a die perimeter of 585 um and the 19,639 cells
+from synthesis gave 321 um (`PPL-0024`). `CORE_UTILIZATION=11` gives about
+620 um, and `PLACE_DENSITY=0.30` spreads the cells toward the pins. Its
+layout is of the RTL before the expander's return flags were taken only with
+a valid beat, a change of one gate per flag.
+
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
@@ -791,10 +842,8 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
-| `orb_regfile_low_small` | Started, then stopped while it waited for memory. |
+| `orb_regfile_low_small` | First attempt passed every check of the layout (20,767 cells, area 2,588.6 um^2, 46.4 % utilization, 0 router violations, 0 unrouted nets, setup +562.8 / +1,051.1 ps, hold +52.7 / +30.2 ps) and failed its netlist test, the `regfile` unit test on the routed netlist. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
-| `orb_regfile_sa_state_small` | A start at the table's full 64 entries synthesized to 43,252 cells (4,160 flip-flops), past the 40,000 of a block laid out as it is, and had 15,822 violations after its first detailed-routing pass (38,748 instances, 11.9 GB). It was ended in the second pass to free memory for other runs. The row is now reduced to 32 entries, like the replay tables, with `PLACE_DENSITY=0.45`, and has not been laid out. |
-| `orb_etx_expand_large` | First attempt, with cell padding at the default utilization, failed in pin placement after 3 minutes: its 6,095 ports need a die perimeter of 585 um, and the 19,639 cells from synthesis gave 321 um (`PPL-0024`). Its row now sets `CORE_UTILIZATION=11`, which gives about 620 um, and `PLACE_DENSITY=0.30` to spread the cells toward the pins. |
 | `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
@@ -803,6 +852,108 @@ of the five register file shapes that it uses. Its SA state table is laid
 out at 32 entries instead of 64, a reduced size, because the full table
 synthesizes to 43,252 cells. The replay unit is laid out the same way, with
 its two tables at 32 entries instead of 128.
+
+### Reset from X with advancing inputs
+
+The routed netlists of the layouts above are not kept, so the reset check
+with the advancing inputs driven high (see [Checks](#checks)) was run on the
+synthesized netlist (`1_2_yosys.v`) of every block whose reset column is
+`yes`, with
+
+    ORB_PNR_SYNTH_ONLY=1 NUM_CORES=2 scripts/run_pnr.sh NAME ...
+
+in three runs side by side. A cycle is a negative clock edge after reset is
+released, and cycle 0 comes before the first advance. All 34 blocks pass on
+the RTL of this version. The first run, on the RTL that already took the
+frame marks of the classifier, transmit SA, parser and expander only with a
+valid beat, passed 29 blocks and failed 5. The RTL of those 29 blocks has not
+changed since. The five failing blocks were fixed as the second table shows
+and passed when checked again. The earlier check, with every input at 0,
+passed on all five before the fix.
+
+| Block | Inputs driven high | Control outputs | Result |
+|---|---|---|---|
+| `orb_etx_input_small` | `adv` | 7 | pass |
+| `orb_etx_classifier_small` | `adv` | 6 | pass |
+| `orb_tx_sa_ctrl_small` | `adv` | 18 | pass |
+| `orb_etx_scan_small` | `mid_adv_next` | 6 | pass |
+| `orb_etx_expand_small` | none | 4 | pass |
+| `orb_etx_pack_small` | `adv` | 5 | pass |
+| `orb_etx_tail_small` | `m_etx_ready` | 8 | pass |
+| `orb_irx_input_small` | `adv_next` | 6 | pass |
+| `orb_irx_parser_small` | `adv_next` | 7 | pass |
+| `orb_irx_front_buf_small` | `adv` | 5 | pass |
+| `orb_irx_precheck_small` | `adv`, `tok_pop` | 10 | pass |
+| `orb_irx_walk_small` | `adv` | 13 | pass |
+| `orb_irx_verdict_small` | `adv` | 10 | pass |
+| `orb_irx_replay_ctrl_small` | `adv` | 8 | pass |
+| `orb_irx_strip_small` | `adv` | 5 | pass |
+| `orb_irx_outbuf_small` | `m_ready` | 7 | pass |
+| `orb_install_engine_small` | `tok_ready`, `drain_idle` | 6 | pass |
+| `orb_key_store_ctrl_small` | `etx_tok_ready`, `irx_tok_ready`, `gen_dir_1_u_engine_inst_ready`, `gen_dir_0_u_engine_inst_ready` | 25 | pass |
+| `orb_regs_small` | `s_axil_bready`, `s_axil_rready`, `etx_tok_ready`, `irx_tok_ready`, `q_sc_idle`, `etx_inst_ready`, `irx_inst_ready`, `st_rd_ready` | 20 | pass |
+| `orb_stats_bank_small` | none | 1 | pass |
+| `orb_stats_dir_ctrl_small` | none | 29 | pass |
+| `orb_sync_fifo_small` | none | 1 | pass |
+| `orb_aes_sbox_layout_small` | none | 1 | pass |
+| `orb_aes_farm_ctrl_small` | `adv_next` | 8 | pass |
+| `orb_ghash_align_small` | `adv_next` | 7 | pass |
+| `orb_delay_small` | `adv_next` | 1 | pass |
+| `orb_install_engine_large` | `tok_ready`, `drain_idle` | 5 | pass |
+| `orb_irx_strip_large` | `adv` | 5 | pass |
+| `orb_etx_expand_large` | none | 3 | pass |
+| `orb_regs_large` | `s_axil_bready`, `s_axil_rready`, `etx_tok_ready`, `irx_tok_ready`, `q_sc_idle`, `etx_inst_ready`, `irx_inst_ready`, `st_rd_ready` | 20 | pass |
+| `orb_regfile_secy_protect_small` | none | 1 | pass |
+| `orb_regfile_secy_an_small` | none | 1 | pass |
+| `orb_regfile_sa_in_use_small` | none | 1 | pass |
+| `orb_regfile_sa_state_small` | none | 1 | pass |
+
+The five blocks failed because an output loaded, at an advance before any
+valid beat, from a register without reset. Each consumer took the output
+only with a valid of the same beat, but control state must leave reset known
+without help from the consumer, so each output is now gated at its source.
+
+| Block | Unknown outputs before the fix | Cycles | Loaded from, without reset | Fix |
+|---|---|---|---|---|
+| `orb_etx_input_small` | `out_err` | 1 to 7 | `queue_reg` at the read pointer while the queue is empty | taken only while `head_on` |
+| `orb_etx_scan_small` | `a_sop`, `a_eop`, `a_err` | 2 | the entry of `buf_reg` at the read pointer, before it is first written | taken only while `head_ok` |
+| `orb_irx_input_small` | `i_err` | 2 to 7 | `head_err & part` | taken only while `releasable` |
+| `orb_irx_parser_small` | `tok_ack_src` | 2 to 5 | the token field of `beat4_reg` | set only with the token's valid and ack bits |
+| `orb_irx_precheck_small` | `q_strip`, `q_replay` | 1 | `look_desc` | taken only while `look_valid` |
+
+#### Deliberate test bug: classifier marks
+
+The check was shown to catch a real fault on a copy of the small
+`orb_etx_classifier` as it was before the marks fix (commit `cb8d02c`), in
+which `out_sop`, `out_eop`, `out_err` and `out_live` load from
+`match_beat_reg`, which has no reset, at every advance. This is a deliberate
+test bug. The copy lives in the work area, which the repository does not
+hold, and the product RTL was not changed for it. You reproduce it with
+
+    mkdir -p build/fault
+    git show cb8d02c:rtl/orb_etx_classifier.v >build/fault/orb_etx_classifier.v
+    echo build/fault/orb_etx_classifier.v >build/fault/classifier.f
+    ORB_LABEL=orb_etx_classifier_fault_small FILELISTS=build/fault/classifier.f \
+      scripts/run_synth.sh orb_etx_classifier small
+    netlist=build/syn/orb_etx_classifier_fault_small/results/asap7/orb_etx_classifier_fault_small/base/1_2_yosys.v
+    python3 syn/gate_reset_tb.py $netlist orb_etx_classifier build/fault/tb.v
+    cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+    iverilog -g2012 -o build/fault/tb.vvp build/fault/tb.v $netlist $cells/*RVT*.v $cells/empty.v
+    vvp -n build/fault/tb.vvp
+
+and `--advance ''` on the testbench script gives the earlier check. The fixed
+classifier is the row `orb_etx_classifier_small` of the table above.
+
+| Classifier netlist | Cells | Earlier check | Check with `adv` high |
+|---|---|---|---|
+| Copy from before the fix (deliberate test bug) | 24,975 | pass | fail, `out_sop`, `out_eop` and `out_err` unknown at cycles 1 and 2 (6 samples) |
+| After the fix | 24,918 | pass | pass |
+
+On the copy, the earlier check was run both with the testbench script as it
+was before the advancing inputs and with `--advance ''`, with the same
+result. On the fixed netlist it was run with the earlier script only.
+`out_live` is 2 bits wide in the small build and its name has no control
+suffix, so neither check watches it.
 
 ## Known limitations
 
