@@ -766,6 +766,7 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_gf128_mul_pipe_small` (`REDUCE=1`, cell padding) | 33,030 | 4,351.1 | 45.1 % | 0 | 0 | +1,115.5 / +1,595.8 | +79.2 / +47.6 | no reset input | none | 96 min |
 | `orb_regfile_sa_state_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 17,880 | 2,313.8 | 44.5 % | 0 | 0 | +501.0 / +1,004.2 | +50.1 / +30.2 | pass | pass (`regfile`) | 41 min |
 | `orb_etx_expand_large` (`CORE_UTILIZATION=11`, `PLACE_DENSITY=0.30`) | 35,848 | 4,116.5 | 17.4 % | 0 | 0 | +537.5 / +1,086.9 | +101.3 / +49.7 | pass | none | 35 min |
+| `orb_irx_strip_large` (cell padding) | 31,756 | 3,997.1 | 50.5 % | 0 | 0 | +907.1 / +1,230.9 | +75.4 / +37.2 | pass, advancing inputs | none | 43 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -830,6 +831,11 @@ from synthesis gave 321 um (`PPL-0024`). `CORE_UTILIZATION=11` gives about
 layout is of the RTL before the expander's return flags were taken only with
 a valid beat, a change of one gate per flag.
 
+The large strip row is its second attempt, on the RTL of this version, with
+`NUM_CORES=4` beside one other layout. Its first attempt had been ended in
+global placement to keep within the memory of the layouts. Detailed routing
+peaked at 9.9 GB. Its reset check drove the advancing inputs high (`adv`).
+
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
@@ -841,7 +847,6 @@ The other blocks of the list have no layout yet.
 |---|---|
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
-| `orb_irx_strip_large` | First attempt, ended in global placement to keep within the memory of the layouts. Synthesis gave 28,653 cells, 3,443 flip-flops and +1,227.5 ps. |
 | `orb_regfile_low_small` | First attempt passed every check of the layout (20,767 cells, area 2,588.6 um^2, 46.4 % utilization, 0 router violations, 0 unrouted nets, setup +562.8 / +1,051.1 ps, hold +52.7 / +30.2 ps) and failed its netlist test, the `regfile` unit test on the routed netlist. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
 | `orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_install_engine_large` | Not laid out for lack of machine time. |
