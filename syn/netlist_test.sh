@@ -82,7 +82,7 @@ case "$test" in
   regfile)
     # Give the testbench the shape the table was built with. It also sets
     # RESET_VALUE, which the model takes as the default of zero.
-    args=(SEED=1 RTL="$model $ROOT/dv/checkers/orb_regfile_checker.sv" OUT="$out/tb")
+    args=(SEED=1 RTL="$model $ROOT/dv/checkers/orb_regfile_checker.sv" OUT="$out/tb" COPT=-O0)
     for name in DEPTH WIDTH ADDR_W RD_PORTS WR_PORTS RESET; do
       value=$(awk -v name="$name" '{for (i = 1; i < NF; i += 2) if ($i == name) print $(i + 1)}' <<<"$ORB_TOP_PARAMS")
       [ -n "$value" ] || fail "the block list gives no $name for the register file"

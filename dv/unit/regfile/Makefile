@@ -17,10 +17,15 @@ OUT := $(ROOT)/build/common/regfile_$(SHAPE)
 PARAMS := -GDEPTH=$(DEPTH) -GWIDTH=$(WIDTH) -GADDR_W=$(ADDR_W) -GRD_PORTS=$(RD_PORTS) -GWR_PORTS=$(WR_PORTS) \
 	-GRESET=$(RESET) -GRESET_WORD=$(RESET_WORD) -GCYCLES=$(CYCLES)
 
+# Optimization of the C++ model. A flat netlist model of a large table
+# compiles for more than half an hour at -O2, so the netlist test builds it
+# at -O0.
+COPT ?= -O2
+
 RTL := $(ROOT)/rtl/orb_regfile.v $(ROOT)/dv/checkers/orb_regfile_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS $(COPT) -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	--top-module tb_regfile $(PARAMS)
 
 .PHONY: run build
