@@ -321,7 +321,7 @@ starts in one beat. The cover bins of the same runs are given in
 | The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The requirements ask `make pnr` to run the small build whole. `make synth` maps the small top to 1,873,730 cells (`syn/README.md`, Build tops), and a layout of 60,000 ASAP7 cells takes about 18 GB, so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` covers 38 of 42 blocks | Of the 42 blocks of `syn/blocks.tsv`, 38 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The egress classifier, the small install engine, the ingress front buffer, the parser, the large register block and seven register files also pass their unit test on the routed netlist. Two blocks have failed twice and are misses with their best figures: the small register block (4,440 violations left in detailed routing) and the egress input stage (about 10 GB, never free beside the other runs). Of the other 2, the key store control has had one attempt, which failed in clock tree synthesis (hold buffers on the RAM macro inputs that its cut ports drive could not all be placed). The large install engine has had no attempt. A block of 15,000 to 20,000 cells takes about two hours with `NUM_CORES=3` beside two other layouts, most of it in detailed routing, and peaks at 5 to 6.6 GB, one of 25,000 to 33,000 cells peaks at 8.7 to 10.9 GB, and the pre-check (41,027 cells after hold repair) peaked at 13.8 GB, so the machine runs two or three at a time. The small GCM, validator and transmit SA are laid out through their parts, the replay tables at 32 entries instead of 128 and the transmit SA state table at 32 entries instead of 64 (43,252 cells at full size). The classifier, transmit SA control, scan, ingress input stage and large expander were laid out before the frame-mark fixes of this version, which add a gate per mark. |
+| `make pnr` covers 39 of 42 blocks | Of the 42 blocks of `syn/blocks.tsv`, 39 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The egress classifier, both install engines, the ingress front buffer, the parser, the large register block and seven register files also pass their unit test on the routed netlist. Two blocks have failed twice and are misses with their best figures: the small register block (4,440 violations left in detailed routing) and the egress input stage (about 10 GB, never free beside the other runs). The key store control has had one attempt, which failed in clock tree synthesis (hold buffers on the RAM macro inputs that its cut ports drive could not all be placed). A block of 15,000 to 20,000 cells takes about two hours with `NUM_CORES=3` beside two other layouts, most of it in detailed routing, and peaks at 5 to 6.6 GB, one of 25,000 to 33,000 cells peaks at 8.7 to 10.9 GB, and the pre-check (41,027 cells after hold repair) peaked at 13.8 GB, so the machine runs two or three at a time. The small GCM, validator and transmit SA are laid out through their parts, the replay tables at 32 entries instead of 128 and the transmit SA state table at 32 entries instead of 64 (43,252 cells at full size). The classifier, transmit SA control, scan, ingress input stage and large expander were laid out before the frame-mark fixes of this version, which add a gate per mark. |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown and has run on the statistics bank only, which has one control output. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The check now drives the inputs that let a block advance high after reset. The routed netlists of the earlier layouts were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it (`syn/README.md`, Reset from X with advancing inputs). |

@@ -770,6 +770,7 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_irx_precheck_small` (cell padding) | 41,027 | 5,537.3 | 50.1 % | 0 | 0 | +606.6 / +1,144.1 | +102.8 / +50.6 | pass, advancing inputs | none | 40 min |
 | `orb_regfile_low_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 20,767 | 2,588.6 | 46.4 % | 0 | 0 | +562.8 / +1,051.1 | +52.7 / +30.2 | no reset input | pass (`regfile`) | 56 min |
 | `orb_irx_parser_small` (cell padding) | 36,697 | 5,531.6 | 50.4 % | 0 | 0 | +674.8 / +1,390.4 | +86.1 / +38.4 | pass, advancing inputs | pass (`irx_parser`, seed `mixed_traffic`) | 32 min |
+| `orb_install_engine_large` (cell padding) | 28,174 | 3,564.3 | 48.9 % | 0 | 0 | +837.6 / +1,195.5 | +85.3 / +35.4 | pass, advancing inputs | pass (`install`, seed `large_back_to_back`) | 22 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -857,6 +858,10 @@ The parser was laid out in its first attempt, on the RTL of this version,
 with `NUM_CORES=5` beside the replay lowestPN table. It synthesizes to 32,457
 cells, and its detailed routing peaked at 12.3 GB.
 
+The large install engine was laid out in its first attempt, on the RTL of
+this version, with `NUM_CORES=8` and the machine to itself. It synthesizes to
+26,174 cells, and its detailed routing peaked at 10.2 GB.
+
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
@@ -869,7 +874,6 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
-| `orb_install_engine_large` | Not laid out for lack of machine time. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
