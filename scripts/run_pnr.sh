@@ -79,18 +79,34 @@ reset_check() {
   return $rc
 }
 
+# Run the reset check that the row's reset column asks for. Sets
+# reset_result in the caller, and on a failure returns 1 with the reason in
+# reset_reason.
+reset_column() {
+  local work="$1" netlist="$2" module="$3" rams="$4" reset="$5"
+  reset_result="none"
+  reset_reason=""
+  case "$reset" in
+    yes)
+      reset_result="fail"
+      reset_check "$work" "$netlist" "$module" "$rams" && reset_result="pass"
+      [ "$reset_result" = "pass" ] || { reset_reason="reset from X"; return 1; }
+      ;;
+    no) ;;
+    *)
+      reset_reason="reset column '$reset'"
+      return 1
+      ;;
+  esac
+}
+
 # Check reset from X on the synthesized netlist and stop before the layout
 synth_only() {
   local name="$1" module="$2" build="$3" rams="$4" reset="$5" start="$6"
-  local work="$ROOT/build/syn/$name" status="pass" reason="" reset_result="none"
-  local netlist="$work/results/asap7/$name/base/1_2_yosys.v"
-  if [ "$reset" = "yes" ]; then
-    reset_result="fail"
-    reset_check "$work" "$netlist" "$module" "$rams" && reset_result="pass"
-    [ "$reset_result" = "pass" ] || { status="fail"; reason="reset from X on the synthesized netlist"; }
-  elif [ "$reset" != "no" ]; then
+  local work="$ROOT/build/syn/$name" status="pass" reason="" reset_result="none" reset_reason=""
+  if ! reset_column "$work" "$work/results/asap7/$name/base/1_2_yosys.v" "$module" "$rams" "$reset"; then
     status="fail"
-    reason="reset column '$reset'"
+    reason="$reset_reason on the synthesized netlist"
   fi
   RESET_RESULT="$reset_result" result_line "$name" "$build" "$status" "${reason:-synthesis only}" "$start"
   [ "$status" = "pass" ]
@@ -102,7 +118,7 @@ run_block() {
   IFS=$'\t' read -r module build lists params rams cut settings reset test <<<"${ROW[$name]}"
   local work="$ROOT/build/syn/$name"
   local results="$work/results/asap7/$name/base"
-  local start rc=0 status="pass" reason="" reset_result="none" test_result="none"
+  local start rc=0 status="pass" reason="" reset_result="none" reset_reason="" test_result="none"
   start=$(date +%s)
   mkdir -p "$work"
   rm -f "$work/figures.json" "$work/result.txt"
@@ -168,13 +184,9 @@ run_block() {
   [ "$status" = "pass" ] || reason="routed checks"
 
   # Leave reset from X in Icarus
-  if [ "$reset" = "yes" ]; then
-    reset_result="fail"
-    reset_check "$work" "$results/6_final.v" "$module" "$rams" && reset_result="pass"
-    [ "$reset_result" = "pass" ] || { status="fail"; reason="${reason:+$reason, }reset from X"; }
-  elif [ "$reset" != "no" ]; then
+  if ! reset_column "$work" "$results/6_final.v" "$module" "$rams" "$reset"; then
     status="fail"
-    reason="${reason:+$reason, }reset column '$reset'"
+    reason="${reason:+$reason, }$reset_reason"
   fi
 
   # Run the unit test on the routed netlist
