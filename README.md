@@ -75,9 +75,10 @@ them. The mutants and the proofs took the remaining 250 s. A 2-core run was
 not measured. At 109 processor-minutes it would need about 55 minutes of
 wall time on 2 cores, within CI's 120 minutes.
 
-A second full `.ci/run`, of commit `f738b3e`, whose code differs only in the
-optimization level of the register file netlist test, ran beside a few short
-layout-script checks. It ended with 264 passed, 0 failed and 0 skipped, in
+A second full `.ci/run`, of commit `f738b3e`, ran beside a few short
+layout-script checks. Its code differs from that of commit `e955009` only in
+the build of the register file netlist test and in the recorded equivalence
+runs. It ended with 264 passed, 0 failed and 0 skipped, in
 1,379 s of wall time and 112 minutes (6,722 s) of processor time.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
