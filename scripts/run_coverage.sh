@@ -3,6 +3,8 @@
 set -u
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 COV="$ROOT/build/cov"
+# shellcheck source=scripts/lists.sh
+source "$ROOT/scripts/lists.sh"
 begin=$(date +%s)
 
 fail() {
@@ -17,11 +19,7 @@ command -v rsync >/dev/null || fail "rsync is not on PATH"
 if [ $# -gt 0 ]; then
   lists="$*"
 else
-  lists=$(for list in "$ROOT"/dv/lists/*.list; do
-    [ "$list" = "$ROOT/dv/lists/long.list" ] && continue
-    minutes=$(sed -n 's/^# minutes \([0-9]*\).*/\1/p' "$list" | head -n 1)
-    echo "${minutes:-0} $list"
-  done | sort -k1,1nr -k2 | cut -d' ' -f2)
+  lists=$(lists_longest_first "$ROOT/dv/lists")
   rm -rf "$COV"
 fi
 for list in $lists; do
@@ -31,13 +29,7 @@ done
 # Take one list per core, but at most one per 5 GB, because a top-level
 # testbench build with coverage takes about 4 GB. A caller that runs other
 # work beside the lists can keep TEST_RESERVE_GB of memory for it.
-if [ -z "${COV_JOBS:-}" ]; then
-  COV_JOBS=$(nproc 2>/dev/null || echo 2)
-  memory=$(awk -v reserve="${TEST_RESERVE_GB:-0}" \
-    '/^MemTotal/ {print int(($2 - reserve * 1048576) / 5242880)}' /proc/meminfo 2>/dev/null || echo 1)
-  [ "$memory" -lt 1 ] && memory=1
-  [ "$memory" -lt "$COV_JOBS" ] && COV_JOBS=$memory
-fi
+[ -n "${COV_JOBS:-}" ] || COV_JOBS=$(list_jobs 5)
 case "$COV_JOBS" in '' | *[!0-9]* | 0) fail "COV_JOBS must be a positive number" ;; esac
 
 # Split the generated functions, because the coverage counters leave

@@ -5,6 +5,8 @@
 # parallel, up to one list per core and per 3 GB, because tests of one list
 # share build folders and tests of different lists never do.
 set -u
+# shellcheck source=scripts/lists.sh
+source "$(dirname "${BASH_SOURCE[0]}")/lists.sh"
 target=${1:-dv/lists}
 filter=${2:-}
 mkdir -p build/logs
@@ -27,14 +29,9 @@ run_list() {
 }
 
 # Start the longest lists first. A list gives its run time in the coverage
-# build, four lists at a time on 8 cores, in a "# minutes N" line, and a
-# list without one goes last.
+# build, four lists at a time on 8 cores, in a "# minutes N" line.
 if [ -d "$target" ]; then
-  lists=$(for list in "$target"/*.list; do
-    [ "$list" = "$target/long.list" ] && continue
-    minutes=$(sed -n 's/^# minutes \([0-9]*\).*/\1/p' "$list" | head -n 1)
-    echo "${minutes:-0} $list"
-  done | sort -k1,1nr -k2 | cut -d' ' -f2)
+  lists=$(lists_longest_first "$target")
 else
   lists=$target
 fi
@@ -43,11 +40,7 @@ fi
 # every 3 GB, because a top-level testbench build takes up to 3 GB. A caller
 # that runs other work beside the tests can keep TEST_RESERVE_GB of memory
 # for it, or set the count itself with TEST_JOBS.
-jobs=$(nproc 2>/dev/null || echo 2)
-memory=$(awk -v reserve="${TEST_RESERVE_GB:-0}" \
-  '/^MemTotal/ {print int(($2 - reserve * 1048576) / 3145728)}' /proc/meminfo 2>/dev/null || echo "$jobs")
-[ "$memory" -ge 1 ] || memory=1
-[ "$memory" -lt "$jobs" ] && jobs=$memory
+jobs=$(list_jobs 3)
 [ -n "${TEST_JOBS:-}" ] && jobs=$TEST_JOBS
 results=$(mktemp)
 running=0
