@@ -55,60 +55,65 @@ There is one clock, and every input is sampled at the rising edge of
 `Access`_), and every stream and AXI valid and ready output is forced low in
 every cycle in which ``rst`` is high.
 
-================== === ===== ===== ======= ===================================
-Port               Dir Large Small Clock   Meaning
-================== === ===== ===== ======= ===================================
-``clk``            in  1     1             Clock, 400 MHz.
-``rst``            in  1     1     ``clk`` Synchronous reset, active high.
-``s_etx_valid``    in  1     1     ``clk`` Beat valid.
-``s_etx_ready``    out 1     1     ``clk`` Beat accepted when valid.
-``s_etx_data``     in  1024  256   ``clk`` Segment data.
-``s_etx_sop``      in  8     2     ``clk`` Frame starts in the segment.
-``s_etx_eop``      in  8     2     ``clk`` Frame ends in the segment.
-``s_etx_empty``    in  32    8     ``clk`` Unused bytes of an ``eop`` segment.
-``s_etx_err``      in  8     2     ``clk`` Frame error, with ``eop``.
-``m_etx_valid``    out 1     1     ``clk`` Beat valid.
-``m_etx_ready``    in  1     1     ``clk`` Beat accepted when valid.
-``m_etx_data``     out 1024  256   ``clk`` Segment data.
-``m_etx_sop``      out 8     2     ``clk`` Frame starts in the segment.
-``m_etx_eop``      out 8     2     ``clk`` Frame ends in the segment.
-``m_etx_empty``    out 32    8     ``clk`` Unused bytes of an ``eop`` segment.
-``m_etx_err``      out 8     2     ``clk`` Frame error, with ``eop``.
-``s_irx_valid``    in  1     1     ``clk`` Beat valid.
-``s_irx_ready``    out 1     1     ``clk`` Beat accepted when valid.
-``s_irx_data``     in  1024  256   ``clk`` Segment data.
-``s_irx_sop``      in  8     2     ``clk`` Frame starts in the segment.
-``s_irx_eop``      in  8     2     ``clk`` Frame ends in the segment.
-``s_irx_empty``    in  32    8     ``clk`` Unused bytes of an ``eop`` segment.
-``s_irx_err``      in  8     2     ``clk`` Frame error, with ``eop``.
-``m_irx_valid``    out 1     1     ``clk`` Beat valid.
-``m_irx_ready``    in  1     1     ``clk`` Beat accepted when valid.
-``m_irx_data``     out 1024  256   ``clk`` Segment data.
-``m_irx_sop``      out 8     2     ``clk`` Frame starts in the segment.
-``m_irx_eop``      out 8     2     ``clk`` Frame ends in the segment.
-``m_irx_empty``    out 32    8     ``clk`` Unused bytes of an ``eop`` segment.
-``m_irx_err``      out 8     2     ``clk`` Frame error, with ``eop``.
-``s_axil_awvalid`` in  1     1     ``clk`` Write address valid.
-``s_axil_awready`` out 1     1     ``clk`` Write address accepted.
-``s_axil_awaddr``  in  16    16    ``clk`` Write byte address.
-``s_axil_awprot``  in  3     3     ``clk`` Ignored.
-``s_axil_wvalid``  in  1     1     ``clk`` Write data valid.
-``s_axil_wready``  out 1     1     ``clk`` Write data accepted.
-``s_axil_wdata``   in  32    32    ``clk`` Write data.
-``s_axil_wstrb``   in  4     4     ``clk`` Write byte strobes.
-``s_axil_bvalid``  out 1     1     ``clk`` Write response valid.
-``s_axil_bready``  in  1     1     ``clk`` Write response accepted.
-``s_axil_bresp``   out 2     2     ``clk`` OKAY (0) or SLVERR (2).
-``s_axil_arvalid`` in  1     1     ``clk`` Read address valid.
-``s_axil_arready`` out 1     1     ``clk`` Read address accepted.
-``s_axil_araddr``  in  16    16    ``clk`` Read byte address.
-``s_axil_arprot``  in  3     3     ``clk`` Ignored.
-``s_axil_rvalid``  out 1     1     ``clk`` Read data valid.
-``s_axil_rready``  in  1     1     ``clk`` Read data accepted.
-``s_axil_rdata``   out 32    32    ``clk`` Read data.
-``s_axil_rresp``   out 2     2     ``clk`` OKAY (0) or SLVERR (2).
-``irq``            out 1     1     ``clk`` Interrupt, level, active high.
-================== === ===== ===== ======= ===================================
+The Reset column gives the value of an output from the second cycle of a
+reset to the end of the counter sweep that follows it (see `Reset`_).
+"Ignored" marks an input that the engine does not look at in that time, so it
+can take any value.
+
+================== === ===== ===== ======= ========= ===================================
+Port               Dir Large Small Clock   Reset     Meaning
+================== === ===== ===== ======= ========= ===================================
+``clk``            in  1     1             Running   Clock, 400 MHz.
+``rst``            in  1     1     ``clk`` 1         Synchronous reset, active high.
+``s_etx_valid``    in  1     1     ``clk`` Ignored   Beat valid.
+``s_etx_ready``    out 1     1     ``clk`` 0         Beat accepted when valid.
+``s_etx_data``     in  1024  256   ``clk`` Ignored   Segment data.
+``s_etx_sop``      in  8     2     ``clk`` Ignored   Frame starts in the segment.
+``s_etx_eop``      in  8     2     ``clk`` Ignored   Frame ends in the segment.
+``s_etx_empty``    in  32    8     ``clk`` Ignored   Unused bytes of an ``eop`` segment.
+``s_etx_err``      in  8     2     ``clk`` Ignored   Frame error, with ``eop``.
+``m_etx_valid``    out 1     1     ``clk`` 0         Beat valid.
+``m_etx_ready``    in  1     1     ``clk`` Ignored   Beat accepted when valid.
+``m_etx_data``     out 1024  256   ``clk`` Undefined Segment data.
+``m_etx_sop``      out 8     2     ``clk`` 0         Frame starts in the segment.
+``m_etx_eop``      out 8     2     ``clk`` 0         Frame ends in the segment.
+``m_etx_empty``    out 32    8     ``clk`` Undefined Unused bytes of an ``eop`` segment.
+``m_etx_err``      out 8     2     ``clk`` 0         Frame error, with ``eop``.
+``s_irx_valid``    in  1     1     ``clk`` Ignored   Beat valid.
+``s_irx_ready``    out 1     1     ``clk`` 0         Beat accepted when valid.
+``s_irx_data``     in  1024  256   ``clk`` Ignored   Segment data.
+``s_irx_sop``      in  8     2     ``clk`` Ignored   Frame starts in the segment.
+``s_irx_eop``      in  8     2     ``clk`` Ignored   Frame ends in the segment.
+``s_irx_empty``    in  32    8     ``clk`` Ignored   Unused bytes of an ``eop`` segment.
+``s_irx_err``      in  8     2     ``clk`` Ignored   Frame error, with ``eop``.
+``m_irx_valid``    out 1     1     ``clk`` 0         Beat valid.
+``m_irx_ready``    in  1     1     ``clk`` Ignored   Beat accepted when valid.
+``m_irx_data``     out 1024  256   ``clk`` Undefined Segment data.
+``m_irx_sop``      out 8     2     ``clk`` 0         Frame starts in the segment.
+``m_irx_eop``      out 8     2     ``clk`` 0         Frame ends in the segment.
+``m_irx_empty``    out 32    8     ``clk`` 0         Unused bytes of an ``eop`` segment.
+``m_irx_err``      out 8     2     ``clk`` 0         Frame error, with ``eop``.
+``s_axil_awvalid`` in  1     1     ``clk`` Ignored   Write address valid.
+``s_axil_awready`` out 1     1     ``clk`` 0         Write address accepted.
+``s_axil_awaddr``  in  16    16    ``clk`` Ignored   Write byte address.
+``s_axil_awprot``  in  3     3     ``clk`` Ignored   Ignored.
+``s_axil_wvalid``  in  1     1     ``clk`` Ignored   Write data valid.
+``s_axil_wready``  out 1     1     ``clk`` 0         Write data accepted.
+``s_axil_wdata``   in  32    32    ``clk`` Ignored   Write data.
+``s_axil_wstrb``   in  4     4     ``clk`` Ignored   Write byte strobes.
+``s_axil_bvalid``  out 1     1     ``clk`` 0         Write response valid.
+``s_axil_bready``  in  1     1     ``clk`` Ignored   Write response accepted.
+``s_axil_bresp``   out 2     2     ``clk`` 0         OKAY (0) or SLVERR (2).
+``s_axil_arvalid`` in  1     1     ``clk`` Ignored   Read address valid.
+``s_axil_arready`` out 1     1     ``clk`` 0         Read address accepted.
+``s_axil_araddr``  in  16    16    ``clk`` Ignored   Read byte address.
+``s_axil_arprot``  in  3     3     ``clk`` Ignored   Ignored.
+``s_axil_rvalid``  out 1     1     ``clk`` 0         Read data valid.
+``s_axil_rready``  in  1     1     ``clk`` Ignored   Read data accepted.
+``s_axil_rdata``   out 32    32    ``clk`` 0         Read data.
+``s_axil_rresp``   out 2     2     ``clk`` 0         OKAY (0) or SLVERR (2).
+``irq``            out 1     1     ``clk`` 0         Interrupt, level, active high.
+================== === ===== ===== ======= ========= ===================================
 
 The four streams connect to these peers.
 
@@ -274,19 +279,12 @@ bit of 0 makes it a don't-care. The VLAN ID and PCP fields are not compared
 for a frame without an outer tag, so a rule that must see a tag sets
 ``TAGGED`` and ``TAGGED_MASK``.
 
-The secured frame is DA, SA, the SecTAG, the secure data and the 16-byte ICV.
-The secure data is the plain frame from byte 12 to its end. The SecTAG is the
-EtherType 0x88E5, the TCI and AN byte, the SL byte, the PN (its low 32 bits,
-most significant byte first) and, when ``includeSCI`` is set, the 8-byte SCI.
-The TCI has V = 0, ES = ``useES`` and not ``includeSCI``, SC = ``includeSCI``,
-SCB = ``useSCB`` and not ``includeSCI``, and E = C = confidentiality. SL is
-the secure-data length when it is under 48 and 0 otherwise, with its top two
-bits clear. With confidentiality, the first ``confidentialityOffset`` bytes of
-the secure data stay in clear and the rest is encrypted. An input ``err`` on
-the last segment is carried to the last segment of the output frame. Such a
-frame is otherwise processed and counted as any other, and it uses a PN.
-Frames leave ``m_etx`` in the order in which they were accepted, less the
-dropped ones.
+The secured frame has the layout and the TCI given in `MACsec frame format`_.
+SL is the secure-data length when it is under 48 and 0 otherwise. An input
+``err`` on the last segment is carried to the last segment of the output
+frame unless the frame is dropped. Such a frame is otherwise processed and
+counted as any other, and it uses a PN when it is secured. Frames leave
+``m_etx`` in the order in which they were accepted, less the dropped ones.
 
 The SCI sent in the SecTAG, and used in the IV of the 32-bit suites, is the
 SecY's ``SECY_SCI``, also when the SecTAG carries no SCI. A receiver that
@@ -343,7 +341,7 @@ made in this order, and the first that decides the frame gives its outcome.
    the default SecY.
 4. From here the SC's SecY gives the policy. The AN selects the SA. An SA not
    in use discards the frame with ``InPktsNotUsingSA`` (Strict or C set), or
-   passes it with the SecTAG and ICV removed and ``InPktsUnusedSA``.
+   passes it stripped with ``InPktsUnusedSA``.
 5. For XPN the upper 32 bits of the PN are recovered from ``lowestPN`` (L):
    they are ``L[63:32]`` when ``PN[31:0] >= L[31:0]``, and ``L[63:32] + 1``
    otherwise. The engine may recover from a ``lowestPN`` that does not yet
@@ -354,25 +352,23 @@ made in this order, and the first that decides the frame gives its outcome.
 6. With ``replayProtect`` set, a PN below ``lowestPN`` discards the frame
    with ``InPktsLate``.
 7. With ``validateFrames`` Disabled and C clear the frame is not checked. It
-   passes with the SecTAG and ICV removed and counts ``InPktsUnchecked``.
+   passes stripped and counts ``InPktsUnchecked``.
 8. Otherwise the ICV is checked (and the data decrypted when E is 1). A
    failure discards the frame with ``InPktsNotValid`` under Strict or with C
-   set, and otherwise passes it with the SecTAG and ICV removed and
-   ``InPktsInvalid``.
-9. A frame whose ICV checked passes with the SecTAG, ICV and any padding
-   removed. It counts ``InPktsDelayed`` when its PN is below ``lowestPN``
-   and ``InPktsOK`` otherwise, and ``InOctetsDecrypted`` (E set) or
-   ``InOctetsValidated`` on its SecY. Then ``nextPN`` becomes
-   ``max(nextPN, PN + 1)`` and ``lowestPN`` becomes
+   set, and otherwise passes it stripped with ``InPktsInvalid``.
+9. A frame whose ICV checked passes stripped. It counts ``InPktsDelayed``
+   when its PN is below ``lowestPN`` and ``InPktsOK`` otherwise, and
+   ``InOctetsDecrypted`` (E set) or ``InOctetsValidated`` on its SecY. Then
+   ``nextPN`` becomes ``max(nextPN, PN + 1)`` and ``lowestPN`` becomes
    ``max(lowestPN, nextPN - replayWindow)``, where a difference below 0
    counts as 0.
 
-The E and C bits of a received SecTAG are used separately, as in
-IEEE 802.1AE-2018 clause 10.6. E alone decides whether the secure data is
-decrypted after the confidentiality offset of the SC's SecY (E = 1) or only
-integrity checked (E = 0), and which octet counter step 9 uses. C alone
-decides the discards that the steps above make with "C set" and whether
-validateFrames Disabled skips the check in step 7. A transmitter of this engine always sends
+The E and C bits of a received SecTAG are used separately, as in IEEE
+802.1AE-2018 clause 10.6. E alone decides whether the secure data is decrypted
+after the confidentiality offset of the SC's SecY (E = 1) or only integrity
+checked (E = 0), and which octet counter step 9 uses. C alone decides the
+discards that the steps above make with "C set" and whether validateFrames
+Disabled skips the check in step 7. A transmitter of this engine always sends
 E = C, and the other two combinations are processed by the same rules.
 
 ======= ======= ====================================================================
@@ -390,10 +386,9 @@ E       C       Received frame
 and by an install. A frame that arrives with ``err`` set on its last segment
 is processed as above except that it never changes ``nextPN`` or
 ``lowestPN``. It leaves with ``err`` set and counts ``InPktsInErr`` on its
-SecY (the default SecY where it has no SC) in place of the counter of its
-outcome. The SA-level counters follow the SC-level ones for ``InPktsOK``,
-``InPktsInvalid``, ``InPktsNotValid``, ``InPktsNotUsingSA`` and
-``InPktsUnusedSA``.
+SecY (the default SecY where it has no SC) in place of every counter of its
+outcome, octets included. The exception is an EAPOL frame with ``err``, which
+passes with ``err`` and counts nothing.
 
 A ``sop`` on ``s_irx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame at the end of the segment before the new
@@ -402,25 +397,23 @@ The cut frame is then processed as a frame of that length that arrived with
 ``err``, so it leaves ``m_irx`` with ``err`` on its last segment. No counter
 records the cut itself.
 
-The default SecY is the one in ``PORT_IRX_SECY``. Wherever the SecTAG and ICV
-are removed, any padding after the ICV is removed with them, so a passed
-frame is ``L - T - 16`` bytes long with SL = 0 and ``12 + SL`` bytes long
-with SL > 0. The octet count of a frame is its secure-data length, which is
-that length less 12.
+The default SecY is the one in ``PORT_IRX_SECY``. A frame that passes
+stripped has the SecTAG, the ICV and any padding after the ICV removed, so it is
+``L - T - 16`` bytes long with SL = 0 and ``12 + SL`` bytes long with SL > 0.
+Its secure-data length is that length less 12.
 
 Commit rule
 ~~~~~~~~~~~
 
 A frame whose first segment is accepted in or before the cycle in which
-BVALID of a commit is first asserted uses the old values everywhere, and a
-frame accepted after that cycle uses the new ones. This holds for rules, SecY
-policy, the encoding AN, ``lowestPN``, the port settings, an SA install
-(``INSTALL`` makes the slot not in use at its write response) and ``DISABLE``.
-An installed slot comes into use for frames accepted after the cycle in which
-its ``INSTALL_DONE`` status bit is set. A receive SC commit stops the SC
-matching for frames accepted after the cycle in which both the COMMIT address
-and data are accepted, waits until the SC's frames have drained, and takes
-the new values at its write response.
+``bvalid`` of a commit is first asserted uses the old values everywhere, and a
+frame accepted after that cycle uses the new ones. Two frames whose first
+segments are accepted in one beat therefore always see the same values. This
+holds for rules, SecY policy, the encoding AN, ``lowestPN``, the port
+settings, and the slot that an ``INSTALL`` or ``DISABLE`` takes out of use at
+its write response. A receive SC commit and the end of an install follow
+their own rules, which `Ordering`_ gives with the other requests that meet
+on one resource.
 
 A status bit is set by the clock edge that ends the cycle of its event, so
 ``INSTALL_DONE`` first reads 1, and ``irq`` first rises for it, in the first
@@ -429,38 +422,24 @@ cycle whose frames use the new key.
 Reset
 ~~~~~
 
-``rst`` resets the whole engine, and one cycle of it is enough. Below, cycle 0
-is the first cycle with ``rst`` low after a reset.
+``rst`` resets the whole engine, and one cycle of it is enough. The engine has
+one clock domain and no other reset, so no part of it can be reset alone.
+Below, cycle 0 is the first cycle with ``rst`` low after a reset.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+The Reset column of the port table gives every output from the second cycle
+of a reset to the end of the sweep. The valid and ready outputs already read 0
+in the first cycle, because ``rst`` gates them directly. The other outputs are
+set by the first clock edge of the reset, so in its first cycle ``irq``, the
+AXI response signals and the frame marks of both outputs still show the
+values they had before it, which are unknown after power-up. ``irq`` stays low
+after the sweep until you set a bit of ``IRQ_ENABLE``.
 
-   * - Outputs
-     - While ``rst`` is high
-     - From cycle 0 to the end of the sweep
-   * - ``s_etx_ready``, ``s_irx_ready``, ``m_etx_valid``, ``m_irx_valid``
-     - 0
-     - 0
-   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-       ``s_axil_bvalid``, ``s_axil_rvalid``
-     - 0
-     - 0
-   * - ``irq``, ``s_axil_bresp``, ``s_axil_rresp``, ``s_axil_rdata``
-     - 0 from the second cycle
-     - 0
-   * - ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err``, ``m_irx_empty``,
-       ``m_etx_sop``, ``m_etx_eop``, ``m_etx_err``
-     - 0 from the second cycle
-     - 0
-   * - ``m_etx_empty``, ``m_etx_data``, ``m_irx_data``
-     - Undefined
-     - Undefined
-
-In the first cycle of a reset, ``irq``, the AXI response signals and the
-frame marks of both outputs still show the values they had before it, which are
-unknown after power-up. ``irq`` stays low after the sweep until you set a bit
-of ``IRQ_ENABLE``.
+While ``rst`` is high and until the end of the sweep, the engine ignores
+every input except ``clk`` and ``rst``. ``clk`` must run during the reset,
+because the reset is synchronous, and ``rst`` must be 0 or 1 in every cycle.
+The handshake rules of the streams and of AXI bind the senders again from the
+first cycle after the sweep, so a sender can drop or change a beat or an AXI
+request that it was offering when the reset came.
 
 The counter sweep runs from cycle 0 and lasts ``4*max(NUM_SECY, NUM_RXSC)``
 cycles, 512 in the large build and 128 in the small one. Cycle 512 (large) or
@@ -534,8 +513,10 @@ Any other read                                  Next cycle
 
 A write to an RW or WO register updates only the bytes whose ``wstrb`` bit is
 set. A W1C register clears the bits written as 1 in the bytes whose ``wstrb``
-bit is set. A write to ``COMMIT`` or to an install ``CMD`` register must have
-all four strobes set. Bits outside the fields listed are reserved. They read
+bit is set. An RC register is read-only, and a read of it that is answered
+OKAY also clears it (see `Ordering`_ for a read that meets an update). A
+write to ``COMMIT`` or to an install ``CMD`` register must have all four
+strobes set. Bits outside the fields listed are reserved. They read
 as 0 and writes to them are ignored.
 
 =============================================== ==================================
@@ -543,16 +524,19 @@ Case                                            Response
 =============================================== ==================================
 Write to an unmapped address                    SLVERR, no effect
 Read of an unmapped address                     SLVERR, data 0
-Write to an RO register                         OKAY, no effect
+Write to an RO or RC register                   OKAY, no effect
 Read of a WO register                           OKAY, data 0
 ``COMMIT`` or ``CMD`` without all strobes       SLVERR, no effect
-``COMMIT`` with an op not in the table below    SLVERR, no effect
+``COMMIT`` with an op that `Commits`_ omits     SLVERR, no effect
 ``COMMIT`` or ``CMD`` index out of range        SLVERR, no effect
 ``STAT_LO`` read of an invalid selection        SLVERR, data 0
 =============================================== ==================================
 
+Ordering
+~~~~~~~~
+
 When two requests meet on one register or resource, the outcome is as
-follows.
+follows. Where a row says the order is free, a test must accept either order.
 
 .. list-table::
    :header-rows: 1
@@ -565,12 +549,17 @@ follows.
    * - A write of ``SA_SEL`` or ``STAT_SEL`` and a read of ``SA_STATE`` or
        ``STAT_LO``
      - The read uses the selection held in the cycle in which the read is
-       accepted. A write accepted in that cycle counts for later reads only.
+       accepted. A write accepted in that cycle, or while the read waits for
+       its response, counts for later reads only.
    * - A write of 1 to a W1C bit and a hardware event that sets it, in one
        cycle
      - The bit ends up set.
-   * - A ``STAT_LO`` read and an event of the same counter, in one cycle
-     - The event is reported by this read or by the next one, exactly once.
+   * - A ``STAT_LO`` read, which clears the counter, and events of the same
+       counter in any cycle from its acceptance to its response
+     - Each event is reported either by this read or by the next one, never
+       by both and never by neither.
+   * - Two events of one counter in one cycle (two frames of one beat)
+     - Both are counted, and the counter moves by two, up to saturation.
    * - An ``ETX_CUT_FRAMES`` read and a cut frame, in one cycle
      - The read does not include the cut, and the next read reports it.
    * - Writes of staging registers followed by a ``COMMIT``
@@ -579,8 +568,9 @@ follows.
        so no later write can change what it carries. Writes are accepted and
        take effect in the order of their address and data pairs.
    * - Two commits
-     - They take effect in the order in which they are accepted, each in the
-       cycle of its own response.
+     - They are never accepted in one cycle, because a write is accepted
+       only when no other write is outstanding. They take effect in the order
+       in which they are accepted, each in the cycle of its own response.
    * - Two frames of one transmit SA
      - They take consecutive PNs in the order in which they are accepted,
        also when both start in one beat. A dropped frame takes no PN.
@@ -588,10 +578,6 @@ follows.
      - Each is judged, and updates ``nextPN`` and ``lowestPN``, in the order
        in which they are accepted, against the state that the frames before
        it left (with the exception of ingress step 5).
-   * - A commit and frames in flight
-     - A frame whose first segment is accepted in or before the cycle in
-       which ``bvalid`` of the commit first rises uses the old values to its
-       end, and a later frame the new ones (see `Commit rule`_).
    * - A ``RXSC`` commit and frames of its SC
      - Frames accepted in or before the cycle in which the commit is accepted
        use the old SC. Frames accepted after that cycle, up to and including
@@ -650,59 +636,63 @@ as ``_HI`` 0x00112233 and ``_LO`` 0x44550001, and DA 01:80:C2:00:00:03 as
 ``_HI`` 0x00000180 and ``_LO`` 0xC2000003. PN values are 64 bits, ``_LO``
 holding bits 31:0.
 
-=========================== ======= ======= =========== ==================================================
-Name                        Offset  Access  Reset       Meaning
-=========================== ======= ======= =========== ==================================================
-``ID``                      0x0000  RO      0x4F524231  Block identifier.
-``BUILD``                   0x0004  RO      see below   Build parameters.
-``STATUS``                  0x0008  RO      0x00000001  Bit 0 ``INIT_DONE``.
-``IRQ_STATUS``              0x0010  W1C/RO  0           Interrupt status.
-``IRQ_ENABLE``              0x0014  RW      0           Bits 3:0, enables for ``IRQ_STATUS``.
-``IRQ_CAUSE``               0x0018  RO      0           ``IRQ_STATUS`` and ``IRQ_ENABLE``.
-``TX_PN_THR32``             0x0020  RW      0           Threshold for the 32-bit suites.
-``TX_PN_THR64_LO``          0x0024  RW      0           Threshold for XPN, bits 31:0.
-``TX_PN_THR64_HI``          0x0028  RW      0           Threshold for XPN, bits 63:32.
-``ETX_CUT_FRAMES``          0x0030  RO      0           Egress frames cut by a ``sop``, saturates at 2^32-1, read clears.
-``TX_PN_THR_MAP``           0x0100  W1C     0           8 words, threshold bit per transmit SA.
-``TX_PN_EXH_MAP``           0x0120  W1C     0           8 words, exhaustion bit per transmit SA.
-``COMMIT``                  0x0200  WO      0           Commit staged values (see `Commits`_).
-``PORT_ETX_DEFAULT``        0x0210  RW      0           Bits 1:0 action, bits 13:8 SecY.
-``PORT_IRX_SECY``           0x0214  RW      0           Bits 5:0 default ingress SecY.
-``PORT_IMPLICIT_SCI_LO``    0x0218  RW      0           Implicit SCI bits 31:0.
-``PORT_IMPLICIT_SCI_HI``    0x021C  RW      0           Implicit SCI bits 63:32.
-``SECY_CTRL``               0x0220  RW      0           Bits 11:0 SecY policy.
-``SECY_WINDOW``             0x0224  RW      0           ``replayWindow``.
-``SECY_SCI_LO``             0x0228  RW      0           SecY's transmit SCI, bits 31:0.
-``SECY_SCI_HI``             0x022C  RW      0           SecY's transmit SCI, bits 63:32.
-``TXSC_AN``                 0x0230  RW      0           Bits 1:0 encoding AN.
-``RXSA_LOWPN_LO``           0x0234  RW      0           ``lowestPN`` bits 31:0.
-``RXSA_LOWPN_HI``           0x0238  RW      0           ``lowestPN`` bits 63:32.
-``RXSC_CTRL``               0x0240  RW      0           Bit 0 valid, bits 13:8 SecY.
-``RXSC_SCI_LO``             0x0244  RW      0           Receive SCI bits 31:0.
-``RXSC_SCI_HI``             0x0248  RW      0           Receive SCI bits 63:32.
-``RULE_CTRL``               0x0260  RW      0           Rule control.
-``RULE_DA_LO``              0x0264  RW      0           DA bits 31:0.
-``RULE_DA_HI``              0x0268  RW      0           DA bits 47:32 in bits 15:0.
-``RULE_DA_MASK_LO``         0x026C  RW      0           DA mask bits 31:0.
-``RULE_DA_MASK_HI``         0x0270  RW      0           DA mask bits 47:32.
-``RULE_SA_LO``              0x0274  RW      0           SA bits 31:0.
-``RULE_SA_HI``              0x0278  RW      0           SA bits 47:32.
-``RULE_SA_MASK_LO``         0x027C  RW      0           SA mask bits 31:0.
-``RULE_SA_MASK_HI``         0x0280  RW      0           SA mask bits 47:32.
-``RULE_ETYPE``              0x0284  RW      0           Bits 15:0 EtherType, 31:16 its mask.
-``RULE_VLAN``               0x0288  RW      0           VLAN ID and PCP with masks.
-Egress install              0x0300  block   see below   Install block for transmit SAs.
-Ingress install             0x0340  block   see below   Install block for receive SAs.
-``SA_SEL``                  0x0400  RW      0           Bits 8:0 SA, bit 31 direction.
-``SA_STATE``                0x0404  RO      0           Bit 0 in use, bit 1 exhausted, takes a snapshot.
-``SA_NEXTPN_LO``            0x0408  RO      0           Snapshot ``nextPN`` bits 31:0.
-``SA_NEXTPN_HI``            0x040C  RO      0           Snapshot ``nextPN`` bits 63:32.
-``SA_LOWPN_LO``             0x0410  RO      0           Snapshot ``lowestPN`` bits 31:0.
-``SA_LOWPN_HI``             0x0414  RO      0           Snapshot ``lowestPN`` bits 63:32.
-``STAT_SEL``                0x0500  RW      0           Counter selection.
-``STAT_LO``                 0x0504  RO      0           Counter bits 31:0, read clears.
-``STAT_HI``                 0x0508  RO      0           Counter bits 63:32 latched.
-=========================== ======= ======= =========== ==================================================
+The Bits column gives the bits that a register of one field uses. "Fields"
+marks a register of several fields, which the section named in its row lists
+in a table.
+
+======================== ================ ====== ========== ====== =============================================================
+Name                     Offset           Access Reset      Bits   Meaning
+======================== ================ ====== ========== ====== =============================================================
+``ID``                   0x0000           RO     0x4F524231 31:0   Block identifier.
+``BUILD``                0x0004           RO     See below  Fields Build parameters (see `Identification`_).
+``STATUS``               0x0008           RO     0x00000001 0      ``INIT_DONE`` (see `Reset`_).
+``IRQ_STATUS``           0x0010           W1C/RO 0          3:0    Interrupt status (see `Interrupts`_).
+``IRQ_ENABLE``           0x0014           RW     0          3:0    One enable per bit of ``IRQ_STATUS``.
+``IRQ_CAUSE``            0x0018           RO     0          3:0    ``IRQ_STATUS`` AND ``IRQ_ENABLE``.
+``TX_PN_THR32``          0x0020           RW     0          31:0   PN threshold for the 32-bit suites.
+``TX_PN_THR64_LO``       0x0024           RW     0          31:0   PN threshold for XPN, bits 31:0.
+``TX_PN_THR64_HI``       0x0028           RW     0          31:0   PN threshold for XPN, bits 63:32.
+``ETX_CUT_FRAMES``       0x0030           RC     0          31:0   Egress frames cut by a ``sop``, saturating at 2^32-1.
+``TX_PN_THR_MAP``        0x0100 to 0x011C W1C    0          31:0   Threshold bit per transmit SA, 8 words.
+``TX_PN_EXH_MAP``        0x0120 to 0x013C W1C    0          31:0   Exhaustion bit per transmit SA, 8 words.
+``COMMIT``               0x0200           WO     0          Fields Sends staged values (see `Commits`_).
+``PORT_ETX_DEFAULT``     0x0210           RW     0          Fields Egress action without a rule (see `Rules and port`_).
+``PORT_IRX_SECY``        0x0214           RW     0          5:0    Default ingress SecY.
+``PORT_IMPLICIT_SCI_LO`` 0x0218           RW     0          31:0   Implicit SCI bits 31:0.
+``PORT_IMPLICIT_SCI_HI`` 0x021C           RW     0          31:0   Implicit SCI bits 63:32.
+``SECY_CTRL``            0x0220           RW     0          Fields SecY policy (see `SecY policy`_).
+``SECY_WINDOW``          0x0224           RW     0          31:0   ``replayWindow``.
+``SECY_SCI_LO``          0x0228           RW     0          31:0   Transmit SCI of the SecY, bits 31:0.
+``SECY_SCI_HI``          0x022C           RW     0          31:0   Transmit SCI of the SecY, bits 63:32.
+``TXSC_AN``              0x0230           RW     0          1:0    Encoding AN (field ``VALUE``).
+``RXSA_LOWPN_LO``        0x0234           RW     0          31:0   ``lowestPN`` bits 31:0.
+``RXSA_LOWPN_HI``        0x0238           RW     0          31:0   ``lowestPN`` bits 63:32.
+``RXSC_CTRL``            0x0240           RW     0          Fields Receive SC valid bit and SecY (see `Commits`_).
+``RXSC_SCI_LO``          0x0244           RW     0          31:0   Receive SCI bits 31:0.
+``RXSC_SCI_HI``          0x0248           RW     0          31:0   Receive SCI bits 63:32.
+``RULE_CTRL``            0x0260           RW     0          Fields Rule control (see `Rules and port`_).
+``RULE_DA_LO``           0x0264           RW     0          31:0   DA bits 31:0.
+``RULE_DA_HI``           0x0268           RW     0          15:0   DA bits 47:32.
+``RULE_DA_MASK_LO``      0x026C           RW     0          31:0   DA mask bits 31:0.
+``RULE_DA_MASK_HI``      0x0270           RW     0          15:0   DA mask bits 47:32.
+``RULE_SA_LO``           0x0274           RW     0          31:0   SA bits 31:0.
+``RULE_SA_HI``           0x0278           RW     0          15:0   SA bits 47:32.
+``RULE_SA_MASK_LO``      0x027C           RW     0          31:0   SA mask bits 31:0.
+``RULE_SA_MASK_HI``      0x0280           RW     0          15:0   SA mask bits 47:32.
+``RULE_ETYPE``           0x0284           RW     0          Fields EtherType and its mask (see `Rules and port`_).
+``RULE_VLAN``            0x0288           RW     0          Fields VLAN ID and PCP with masks (see `Rules and port`_).
+Egress install           0x0300 to 0x033C Block  See below  Block  Install block for transmit SAs (see `Key install`_).
+Ingress install          0x0340 to 0x037C Block  See below  Block  Install block for receive SAs (see `Key install`_).
+``SA_SEL``               0x0400           RW     0          Fields SA selection (see `SA state`_).
+``SA_STATE``             0x0404           RO     0          Fields State of the selected SA, takes a snapshot (see `SA state`_).
+``SA_NEXTPN_LO``         0x0408           RO     0          31:0   Snapshot ``nextPN`` bits 31:0.
+``SA_NEXTPN_HI``         0x040C           RO     0          31:0   Snapshot ``nextPN`` bits 63:32.
+``SA_LOWPN_LO``          0x0410           RO     0          31:0   Snapshot ``lowestPN`` bits 31:0.
+``SA_LOWPN_HI``          0x0414           RO     0          31:0   Snapshot ``lowestPN`` bits 63:32.
+``STAT_SEL``             0x0500           RW     0          Fields Counter selection (see `Counters`_).
+``STAT_LO``              0x0504           RC     0          31:0   Bits 31:0 of the selected counter (see `Counters`_).
+``STAT_HI``              0x0508           RO     0          31:0   Bits 63:32 latched by the last ``STAT_LO`` read.
+======================== ================ ====== ========== ====== =============================================================
 
 Every offset not listed is unmapped. The two PN maps are mapped in full
 (words 0 to 7) in both builds, and the bits of SAs that the build does not
@@ -716,25 +706,30 @@ registers are ``ORB_INST_<name>`` from the base of the block, with
 ``ORB_INST_KEY0`` and ``ORB_INST_SALT0`` for the first key and salt words.
 The commit operations are ``ORB_TOK_<name>``, the counter kinds
 ``ORB_KIND_<name>``, the counter numbers ``ORB_CNT_<name>`` (``ORB_CNT_SA_``
-for the ingress SA counters), the install operations ``ORB_INST_INSTALL``
+for the ingress SA counters), the number of counters of each kind
+``ORB_ETX_SECY_CNT``, ``ORB_ETX_SC_CNT``, ``ORB_ETX_SA_CNT``,
+``ORB_IRX_SECY_CNT``, ``ORB_IRX_SC_CNT`` and ``ORB_IRX_SA_CNT``, the install
+operations ``ORB_INST_INSTALL``
 and ``ORB_INST_DISABLE``, the other codes ``ORB_SUITE_<name>``,
 ``ORB_OFS_<name>``, ``ORB_VAL_<name>`` and ``ORB_ACT_<name>``, and the table
 sizes of the two builds ``ORB_L_<parameter>`` and ``ORB_S_<parameter>``.
 
-A field is ``ORB_<register>_<field>_Pos`` (the position of its lowest bit)
-and ``ORB_<register>_<field>_Msk`` (its mask in place). Some registers take a
+A field is ``ORB_<register>_<field>_Pos`` (the position of its lowest bit) and
+``ORB_<register>_<field>_Msk`` (its mask in place). Some registers take a
 shorter prefix. The fields of ``SECY_CTRL`` are ``ORB_P_<field>``, the bits of
 ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``IRQ_CAUSE`` are ``ORB_IRQ_<name>``, the
 fields of ``PORT_ETX_DEFAULT`` are ``ORB_PORT_ETX_ACTION`` and
-``ORB_PORT_ETX_SECY``, and the field of ``PORT_IRX_SECY`` is
-``ORB_PORT_IRX_SECY``. The value fields of ``RULE_ETYPE`` and ``TXSC_AN`` are
-named ``VALUE``. The header is generated from ``rtl/orb_macsec_defs.vh`` by
-``make regs-header``, and CI fails when the two differ. The suffixes are in
-lower case, which no Verilog define uses, so a name of the header never means
-something else in ``rtl/orb_macsec_defs.vh``. For example,
+``ORB_PORT_ETX_SECY``, the field of ``PORT_IRX_SECY`` is
+``ORB_PORT_IRX_SECY``, and the fields of an install ``CMD`` and ``STATUS`` are
+``ORB_INST_CMD_<field>`` and ``ORB_INST_STATUS_BUSY``. A register of one
+unnamed field, such as a threshold, an SCI or PN word or a rule address word,
+has no field macros. The header is generated from ``rtl/orb_macsec_defs.vh``
+by ``make regs-header``, and CI fails when the two differ. The suffixes
+contain lower-case letters, which no Verilog define uses, so a name of the
+header never means something else in ``rtl/orb_macsec_defs.vh``. For example,
 ``ORB_RULE_CTRL_TAGGED_MASK`` is the bit of the ``TAGGED_MASK`` field in the
-Verilog defines and is not defined in the header, which gives the mask of
-that field as ``ORB_RULE_CTRL_TAGGED_MASK_Msk`` and the mask of ``TAGGED`` as
+Verilog defines and is not defined in the header, which gives the mask of that
+field as ``ORB_RULE_CTRL_TAGGED_MASK_Msk`` and the mask of ``TAGGED`` as
 ``ORB_RULE_CTRL_TAGGED_Msk``.
 
 The staging registers from ``PORT_ETX_DEFAULT`` to ``RULE_VLAN`` only hold
@@ -775,8 +770,8 @@ Bit  Name                     Access   Set when
 ==== ======================== ======== =========================================
 
 Bits 2 and 3 of ``IRQ_STATUS`` are the OR of their maps, and you clear them
-by clearing the map bits. ``IRQ_CAUSE`` reads ``IRQ_STATUS`` AND
-``IRQ_ENABLE``, and ``irq`` is high exactly while ``IRQ_CAUSE`` is nonzero.
+by clearing the map bits. ``irq`` is high exactly while ``IRQ_CAUSE`` is
+nonzero. ``IRQ_ENABLE`` and ``IRQ_CAUSE`` use the bit numbers of this table.
 
 Bit ``b`` of map word ``w`` (offset ``0x0100 + 4*w`` or ``0x0120 + 4*w``)
 belongs to transmit SA ``32*w + b``. A bit is set by the event described in
@@ -831,14 +826,33 @@ Bits    Field of RULE_VLAN    Meaning
 30:28   ``PCP_MASK``          Mask of ``PCP``.
 ======= ===================== ==================================================
 
-``PORT_ETX_DEFAULT`` gives the egress action (bits 1:0, coded as in
-``RULE_CTRL``) and SecY (bits 13:8) for a frame that matches no rule.
+======= ========================= ==============================================
+Bits    Field of RULE_ETYPE       Meaning
+======= ========================= ==============================================
+15:0    ``VALUE``                 EtherType, bytes 12 to 13 of the frame.
+31:16   ``MASK``                  Mask of ``VALUE``.
+======= ========================= ==============================================
+
+``PORT_ETX_DEFAULT`` gives the action for a frame that matches no rule.
+
+======= ========================= ==============================================
+Bits    Field of PORT_ETX_DEFAULT Meaning
+======= ========================= ==============================================
+1:0     ``ACTION``                Coded as in ``RULE_CTRL``.
+13:8    ``SECY``                  SecY for the action.
+======= ========================= ==============================================
 
 Commits
 ~~~~~~~
 
 A write to ``COMMIT`` sends the staged values of one kind to the pipelines.
-Bits 3:0 give the operation and bits 24:16 the index.
+
+======= ===================== ==================================================
+Bits    Field of COMMIT       Meaning
+======= ===================== ==================================================
+3:0     ``OP``                Operation, from the table below.
+24:16   ``INDEX``             Entry that the operation writes.
+======= ===================== ==================================================
 
 ==== ============= ============================= ================================
 Op   Name          Index                         Staged values committed
@@ -855,7 +869,15 @@ Op   Name          Index                         Staged values committed
 ==== ============= ============================= ================================
 
 Every other op answers SLVERR. A ``LOWPN`` commit sets the SA's
-``lowestPN`` to the staged value and leaves ``nextPN`` unchanged.
+``lowestPN`` to the staged value and leaves ``nextPN`` unchanged. A ``RXSC``
+commit writes the receive SC from these fields and ``RXSC_SCI_*``.
+
+======= ===================== ==================================================
+Bits    Field of RXSC_CTRL    Meaning
+======= ===================== ==================================================
+0       ``VALID``             The SC takes part in the SCI lookup.
+13:8    ``SECY``              SecY whose policy the SC's frames use.
+======= ===================== ==================================================
 
 A commit is accepted as soon as no other write is outstanding, and its write
 response is held until its token enters the pipelines. The write response is
@@ -883,17 +905,17 @@ Key install
 Each direction has an install block, at 0x0300 for transmit SAs and 0x0340
 for receive SAs. Offsets are from the base of the block.
 
-======= ====================== ====== ====== =====================================
-Offset  Name                   Access Reset  Meaning
-======= ====================== ====== ====== =====================================
-0x00    ``KEY0`` to ``KEY7``   WO     0      Key words 0 to 7.
-0x20    ``SALT0`` to ``SALT2`` RW     0      Salt words 0 to 2.
-0x2C    ``SSCI``               RW     0      SSCI.
-0x30    ``PN_LO``              RW     0      Initial PN bits 31:0.
-0x34    ``PN_HI``              RW     0      Initial PN bits 63:32.
-0x38    ``CMD``                WO     0      Install command.
-0x3C    ``STATUS``             RO     0      Bit 0 ``BUSY``.
-======= ====================== ====== ====== =====================================
+=============== ====================== ====== ====== ====== ==============================
+Offset          Name                   Access Reset  Bits   Meaning
+=============== ====================== ====== ====== ====== ==============================
+0x00 to 0x1C    ``KEY0`` to ``KEY7``   WO     0      31:0   Key words 0 to 7.
+0x20 to 0x28    ``SALT0`` to ``SALT2`` RW     0      31:0   Salt words 0 to 2.
+0x2C            ``SSCI``               RW     0      31:0   SSCI.
+0x30            ``PN_LO``              RW     0      31:0   Initial PN bits 31:0.
+0x34            ``PN_HI``              RW     0      31:0   Initial PN bits 63:32.
+0x38            ``CMD``                WO     0      Fields Install command.
+0x3C            ``STATUS``             RO     0      0      ``BUSY``.
+=============== ====================== ====== ====== ====== ==============================
 
 Key word ``n`` (offset ``4*n``) holds key bytes ``4n`` to ``4n+3``, with byte
 ``4n`` in bits 31:24. A 128-bit key uses words 0 to 3 and words 4 to 7 are
@@ -913,16 +935,14 @@ Bits    Field of CMD    Meaning
 24      ``OP``          0 ``INSTALL``, 1 ``DISABLE``.
 ======= =============== ==========================================================
 
-``INSTALL`` copies the staged key, salt, SSCI and PN and makes the slot not in
-use at its write response. The engine then waits until the slot has no frame
-in flight, expands the key, computes the hash key powers and puts the slot in
-use with ``nextPN`` (and on ingress ``lowestPN``) equal to the staged PN. It
-then sets its ``INSTALL_DONE`` bit in ``IRQ_STATUS``. ``DISABLE`` makes the
-slot not in use at its write response, and its ``INSTALL_DONE`` event comes in
-the cycle after the response. It does not wait for the frames of the slot in
-flight, which finish with the old key. A transmit SA must be installed with PN
-1 or more, and with ``PN_HI`` zero for a 32-bit suite, and the result of any
-other initial PN is undefined.
+``INSTALL`` copies the staged key, salt, SSCI and PN and takes the slot out of
+use. The engine then expands the key, computes the hash key powers, puts the
+slot in use with ``nextPN`` (and on ingress ``lowestPN``) equal to the staged
+PN, and sets its ``INSTALL_DONE`` bit in ``IRQ_STATUS``. ``DISABLE`` takes the
+slot out of use and sets ``INSTALL_DONE`` without a key. `Ordering`_ gives
+when each step happens relative to the frames of the slot. A transmit SA must
+be installed with PN 1 or more, and with ``PN_HI`` zero for a 32-bit suite,
+and the result of any other initial PN is undefined.
 
 A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
@@ -936,9 +956,22 @@ registers of the block again as soon as the command has its response.
 SA state
 ~~~~~~~~
 
-``SA_SEL`` selects an SA (bits 8:0) and a direction (bit 31, 0 for transmit, 1
-for receive). A read of ``SA_STATE`` takes a snapshot of the selected SA and
-returns its in-use bit in bit 0 and its exhausted bit in bit 1.
+``SA_SEL`` selects an SA, and a read of ``SA_STATE`` takes a snapshot of it.
+
+======= ========================= ==============================================
+Bits    Field of SA_SEL           Meaning
+======= ========================= ==============================================
+8:0     ``INDEX``                 SA number.
+31      ``DIR``                   0 transmit SA, 1 receive SA.
+======= ========================= ==============================================
+
+======= ========================= ==============================================
+Bits    Field of SA_STATE         Meaning
+======= ========================= ==============================================
+0       ``IN_USE``                The SA is in use.
+1       ``EXHAUSTED``             The transmit SA has used its last PN.
+======= ========================= ==============================================
+
 ``SA_NEXTPN_*`` and ``SA_LOWPN_*`` return the last snapshot. The transmit
 snapshot has ``nextPN`` and a ``lowestPN`` of 0. Until a transmit SA has used
 its last PN (2^32-1, or 2^64-1 with XPN), the exhausted bit is 0 and
@@ -978,8 +1011,9 @@ A read of ``STAT_LO`` returns bits 31:0 of the selected 64-bit counter, clears
 the counter and latches bits 63:32 for ``STAT_HI``. Every event is reported by
 exactly one ``STAT_LO`` read, and a read never holds up traffic. Counters
 saturate at 2^64-1. A selection with kind 3, an index outside the build or a
-counter number at or above the count of its kind answers SLVERR with data 0
-and leaves ``STAT_HI`` reading 0.
+counter number at or above the count of its kind is invalid. Its read is
+answered as `Access`_ gives, clears no counter and leaves ``STAT_HI`` reading
+0.
 
 ====== ========================== ========================== ==========================
 Number Egress SecY                Egress SC                  Egress SA
@@ -1015,54 +1049,53 @@ Outcomes and counters
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each frame gives exactly one outcome. The tables show which counters it
-increments and what leaves the engine. Octet counters add the frame's
-secure-data length.
+increments by one and what leaves the engine. The octet counters add the
+frame's secure-data length, and "Octets" in the ingress table is the octet
+counter that step 9 of `Ingress`_ picks. "Unchanged" is the input frame as it
+arrived, "Secured" is the frame built as `Egress`_ gives, and "Stripped" and
+"Discarded" are the ingress outputs that `Ingress`_ defines.
 
-=========================== ============================== =================================== ========================
-Egress outcome              SecY                           SC and SA                           Output
-=========================== ============================== =================================== ========================
-EAPOL                       none                           none                                Unchanged
-Bypass or not protected     ``OutPktsUntagged``            none                                Unchanged
-Drop rule                   ``OutPktsDropRule``            none                                None
-SA not in use               ``OutPktsSANotInUse``          none                                None
-PN exhausted                ``OutPktsPNExhausted``         none                                None
-Integrity only              none                           ``OutPktsProtected``, SC octets     Secured
-Confidentiality             none                           ``OutPktsEncrypted``, SC octets     Secured, encrypted
-Input ``err``               as its outcome                 as its outcome                      As above, ``err`` set
-Cut by a ``sop``            as its outcome                 as its outcome                      As above, ``err`` set
-=========================== ============================== =================================== ========================
+======================= ======================= ========================== ==================== ======================
+Egress outcome          SecY                    SC                         SA                   Output
+======================= ======================= ========================== ==================== ======================
+EAPOL                   none                    none                       none                 Unchanged
+Bypass or not protected ``OutPktsUntagged``     none                       none                 Unchanged
+Drop rule               ``OutPktsDropRule``     none                       none                 Nothing
+SA not in use           ``OutPktsSANotInUse``   none                       none                 Nothing
+PN exhausted            ``OutPktsPNExhausted``  none                       none                 Nothing
+Integrity only          none                    ``OutPktsProtected``,      ``OutPktsProtected`` Secured
+                                                ``OutOctetsProtected``
+Confidentiality         none                    ``OutPktsEncrypted``,      ``OutPktsEncrypted`` Secured, encrypted
+                                                ``OutOctetsEncrypted``
+Input ``err``           As its outcome          As its outcome             As its outcome       As its outcome, with
+                                                                                                ``err``
+Cut by a ``sop``        As its outcome          As its outcome             As its outcome       As its outcome, with
+                                                                                                ``err``
+======================= ======================= ========================== ==================== ======================
 
-A frame with input ``err`` keeps its outcome, uses a PN when it is secured,
-and leaves with ``err`` on its last segment unless it is dropped. A cut frame
-(see `Egress`_) is handled the same way as a frame one byte longer, and also
-counts in ``ETX_CUT_FRAMES``.
+========================= ============================== ======================== ======================== ======================
+Ingress outcome           SecY                           SC                       SA                       Output
+========================= ============================== ======================== ======================== ======================
+EAPOL                     none                           none                     none                     Unchanged
+Untagged, not Strict      ``InPktsUntagged`` (default)   none                     none                     Unchanged
+Untagged, Strict          ``InPktsNoTag`` (default)      none                     none                     Discarded
+Invalid SecTAG            ``InPktsBadTag`` (default)     none                     none                     Discarded
+Unknown SCI, passed       ``InPktsUnknownSCI`` (default) none                     none                     Unchanged
+Unknown SCI, discarded    ``InPktsNoSCI`` (default)      none                     none                     Discarded
+SA not in use, discarded  none                           ``InPktsNotUsingSA``     ``InPktsNotUsingSA``     Discarded
+SA not in use, passed     none                           ``InPktsUnusedSA``       ``InPktsUnusedSA``       Stripped
+Late                      none                           ``InPktsLate``           none                     Discarded
+Unchecked                 none                           ``InPktsUnchecked``      none                     Stripped
+ICV failed, discarded     none                           ``InPktsNotValid``       ``InPktsNotValid``       Discarded
+ICV failed, passed        none                           ``InPktsInvalid``        ``InPktsInvalid``        Stripped
+Valid, PN below lowestPN  Octets                         ``InPktsDelayed``        none                     Stripped
+Valid                     Octets                         ``InPktsOK``             ``InPktsOK``             Stripped
+Input ``err``             ``InPktsInErr``                none                     none                     As its outcome, with
+                                                                                                           ``err``
+========================= ============================== ======================== ======================== ======================
 
-=========================== ================================== ============================== ========================
-Ingress outcome             SecY                               SC and SA                      Output
-=========================== ================================== ============================== ========================
-EAPOL                       none                               none                           Unchanged
-Untagged, not Strict        ``InPktsUntagged`` (default)       none                           Unchanged
-Untagged, Strict            ``InPktsNoTag`` (default)          none                           Discarded
-Invalid SecTAG              ``InPktsBadTag`` (default)         none                           Discarded
-Unknown SCI, passed         ``InPktsUnknownSCI`` (default)     none                           Unchanged
-Unknown SCI, discarded      ``InPktsNoSCI`` (default)          none                           Discarded
-SA not in use, discarded    none                               ``InPktsNotUsingSA``           Discarded
-SA not in use, passed       none                               ``InPktsUnusedSA``             Stripped
-Late                        none                               ``InPktsLate`` (SC only)       Discarded
-Unchecked                   none                               ``InPktsUnchecked`` (SC only)  Stripped
-ICV failed, discarded       none                               ``InPktsNotValid``             Discarded
-ICV failed, passed          none                               ``InPktsInvalid``              Stripped
-Valid, PN below lowestPN    octets                             ``InPktsDelayed`` (SC only)    Stripped
-Valid                       octets                             ``InPktsOK``                   Stripped
-Input ``err``               ``InPktsInErr``                    none                           As above, ``err`` set
-=========================== ================================== ============================== ========================
-
-A discarded frame leaves with ``err`` on its last segment. The ``InPktsInErr``
-row replaces the counters of the outcome the frame would otherwise have had,
-and it is counted on the SC's SecY or, where the frame has no SC, on the
-default SecY. Such a frame counts no octets and no SA-level counter. An
-EAPOL frame that arrives with ``err`` set passes with ``err`` and counts
-nothing.
+"(default)" marks a counter of the default SecY. The other SecY counters are
+those of the SC's SecY.
 
 A frame's counters are updated a few cycles after its outcome is final, so a
 read under traffic can come before the update of a frame that has already
