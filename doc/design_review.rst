@@ -1,19 +1,19 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan, and reviewed a second time later from the
-same documents. Each finding below was shown with a failing case, and the
-design carries its fix. The last column names the test or run that covers
-it. Where that column says a test or run is open, none exists yet, and the
-gap is also in the known-issues list of the README.
+The architecture was reviewed against its requirements twice, once before
+design work and once later. Each finding below was shown with a failing case, and the
+design carries its fix. The last column names each test or run that
+exercises the finding, with the test list or make target that runs it, what
+it drives and what it checks. Where part of a finding has no test, the
+column says so and why.
 
 First review
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 33
 
    * - Id
      - Failing case
@@ -28,67 +28,184 @@ First review
      - Serious
      - A front hold domain (input stage to expander buffer) driven by the
        buffer's registered room, with four beats (large) or five (small).
-     - ``tb_perf_*`` (segment use at 64, 65, 1,518, 9,216 and a mix, both
-       builds, with ``tb_perf_1518_100g`` and ``tb_perf_64_400g`` in
-       ``make test`` and the others in ``long.list``),
-       ``etx_framer_*_sat*``, and the framer checker that the buffer never
-       overflows
+     - * ``tb_perf_64_400g`` (``tb_400g.list``), ``tb_perf_1518_100g``
+         (``tb_100g.list``) and, in ``long.list``, ``tb_perf_64_100g``,
+         ``tb_perf_65_400g``, ``tb_perf_65_100g``, ``tb_perf_1518_400g``,
+         ``tb_perf_9216_400g``, ``tb_perf_9216_100g``, ``tb_perf_mix_400g``
+         and ``tb_perf_mix_100g``. Each sends back-to-back GCM-AES-XPN-256
+         frames of one size (or a 64 to 9,216-byte mix) over four SecYs
+         with ``m_etx`` always ready, and fails below 98% output segment
+         use.
+       * ``etx_framer_l_sat64``, ``etx_framer_l_sat65``,
+         ``etx_framer_l_sat1518``, ``etx_framer_l_sat9216``,
+         ``etx_framer_l_satmix`` and the five ``etx_framer_s_sat*`` rows
+         (``etx_framer.list``). The framer alone takes back-to-back
+         protected frames without stalls, checks every output frame, and
+         fails on more than 2% output loss over the middle 80% of frames.
+       * ``etx_top_l_sat64`` to ``etx_top_l_satmix`` and
+         ``etx_top_s_sat64`` to ``etx_top_s_satmix`` (``etx_top_large.list``,
+         ``etx_top_small.list``). The same sizes run through the whole
+         egress path against OpenSSL and fail below 98% segment use.
+       * ``orb_etx_framer_checker`` (``a_buf_no_overflow``) asserts that the
+         expander buffer is never written while it holds four beats (large)
+         or five (small). It is bound in the ``etx_framer`` and ``etx_top``
+         runs above, not in ``tb_perf``.
    * - R2
      - Small build, back-to-back 65-byte frames: the fourth segment of a
        frame that starts at segment 1 lies two beats later, SL is never
        decided and egress hangs.
      - Serious
      - The expander owns SL and its buffer covers the four-segment lookahead.
-     - ``etx_framer_s_fixed65``, ``etx_framer_s_fixed1518``,
-       ``etx_framer_*_sl``
+     - * ``etx_framer_s_fixed65`` and ``etx_framer_s_fixed1518``
+         (``etx_framer.list``). The small framer takes 3,000 back-to-back
+         65-byte or 600 back-to-back 1,518-byte protected frames without
+         stalls, compares each output frame with its expected SecTAG and
+         data, and fails if frames are still expected when the watchdog
+         ends the run.
+       * ``etx_framer_l_sl`` and ``etx_framer_s_sl`` (``etx_framer.list``).
+         3,000 frames of 14 to 66 bytes, 80% of them protected, each
+         follow 0 to ``NUM_SEG``-1 idle segments, so short secure data
+         starts at random segment positions. SL, the SecTAG and the
+         ``dlast`` position are checked per frame. The run does not count
+         which start positions it reached.
+       * ``etx_top_s_sat65`` and ``etx_top_s_sat1518``
+         (``etx_top_small.list``) run the same two sizes through the whole
+         small egress path against OpenSSL.
    * - R3
      - A 1,518-byte frame whose last C block lies in the segment where the
        ICV starts has its tag computed a cycle after the ICV stage needs it.
      - Serious
      - A frame's last data block never uses a lane. A final unit computes
        ``((Y XOR X_last)*H XOR L)*H``.
-     - ``gcm_core_*_enc`` and ``gcm_core_*_dec`` (360 directed frames per
-       run, every suite, offset, SecTAG size and last-byte position),
-       ``tb_suites_*``
+     - * ``gcm_core_8x2_enc`` (``gcm_large_enc.list``), ``gcm_core_8x2_dec``
+         (``gcm_large_dec.list``), ``gcm_core_2x1_enc``
+         (``gcm_small_enc.list``) and ``gcm_core_2x1_dec``
+         (``gcm_small_dec.list``), all with ``DIRECTED=1``. Each run adds
+         360 frames, one per suite, offset, SecTAG size and last-byte
+         position 0 to 14, placed so that the last data byte and the start
+         of the ICV fall in the last segment of a beat and the ICV runs
+         into the next beat. The tag must equal OpenSSL's and come out in
+         that segment.
+       * ``tb_suites_100g`` and ``tb_suites_400g`` (``tb_100g.list``,
+         ``tb_400g.list``) send 42 lengths from 14 to 1,518 bytes in 48
+         suite, offset and SecTAG combinations in both directions against
+         the model. They do not place the ICV on purpose.
    * - R4
      - GCM-AES-128 with includeSCI off: the SCI for J0 is neither in the
        descriptor nor in the key memory.
      - Serious
      - The descriptor carries the 64-bit SCI.
-     - ``gcm_core_*``, ``etx_top_*_smoke`` and ``tb_suites_*`` (32-bit
-       suites with and without an SCI in both directions)
+     - * ``gcm_core_8x2_*`` and ``gcm_core_2x1_*`` (the four ``gcm_*.list``
+         files). Every frame carries its SCI in its descriptor only,
+         and for the 32-bit suites OpenSSL's expected result takes J0 from
+         that SCI and the PN.
+       * ``tb_suites_100g`` and ``tb_suites_400g`` (``tb_100g.list``,
+         ``tb_400g.list``). Combinations 16 to 47 turn includeSCI off in
+         all four suites (16 to 31 with ES set, 32 to 47 without), and
+         every egress frame is compared with the model. Ingress frames of
+         each SC use SC set or SC clear with ES set, at random.
+       * ``tb_ingress_errors_100g`` and ``tb_ingress_errors_400g``
+         (same lists). The port's default receive SC belongs to the
+         GCM-AES-128 SecY, so its frames also arrive with SC and ES clear
+         and need the implicit SCI. Outcomes, data and counters are
+         compared with the model.
    * - R5
      - Ingress with two starts per beat during a key install: both key-store
        copies are read every cycle and the install forces a bubble.
      - Serious
      - ``MAX_SOF``\ +1 single-port copies with reads steered away from the copy
        being written.
-     - ``install_*`` (reads in the cycles of install writes),
-       ``tb_rollover_*`` (``s_irx_ready`` high while rollovers repeat
-       under saturated ingress)
+     - * ``install_large`` and ``install_small`` (``ctrl_install.list``).
+         The testbench fills every free read lane with reads of valid
+         slots, also in the cycles in which the engine writes the copies,
+         checks each read's data a cycle later, and fails if no read met a
+         write. The key store has no stall output, so a correct read in a
+         write cycle is what the fix must give.
+       * ``tb_rollover_100g`` (``tb_100g.list``) and
+         ``tb_rollover_long_100g`` (``long.list``). Each round sends 120
+         secured 64-byte frames on four SCs and then installs the next AN
+         in both directions. The run fails if ``s_irx_ready`` is low on
+         any offered beat. In the small build the burst (360 beats) lasts
+         past the receive install's key-store writes.
+       * ``tb_rollover_400g`` (``long.list``) runs the same in the large
+         build, but there the burst takes about 90 beats, while the receive
+         install writes the key store only once its H powers are ready,
+         about 150 cycles after its command, which itself follows 13
+         staging writes. No test of the large build keeps saturated
+         ingress with two starts per beat across the install writes, so
+         this case rests on the unit runs above.
    * - R6
      - Egress runts of 20 and 24 bytes pack three frame ends into one beat
        against two final units.
      - Serious
      - The packer and both input splitters cap ends per beat at ``MAX_SOF``.
-     - ``etx_framer_*_runt``, ``etx_top_*_runts``, ``irx_input_*_runts``,
-       ``irx_parser_*_runts``, and the per-beat checkers
+     - * ``etx_framer_l_runt`` and ``etx_framer_s_runt``
+         (``etx_framer.list``). 3,000 frames of 14 to 48 bytes enter the
+         framer with random stalls and bubbles. Every frame is checked,
+         and both the testbench and ``orb_etx_framer_checker``
+         (``a_out_limits``) fail on more than ``MAX_SOF`` starts, ends or
+         ``dlast`` marks in an output beat.
+       * ``etx_top_l_runts`` and ``etx_top_s_runts``
+         (``etx_top_large.list``, ``etx_top_small.list``). 600 frames of 14
+         to 48 bytes pass the egress input splitter and the whole egress
+         path against OpenSSL, and the framer checker (``a_in_limits``)
+         applies the same limits to the beats after the splitter.
+       * ``irx_input_large_runts`` and ``irx_input_small_runts``
+         (``irx_input.list``), ``irx_parser_large_runts`` and
+         ``irx_parser_small_runts`` (``irx_parser.list``). 85% of the
+         frames on ``s_irx`` are drawn at 14 to 48 bytes and sent back to
+         back, each checked against the ingress rules model, and
+         ``orb_irx_input_checker`` (``a_limits``) fails on
+         more than ``MAX_SOF`` starts, ends or ``dlast`` marks in a beat
+         after the splitter.
+       * Every top-level test fails if ``m_etx`` carries more than
+         ``MAX_SOF`` starts or ends in one beat.
    * - R7
      - A key copy is read, advance falls, and an install writes that copy
        during the stall, so the held read data changes.
      - Minor
      - Read data is captured in a register that ignores advance. The
        single-port memory model corrupts its output in a write cycle.
-     - ``orb_ram_sp`` model corrupting its output in a write cycle,
-       ``install_*`` and ``tb_rollover_*``
+     - * ``aes_farm_large_stalls`` and ``aes_farm_small_stalls``
+         (``aes_farm_large.list``, ``aes_farm_small.list``). The key memory
+         model answers a read in the next cycle only and drives random
+         data in every other cycle, while ``adv`` is low in 60% of cycles.
+         Every keystream byte and E(J0) is checked, so the farm must take
+         the key in the cycle after its read.
+       * ``gcm_core_*`` (the four ``gcm_*.list`` files) treat the key and
+         H-power reads of the GCM core the same way under random stalls.
+       * ``install_large`` and ``install_small`` (``ctrl_install.list``)
+         check the key store's read data in the cycles of install writes.
+         The ``orb_ram_sp`` model in ``rtl/`` drives inverted write data in
+         a write cycle.
+       * ``tb_random_100g`` and ``tb_random_400g`` (``tb_100g.list``,
+         ``tb_400g.list``) and the four ``tb_random_*`` rows of
+         ``long.list`` install keys while both inputs are kept full and
+         both outputs are ready 90% of the time, and compare every frame
+         with the model. They do not count how often a held read met a
+         write to its copy.
    * - R8
      - A ``lowestPN`` commit reaches the final stage inside a long frame of
        the same SA and marks that good frame late.
      - Serious
      - The token is parked in ``orb_irx_replay`` until the frame's update,
        and the pre-check (``orb_irx_precheck``) sees parked tokens.
-     - ``make model`` (``orb_replay``), ``irx_validator_lowpn_long_*``
-       (fails unless a token was parked and applied), ``tb_lowpn_*``
+     - * ``make model`` (``model/orb_replay.m``). Rumur explores two SAs,
+         with and without XPN, and commits in any cycle, also while a
+         frame is open at the evaluate stage. It asserts that every frame's
+         outcome matches the sequential order and that the state matches
+         the reference once the pipeline is quiet.
+       * ``irx_validator_lowpn_long_l`` and ``irx_validator_lowpn_long_s``
+         (``irx_validator.list``). 60% of the frames carry 1,500 to 9,100
+         bytes of secure data on two SAs, and a commit precedes 35% of
+         frames. Outcomes and the final replay state are compared with a
+         sequential model, and the run fails unless a token was parked and
+         applied. The suites of the two SAs are drawn from the seed.
+       * ``tb_lowpn_100g`` and ``tb_lowpn_400g`` (``tb_100g.list``,
+         ``tb_400g.list``). Eight passes of twelve 1,518-byte frames
+         alternate between a GCM-AES-128 and a GCM-AES-XPN-128 SC, with a
+         ``lowestPN`` commit 10 to 60 cycles into each burst. Frames and
+         counters are compared with the model.
    * - R9
      - A frame accepted in the cycle of an AN switch waits in the classifier
        under backpressure while an install reads an in-flight count of zero
@@ -96,10 +213,27 @@ First review
      - Serious
      - The engine samples the count only after the selection stage
        acknowledges the not-valid token.
-     - ``make model`` (``orb_interlock``), ``key_store_write``
-       (``make formal``), ``install_*`` (acknowledgement delayed with frames
-       in flight), ``tb_corners_*`` (install into an AN whose frames are
-       held)
+     - * ``make model`` (``model/orb_interlock.m``). Rumur runs two slots
+         and the install engine through three front stages (input,
+         classifier, selection), a buffer and three back stages, each
+         domain holding in any cycle, and asserts that every frame reads
+         the key version it entered with.
+       * ``key_store_write`` (``make formal``). A k-induction proof on
+         ``orb_key_store`` at reduced size shows that no key, salt, SSCI or
+         H power of a slot is written while a counted frame is in flight,
+         with the acknowledgement free to come in any later cycle.
+       * ``install_large`` and ``install_small`` (``ctrl_install.list``),
+         step 4. Frames of one slot are held for up to about 800 cycles and the
+         acknowledgement is delayed by 300 cycles, during which new frames
+         still select the slot. Every read must return the old key, and the
+         run fails unless frames were in flight at the acknowledgement.
+       * ``tb_corners_100g`` and ``tb_corners_400g`` (``tb_100g.list``,
+         ``tb_400g.list``). With ``m_etx_ready`` low and twelve frames
+         queued, the encoding AN is switched and a new key is installed
+         into the AN just left. Every frame is compared with the model
+         after the output is released. The frames are held in the egress
+         pipeline, but the test does not check that one of them sits in
+         the classifier.
    * - R10
      - A transmit SA exhausts with two starts in one beat. Frames dropped
        after selection never decrement the in-flight count, and a later
@@ -108,52 +242,122 @@ First review
      - One retirement point per direction that every counted frame passes
        (``orb_etx_tail`` and ``orb_irx_verdict``). Frames dropped at
        selection are never counted.
-     - ``make model`` (``orb_interlock``), ``key_store_response``
-       (``make formal``), ``tb_corners_*`` (exhaustion with frames in
-       flight, then an install into the same AN), key-store checker on the
-       counts
+     - * ``etx_tx_sa_l`` and ``etx_tx_sa_s`` (``etx_units.list``). Random
+         frames run SAs to exhaustion, and every selection is compared with
+         the model, which selects only frames that were given a PN. The
+         large run fails with fewer than five beats in which the first
+         start takes the last PN and the second start of the same SA is
+         dropped.
+       * ``tb_corners_100g`` and ``tb_corners_400g`` (``tb_100g.list``,
+         ``tb_400g.list``) send eight 64 to 71-byte frames to a
+         GCM-AES-256 SA with four PNs left, so exhaustion is reached
+         with frames in flight. An install into the same AN must then end
+         within 20,000 cycles, and the frames after it are compared with
+         the model.
+       * ``tb_exhaust_100g`` and ``tb_exhaust_400g`` (same lists) do the
+         same with a 32-bit and an XPN SA with three PNs left.
+       * ``etx_top_*`` (``etx_top_large.list``, ``etx_top_small.list``) and
+         ``irx_top_*`` (``irx_top_large.list``, ``irx_top_small.list``)
+         count selections and retirements over each run and fail if they
+         do not balance. The ``irx_top_check_*`` runs include frames with a bad
+         ICV.
+       * No checker reads the in-flight counts at the end of a top-level
+         run. ``model/orb_interlock.m`` and the ``key_store_response``
+         proof assume that every counted frame retires, so they do not
+         cover this finding.
    * - R11
      - An ICV that starts in segment 7 of beat N, with ``s_irx`` paused after
        N+1, reaches the compare after its frame was marked. SL 47 on a
        60-byte frame maps the last C block onto the next frame's lane.
      - Serious
      - The input stage settles each frame's tail with one beat of lookahead.
-     - ``irx_input_*_icv_gaps``, ``irx_input_*_sl_pairs`` and the same
-       parser runs
+     - * ``irx_input_large_icv_gaps`` and ``irx_input_small_icv_gaps``
+         (``irx_input.list``), ``irx_parser_large_icv_gaps`` and
+         ``irx_parser_small_icv_gaps`` (``irx_parser.list``). ``s_valid``
+         stays low in 45% of the cycles in which a beat could be offered,
+         and ``adv`` is low in 30% of cycles, with frames up to 260 bytes.
+         Every run also sends, twice, a directed sequence whose last frame
+         has its ICV in the beat after its last data byte. The ``dlast``
+         position and the ICV bytes delivered with it are checked for every
+         frame.
+       * ``irx_input_large_sl_pairs`` and ``irx_input_small_sl_pairs``
+         (``irx_input.list``), ``irx_parser_large_sl_pairs`` and
+         ``irx_parser_small_sl_pairs`` (``irx_parser.list``). About 30% of the
+         frames are pairs of a frame whose SL (1 to 47) disagrees with its
+         length and a good short frame right behind it. The first must be
+         flagged (``len_bad`` at the input stage, the outcome in the
+         parser's descriptor), and the second must keep its own ``dlast``
+         and ICV.
    * - R12
      - 64-byte ingress frames end two per beat and each must update three
        counter memories, which two banks cannot serve.
      - Serious
      - Three memories with three banks each, two update lanes and a FIFO
        for egress drop records.
-     - ``stats_*`` (hot words from both lanes with concurrent
-       read-and-clear, drop bursts), ``tb_perf_*`` (counters read under
-       traffic)
+     - * ``stats_large_random`` and ``stats_small_random``
+         (``ctrl_stats.list``). Records arrive on every lane of both
+         directions, 70% of them on a few hot SecYs, SCs and SAs, with
+         egress tail and drop records in the same cycle and up to full
+         rate, while hot counters are read and cleared. Every counter is
+         then read and compared with the model.
+       * ``stats_large_drop_burst`` and ``stats_small_drop_burst``
+         (``ctrl_stats.list``) fill the drop FIFO behind a burst of tail
+         records, and the large run fails if the FIFO did not come within
+         eight entries of full.
+       * ``tb_perf_64_400g`` (``tb_400g.list``) and ``tb_perf_64_100g``
+         (``long.list``) saturate egress and then ingress with 64-byte
+         frames, read 18 counters while the ingress frames flow, and
+         compare every counter of the SecYs, SCs and SAs in use with the
+         model. The two directions are not loaded at the same time.
    * - R13
      - A shared install engine with 1-bit digits needs over 900 cycles for
        H^2 to H^8.
      - Minor
      - One engine per direction and 8-bit digits.
-     - ``install_*`` (151 to 162 cycles back to back), ``tb_rollover_*``
-       (161 cycles)
+     - * ``install_large`` and ``install_small`` (``ctrl_install.list``),
+         step 2. A transmit and a receive install are issued in the same
+         cycle for a 128-bit and a 256-bit key, and the run fails if
+         either takes over 600 cycles. They took 151 to 162 cycles.
+       * ``tb_rollover_100g`` (``tb_100g.list``), ``tb_rollover_400g`` and
+         ``tb_rollover_long_100g`` (``long.list``) install one
+         GCM-AES-XPN-256 key for transmit and then for receive on an idle
+         engine and check each against 600 cycles. They took 161 and 162
+         cycles.
    * - R14
      - XPN at 64-byte frames of one SA chains two frames' recovery and check
        in one cycle.
      - Minor
      - Replay state in flops (two ``orb_regfile`` tables in
        ``orb_irx_replay``) and both candidate states evaluated in parallel.
-     - ``irx_validator_pairs_l``, ``irx_validator_pairs_wrap_l``,
-       ``irx_validator_xpn_wrap_*``, ``irx_replay_lanes2``
-       (``dv/formal/run_formal.py long``). Timing: the replay check runs in
-       the read, evaluate and write-back stages of ``orb_irx_replay``. The
-       small ``orb_irx_validator`` with ``orb_irx_replay`` meets 2,500 ps with
-       +748.0 ps (``scripts/run_synth.sh orb_irx_validator small``). The large
-       one meets it with +543.4 ps, and the large ``orb_irx_replay`` alone
-       with +275.5 ps, both timed from the module netlists that ``make synth``
-       maps, and the large build top meets it whole with +406.6 ps (``make
-       synth``, see ``syn/README.md``). A block run of the large validator
-       with ``scripts/run_synth.sh`` still stops in ABC on its lowestPN
-       register file (README, known issues).
+     - * ``irx_validator_pairs_l`` (``irx_validator.list``). 95% short
+         frames on two SAs without gaps. Outcomes and the final replay
+         state are compared with a sequential model, and the run fails
+         unless a same-SA pair in one beat had its first frame update the
+         state.
+       * ``irx_validator_pairs_wrap_l`` (``irx_validator.list``) does the
+         same on XPN SAs started just below a lower-half wrap, and fails
+         unless a same-SA pair in one beat had PNs in two different upper
+         halves.
+       * ``irx_validator_xpn_wrap_l`` and ``irx_validator_xpn_wrap_s``
+         (``irx_validator.list``) fail unless a frame crossed the
+         lower-half wrap.
+       * ``irx_replay_lanes2`` (``dv/formal/run_formal.py long``). A
+         k-induction proof that ``nextPN`` and ``lowestPN`` change only for
+         a good frame or a commit and never fall except by a commit, with
+         two lanes that may carry the same SA.
+       * Timing. The replay check runs in the read, evaluate and write-back
+         stages of ``orb_irx_replay``. The small ``orb_irx_validator`` with
+         ``orb_irx_replay`` meets 2,500 ps with +748.0 ps
+         (``scripts/run_synth.sh orb_irx_validator small``). The large one
+         meets it with +543.4 ps, and the large ``orb_irx_replay`` alone
+         with +275.5 ps, both timed from the module netlists that ``make
+         synth`` maps, and the large build top meets it whole with
+         +406.6 ps (``make synth``, see ``syn/README.md``). These figures
+         were taken before the last change to the pre-check, which gated
+         two frame marks with their valid beat. ``orb_irx_replay`` has not
+         changed since it was timed. A block run of the large validator
+         with ``scripts/run_synth.sh`` still stops in ABC on its lowestPN
+         register file (README, known issues).
 
 Second review
 -------------
