@@ -6,7 +6,9 @@ the ingress replay pipeline and the key slot interlock. Both models are
 cycle by cycle and small enough to finish within five minutes. Run them with
 ``make model`` (it needs the ``rumur`` package and a C compiler, and fails
 when a model reports an error or runs past five minutes). The model files
-are in ``model/``.
+are in ``model/``. Rumur's deadlock check is left at its default
+(stuttering) for both models, so a state from which no rule changes the
+state is an error too.
 
 Replay pipeline
 ---------------
