@@ -22,7 +22,8 @@ gives it. You run it with `dv/formal/run_formal.py long` (time-out
 `FORMAL_LONG_TIMEOUT`, 1,800 s). Its planted fault stays in `make formal`.
 Only `irx_replay_lanes2` is long. Since the replay tables moved into
 `orb_regfile` it took 592 s and 602 s in two runs on a machine with a load
-of about 25 on 8 cores, where it had taken 200 s to 242 s before.
+of about 25 on 8 cores, and 53 s on the RTL of this version beside two
+layouts.
 
 ## Proofs
 
@@ -39,27 +40,28 @@ of about 25 on 8 cores, where it had taken 200 s to 242 s before.
 
 ### Results
 
-The table below is the run before the transmit SA and replay tables moved
-into `orb_regfile`. On that design, `make formal` took 246 s of wall clock with two runs at a time and ended
-`16 passed, 0 failed`. Every proof closed by induction, and every planted
-fault was caught.
+The table gives the RTL of this version. The proofs of `make formal` ran in
+the CI run of commit `f738b3e`, which ended `15 passed, 0 failed` with every
+planted fault caught, in 31 s of wall clock. `irx_replay_lanes2` ran with
+`dv/formal/run_formal.py long` on commit `c86eae5`. Every proof closed by
+induction.
 
 | Proof | Result | Time |
 |---|---|---|
-| `tx_sa_issue_pn32` | PASS | 9 s |
-| `tx_sa_issue_pn64` | PASS | 9 s |
-| `tx_sa_read_pn32` | PASS | 14 s |
-| `tx_sa_read_pn64` | PASS | 17 s |
-| `key_store_write` | PASS | 20 s |
-| `key_store_response` | PASS | 32 s |
-| `irx_replay_lanes2` | PASS | 242 s |
-| `irx_replay_lanes1` | PASS | 29 s |
+| `tx_sa_issue_pn32` | PASS | 3 s |
+| `tx_sa_issue_pn64` | PASS | 3 s |
+| `tx_sa_read_pn32` | PASS | 3 s |
+| `tx_sa_read_pn64` | PASS | 4 s |
+| `key_store_write` | PASS | 4 s |
+| `key_store_response` | PASS | 11 s |
+| `irx_replay_lanes2` | PASS | 53 s |
+| `irx_replay_lanes1` | PASS | 6 s |
 
 The two `tx_sa_read` proofs failed on the unit before its redesign, where
 `nextPN` read 2^32 after PN 2^32-1 was used (2^64 wrapped to 0 for XPN). The
 new unit keeps `nextPN` at the last PN and sets its own exhausted flag.
-`irx_replay_lanes2` took most of the time, 200 s to 242 s in two runs,
-close to the 300 s limit of a run, and it now runs with `long`. At depth 4 the induction had not closed
+`irx_replay_lanes2` took most of the time, up to 602 s on a loaded machine,
+past the 300 s limit of a run, so it runs with `long`. At depth 4 the induction had not closed
 after three minutes, so the depth stays at 6.
 
 The PN is 64 bits wide in every proof because `orb_tx_sa` has no parameter
