@@ -21,10 +21,14 @@ RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f $
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_gcm_core_checker.sv $(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv \
 	$(ROOT)/dv/gcm/tb_gcm_core.sv
 
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+
 .PHONY: run build
 run: build
 # A run passes only when the testbench ends on its PASS line
-	set -o pipefail; $(BUILD)/Vtb_gcm_core +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
+	set -o pipefail; $(BUILD)/Vtb_gcm_core $(RANDOM_INIT) +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
 	  +STALL=$(STALL) +BUBBLE=$(BUBBLE) +GAP=$(GAP) +DIRECTED=$(DIRECTED) +SWEEP=$(SWEEP) +MIDRESET=$(MIDRESET) \
 	  +KAT=$(KAT) | tee $(BUILD)/run_$(SEED).log
 	! grep -qx FAIL $(BUILD)/run_$(SEED).log && grep -qx PASS $(BUILD)/run_$(SEED).log
@@ -34,7 +38,7 @@ build: $(BUILD)/Vtb_gcm_core
 # Lint of the RTL is the lint test's job, so warnings do not stop this build
 $(BUILD)/Vtb_gcm_core: $(SOURCES) $(ROOT)/dv/common/orb_openssl_dpi.c
 	mkdir -p $(BUILD)
-	verilator --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl -I$(ROOT)/dv/common --top-module tb_gcm_core \
 	  -GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) -GENCRYPT=$(ENCRYPT) \
 	  -Mdir $(BUILD) $(SOURCES) $(ROOT)/dv/common/orb_openssl_dpi.c -LDFLAGS -lcrypto

@@ -32,6 +32,11 @@ CYCLES ?= 400000
 SIZE ?= 0
 RUN_ARGS ?=
 
+# Random initial state, seeded from a seed name. Verilator picks a seed of its
+# own for 0, so the number is kept in 1 to 2147483646.
+seed_number = $$(( $$(printf '%s' '$(1)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+random_init = +verilator+rand+reset+2 +verilator+seed+$(call seed_number,$(1))
+
 # The RTL file list names paths from the repository root
 $(TOP_BIN): $(TB_DEPS) $(RTL_DEPS)
 	@echo "building $(TOP_NAME) from $(RTL_FILELIST)"
@@ -44,7 +49,7 @@ $(TOP_BIN): $(TB_DEPS) $(RTL_DEPS)
 run-top: $(TOP_BIN)
 	@echo "running $(TEST) on the $(BUILD)g build, seed $(or $(SEED),$(TEST))"
 	@cd $(TOP_OBJ) && set -o pipefail && ./Vorb_tb_top +TEST=$(TEST) +SEED=$(or $(SEED),$(TEST)) \
-		+CYCLES=$(CYCLES) +SIZE=$(SIZE) +verilator+error+limit+1000000 \
+		+CYCLES=$(CYCLES) +SIZE=$(SIZE) +verilator+error+limit+1000000 $(call random_init,$(or $(SEED),$(TEST))) \
 		+verilator+coverage+file+coverage_$(TEST)_$(or $(SEED),$(TEST)).dat $(RUN_ARGS) \
 		| tee sim_$(TEST)_$(or $(SEED),$(TEST)).log; status=$$?; \
 		python3 $(REPO)/dv/tb/orb_cover_report.py coverage_$(TEST)_$(or $(SEED),$(TEST)).dat; \

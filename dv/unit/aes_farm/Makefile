@@ -15,11 +15,15 @@ SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
 VERILATOR ?= verilator
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-fatal \
 	--top-module tb_aes_farm -Mdir $(BUILD) -o tb_aes_farm \
 	-GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common +incdir+$(ROOT)/dv/unit/aes_farm \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f))
 SOURCES := $(ROOT)/dv/unit/aes_common/orb_aes_tb_pkg.sv \
@@ -33,7 +37,7 @@ DEPS := $(SOURCES) $(ROOT)/dv/unit/aes_farm/farm_classes.svh $(ROOT)/rtl/orb_aes
 
 run: build
 	@echo "running tb_aes_farm NUM_SEG=$(NUM_SEG) MAX_SOF=$(MAX_SOF) SEED=$(SEED)"
-	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_farm +seed=$(SEED) +frames=$(FRAMES) \
+	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_farm $(RANDOM_INIT) +seed=$(SEED) +frames=$(FRAMES) \
 		+stall=$(STALL) +bubble=$(BUBBLE) +gap=$(GAP) +long=$(LONG) | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q -e '^FAIL' -e '^%Error' $(BUILD)/run_$(SEED).log
 

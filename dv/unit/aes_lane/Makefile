@@ -12,10 +12,14 @@ SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
 VERILATOR ?= verilator
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-fatal \
 	--top-module tb_aes_lane -Mdir $(BUILD) -o tb_aes_lane \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f))
 SOURCES := $(ROOT)/dv/unit/aes_common/orb_aes_tb_pkg.sv \
@@ -29,14 +33,14 @@ run: run-$(TEST)
 
 run-lane: build
 	@echo "running tb_aes_lane with SEED=$(SEED)"
-	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_lane +seed=$(SEED) +blocks=$(BLOCKS) \
+	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_lane $(RANDOM_INIT) +seed=$(SEED) +blocks=$(BLOCKS) \
 		+stall=$(STALL) +kat=dv/tests/cases/aes_fips197_kat.txt | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q -e '^FAIL' -e '^%Error' $(BUILD)/run_$(SEED).log
 
 # The table reference is generated from the S-box definition
 run-sbox: $(SBOX_BUILD)/tb_aes_sbox
 	@echo "running tb_aes_sbox"
-	timeout 60 $(SBOX_BUILD)/tb_aes_sbox | tee $(SBOX_BUILD)/run.log
+	timeout 60 $(SBOX_BUILD)/tb_aes_sbox $(RANDOM_INIT) | tee $(SBOX_BUILD)/run.log
 	@grep -qx PASS $(SBOX_BUILD)/run.log && ! grep -q -e '^FAIL' -e '^%Error' $(SBOX_BUILD)/run.log
 
 $(SBOX_BUILD)/orb_aes_sbox_table.v: $(ROOT)/scripts/gen_aes_sbox.py
@@ -45,7 +49,7 @@ $(SBOX_BUILD)/orb_aes_sbox_table.v: $(ROOT)/scripts/gen_aes_sbox.py
 
 $(SBOX_BUILD)/tb_aes_sbox: $(ROOT)/rtl/orb_aes_sbox.v $(SBOX_BUILD)/orb_aes_sbox_table.v \
 		$(ROOT)/dv/unit/aes_lane/tb_aes_sbox.sv $(ROOT)/rtl/orb_aes_sbox_fn.vh
-	$(VERILATOR) --binary --output-split-cfuncs 1000 --timing -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
+	$(VERILATOR) --binary --output-split-cfuncs 1000 --timing --x-initial unique -Wno-fatal --top-module tb_aes_sbox -Mdir $(SBOX_BUILD) \
 		-o tb_aes_sbox -CFLAGS -O2 -I$(ROOT)/rtl $(filter %.v %.sv,$^)
 
 build: $(BUILD)/tb_aes_lane

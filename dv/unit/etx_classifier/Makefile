@@ -15,12 +15,16 @@ endif
 RTL := $(ROOT)/rtl/orb_etx_classifier.v
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_classifier $(PARAMS)
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_classifier +seed=$(SEED) | tee $(OUT)/run.log
+	$(OUT)/Vtb_etx_classifier $(RANDOM_INIT) +seed=$(SEED) | tee $(OUT)/run.log
 	grep -q '^PASS' $(OUT)/run.log
 
 build: $(OUT)/Vtb_etx_classifier

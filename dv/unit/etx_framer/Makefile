@@ -17,12 +17,16 @@ RTL := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv
 
 # Width warnings are left on for the RTL through the lint target, not here.
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_framer $(PARAMS)
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_framer +test=$(TEST) +seed=$(SEED) | tee $(OUT)/$(TEST).log
+	$(OUT)/Vtb_etx_framer $(RANDOM_INIT) +test=$(TEST) +seed=$(SEED) | tee $(OUT)/$(TEST).log
 	grep -q '^PASS' $(OUT)/$(TEST).log
 
 build: $(OUT)/Vtb_etx_framer

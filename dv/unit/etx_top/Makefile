@@ -19,12 +19,16 @@ CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv $(ROOT)/dv/checkers/or
 	$(ROOT)/dv/checkers/orb_etx_bus_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl -I$(ROOT)/dv/common --top-module tb_etx_top $(PARAMS) -LDFLAGS -lcrypto
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_top +seed=$(SEED) +frames=$(FRAMES) $(PLUSARGS) | tee $(OUT)/run.log
+	$(OUT)/Vtb_etx_top $(RANDOM_INIT) +seed=$(SEED) +frames=$(FRAMES) $(PLUSARGS) | tee $(OUT)/run.log
 	grep -q '^PASS' $(OUT)/run.log
 
 build: $(OUT)/Vtb_etx_top

@@ -16,12 +16,16 @@ RTL := $(ROOT)/rtl/orb_regfile.v $(ROOT)/rtl/orb_tx_sa.v $(ROOT)/dv/checkers/orb
 	$(ROOT)/dv/checkers/orb_regfile_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-I$(ROOT)/rtl --top-module tb_etx_tx_sa $(PARAMS)
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_tx_sa +seed=$(SEED) | tee $(OUT)/run.log
+	$(OUT)/Vtb_etx_tx_sa $(RANDOM_INIT) +seed=$(SEED) | tee $(OUT)/run.log
 	grep -q '^PASS' $(OUT)/run.log
 
 build: $(OUT)/Vtb_etx_tx_sa

@@ -18,10 +18,14 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_gf128_clmul64.v $(ROOT)/rt
 	$(ROOT)/rtl/orb_delay.v $(ROOT)/rtl/orb_ghash_align.v $(ROOT)/rtl/orb_ghash.v \
 	$(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv tb_ghash.sv
 
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+
 .PHONY: run build
 run: build
 # A run passes only when the testbench ends on its PASS line
-	set -o pipefail; $(BUILD)/Vtb_ghash +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
+	set -o pipefail; $(BUILD)/Vtb_ghash $(RANDOM_INIT) +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
 	  +STALL=$(STALL) +BUBBLE=$(BUBBLE) +GAP=$(GAP) +KAT=$(KAT) | tee $(BUILD)/run_$(SEED).log
 	! grep -qx FAIL $(BUILD)/run_$(SEED).log && grep -qx PASS $(BUILD)/run_$(SEED).log
 
@@ -30,6 +34,6 @@ build: $(BUILD)/Vtb_ghash
 # Lint of the RTL is the lint test's job, so warnings do not stop this build
 $(BUILD)/Vtb_ghash: $(SOURCES)
 	mkdir -p $(BUILD)
-	verilator --binary --output-split-cfuncs 1000 --timing -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --output-split-cfuncs 1000 --timing --x-initial unique -j 2 -O3 -CFLAGS -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl --top-module tb_ghash -GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) \
 	  -Mdir $(BUILD) $(SOURCES)

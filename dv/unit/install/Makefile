@@ -12,9 +12,13 @@ PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128
 endif
 
 VERILATOR ?= verilator
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 --top-module tb_install -Mdir $(BUILD) -o tb_install \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 --top-module tb_install -Mdir $(BUILD) -o tb_install \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common $(PARAMS) \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/ctrl.f))
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_key_store_checker.sv $(ROOT)/dv/checkers/orb_key_store_interlock_sva.sv \
@@ -24,7 +28,7 @@ SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_key_store_checker.sv $(ROOT)/dv/checke
 
 run: build
 	@echo "running tb_install, build $(BUILD_NAME), SEED=$(SEED)"
-	timeout 900 $(BUILD)/tb_install +SEED=$(SEED) | tee $(BUILD)/run_$(SEED).log
+	timeout 900 $(BUILD)/tb_install $(RANDOM_INIT) +SEED=$(SEED) | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q '^ERROR\|^FAIL\|%Error\|%Fatal' $(BUILD)/run_$(SEED).log
 
 build: $(BUILD)/tb_install

@@ -17,9 +17,13 @@ SHELL := /bin/bash
 VERILATOR ?= verilator
 # The testbench and checkers use wide packed arithmetic on purpose, so width
 # warnings stay off outside lint.
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-fatal -Wno-WIDTH \
 	--top-module tb_irx_front -Mdir $(OBJ) -o tb_irx_front \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/rtl/orb_irx_input.v \
@@ -30,7 +34,7 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 
 run: build
 	@echo "running tb_irx_front ($(BUILD) build, input stage) with SEED=$(SEED)"
-	timeout 600 $(OBJ)/tb_irx_front +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
+	timeout 600 $(OBJ)/tb_irx_front $(RANDOM_INIT) +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
 	@grep -qx PASS $(OBJ)/run_$(SEED).log
 
 build: $(OBJ)/tb_irx_front

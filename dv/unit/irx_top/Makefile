@@ -24,13 +24,17 @@ SOURCES := $(RTL) \
            tb_irx_top.sv
 
 # Testbench-only warnings are not design findings
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -O2 -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
           -CFLAGS -O2 -LDFLAGS -lcrypto +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
           --top-module tb_irx_top $(PARAMS)
 
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+
 .PHONY: run build clean
 run: build
-	$(OBJ)/Vtb_irx_top +seed=$(SEED) +scen=$(SCEN) +frames=$(FRAMES) $(PLUSARGS) | tee $(OBJ).log
+	$(OBJ)/Vtb_irx_top $(RANDOM_INIT) +seed=$(SEED) +scen=$(SCEN) +frames=$(FRAMES) $(PLUSARGS) | tee $(OBJ).log
 	@grep -q '^PASS' $(OBJ).log
 
 build: $(OBJ)/Vtb_irx_top

@@ -25,12 +25,16 @@ COPT ?= -O2
 RTL := $(ROOT)/rtl/orb_regfile.v $(ROOT)/dv/checkers/orb_regfile_checker.sv
 
 # Width and unused warnings are checked by the lint target on the RTL alone.
-VFLAGS := --binary --timing --assert -j 2 -O2 -CFLAGS $(COPT) -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+VFLAGS := --binary --timing --assert --x-initial unique -j 2 -O2 -CFLAGS $(COPT) -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	--top-module tb_regfile $(PARAMS)
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_regfile +seed=$(SEED) | tee $(OUT)/run_$(SEED).log
+	$(OUT)/Vtb_regfile $(RANDOM_INIT) +seed=$(SEED) | tee $(OUT)/run_$(SEED).log
 	grep -q '^PASS' $(OUT)/run_$(SEED).log
 
 build: $(OUT)/Vtb_regfile

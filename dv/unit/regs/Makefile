@@ -19,8 +19,12 @@ endif
 #   WIDTH          the testbench model mixes int addresses with 16-bit register offsets
 #   TIMESCALEMOD   the RTL carries no timescale and runs under the testbench one
 VERILATOR ?= verilator
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_regs -Mdir $(BUILD) -o tb_regs \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_regs -Mdir $(BUILD) -o tb_regs \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 SOURCES := $(ROOT)/rtl/orb_regs_stage.v $(ROOT)/rtl/orb_regs_decode.v $(ROOT)/rtl/orb_regs_commit.v \
 	$(ROOT)/rtl/orb_regs.v $(ROOT)/dv/checkers/orb_axil_checker.sv \
@@ -30,7 +34,7 @@ SOURCES := $(ROOT)/rtl/orb_regs_stage.v $(ROOT)/rtl/orb_regs_decode.v $(ROOT)/rt
 
 run: build
 	@echo "running tb_regs, build $(BUILD_NAME), SEED=$(SEED)"
-	timeout 600 $(BUILD)/tb_regs +SEED=$(SEED) | tee $(BUILD)/run_$(SEED).log
+	timeout 600 $(BUILD)/tb_regs $(RANDOM_INIT) +SEED=$(SEED) | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q "^ERROR\|^FAIL\|Assertion failed\|%Error" $(BUILD)/run_$(SEED).log
 
 build: $(BUILD)/tb_regs

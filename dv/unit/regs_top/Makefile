@@ -2,6 +2,7 @@
 
 ROOT := $(abspath ../../..)
 BUILD_NAME ?= small
+SEED ?= regs_top_$(BUILD_NAME)
 BUILD := $(ROOT)/build/top/regs_top_$(BUILD_NAME)
 
 ifeq ($(BUILD_NAME),large)
@@ -14,8 +15,12 @@ endif
 #   WIDTH          the testbench ties idle stream inputs with unsized zeros
 #   TIMESCALEMOD   the RTL carries no timescale and runs under the testbench one
 VERILATOR ?= verilator
-VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD \
+VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD \
 	--top-module tb_regs_top -Mdir $(BUILD) -o tb_regs_top $(PARAMS) -CFLAGS -O2
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 TB := dv/checkers/orb_axil_checker.sv dv/checkers/orb_regs_checker.sv \
 	dv/unit/regs_top/tb_regs_top.sv
@@ -24,7 +29,7 @@ TB := dv/checkers/orb_axil_checker.sv dv/checkers/orb_regs_checker.sv \
 
 run: build
 	@echo "running tb_regs_top, build $(BUILD_NAME)"
-	timeout 600 $(BUILD)/tb_regs_top | tee $(BUILD)/run.log
+	timeout 600 $(BUILD)/tb_regs_top $(RANDOM_INIT) | tee $(BUILD)/run.log
 	@grep -qx PASS $(BUILD)/run.log && ! grep -q "^ERROR\|^FAIL\|%Error" $(BUILD)/run.log
 
 build:

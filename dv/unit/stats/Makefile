@@ -16,9 +16,13 @@ endif
 # The testbench compares int model values with the sized codes of the shared
 # include, so width warnings are off here. The RTL is linted on its own.
 VERILATOR ?= verilator
-VFLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --binary --output-split-cfuncs 1000 --timing --assert -j 2 --top-module tb_stats -Mdir $(BUILD) -o tb_stats \
+VFLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 --top-module tb_stats -Mdir $(BUILD) -o tb_stats \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common $(PARAMS) -GCNT_W=$(CNT_W) \
 	-CFLAGS -O2
+
+# Seed the random initial state from the seed name. Seed 0 would make
+# Verilator pick one of its own.
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/ctrl.f))
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_stats_checker.sv $(ROOT)/dv/checkers/orb_fifo_checker.sv \
@@ -28,7 +32,7 @@ SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_stats_checker.sv $(ROOT)/dv/checkers/o
 
 run: build
 	@echo "running tb_stats, build $(BUILD_NAME), SEED=$(SEED)"
-	timeout 900 $(BUILD)/tb_stats +SEED=$(SEED) +MODE=$(MODE) | tee $(BUILD)/run_$(SEED).log
+	timeout 900 $(BUILD)/tb_stats $(RANDOM_INIT) +SEED=$(SEED) +MODE=$(MODE) | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q '^ERROR\|^FAIL\|%Error\|%Fatal' $(BUILD)/run_$(SEED).log
 
 build: $(BUILD)/tb_stats

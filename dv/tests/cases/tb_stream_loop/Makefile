@@ -7,7 +7,7 @@ SEED ?= loop_mixed_lengths
 OBJ = $(BUILD_ROOT)/loop
 
 run: $(OBJ)/Vorb_tb_loop
-	$(OBJ)/Vorb_tb_loop +NUM_SEG=$(NUM_SEG) +SEED=$(SEED) || (echo FAIL; exit 1)
+	$(OBJ)/Vorb_tb_loop +NUM_SEG=$(NUM_SEG) +SEED=$(SEED) $(call random_init,$(SEED)) || (echo FAIL; exit 1)
 
 $(OBJ)/Vorb_tb_loop: $(TB_DEPS)
 	mkdir -p $(OBJ)
