@@ -597,6 +597,7 @@ module tb_irx_top;
 
     init_busy = 1'b1;
     s_valid   = 1'b0;
+    s_err     = '0;
     tok_valid = 1'b0;
     m_ready   = 1'b1;
     repeat (5) @(posedge clk);
