@@ -495,11 +495,12 @@ module tb_etx_top;
       last_ack_cycle = cycle;
       last_ack_src = int'(tok_ack_src);
     end
+    // Count only out of reset. The outputs hold their power-up state until the first reset edge.
     for (int s = 0; s < MAX_SOF; s++) begin
-      if (sel_valid[s]) sel_count++;
-      if (ret_valid[s]) ret_count++;
-      if (rec_valid[s]) records++;
-      if (drop_valid[s]) drop_records++;
+      if (!rst && sel_valid[s]) sel_count++;
+      if (!rst && ret_valid[s]) ret_count++;
+      if (!rst && rec_valid[s]) records++;
+      if (!rst && drop_valid[s]) drop_records++;
     end
     if (!rst && m_valid && m_ready) begin
       if (first_out_cycle < 0) first_out_cycle = cycle;
