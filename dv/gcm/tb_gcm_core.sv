@@ -309,13 +309,15 @@ module automatic tb_gcm_core;
     end
   endfunction
 
-  // Key and H-power memories answer one cycle after a read, garbage otherwise
+  // Key and H-power memories answer one cycle after a read, garbage otherwise.
+  // A read in reset is not checked, because the core's read enables hold their
+  // power-up state until the first reset edge.
   always @(posedge clk) begin
     for (int s = 0; s < MAX_SOF; s++) begin
       if (key_rd_en[s]) begin
         int index = int'(key_rd_addr[s*`ORB_SA_W+:`ORB_SA_W]);
         if (!sa_table.exists(index)) begin
-          fail($sformatf("key read of unused SA %0d", index));
+          if (!rst) fail($sformatf("key read of unused SA %0d", index));
         end else begin
           key_rd_data[s*`ORB_KEY_W+:`ORB_KEY_W] <= sa_table[index].entry();
         end
@@ -327,7 +329,7 @@ module automatic tb_gcm_core;
       if (hpw_rd_en[s]) begin
         int index = int'(hpw_rd_addr[s*`ORB_SA_W+:`ORB_SA_W]);
         if (!sa_table.exists(index)) begin
-          fail($sformatf("H-power read of unused SA %0d", index));
+          if (!rst) fail($sformatf("H-power read of unused SA %0d", index));
         end else begin
           hpw_rd_data[s*`ORB_HPW_W+:`ORB_HPW_W] <= hpw_entry(sa_table[index].h);
         end
