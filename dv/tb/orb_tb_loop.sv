@@ -5,6 +5,7 @@ module orb_tb_loop;
   import orb_tb_pkg::*;
 
   logic clk = 0;
+  logic rst = 1'b1;
   longint cycle = 0;
   int num_seg;
   string seed_name;
@@ -21,7 +22,7 @@ module orb_tb_loop;
       .NUM_SEG(8)
   ) u_checker (
       .clk(clk),
-      .rst(1'b0),
+      .rst(rst),
       .valid(bus.valid),
       .ready(bus.ready),
       .data(bus.data),
@@ -30,7 +31,6 @@ module orb_tb_loop;
       .empty(bus.empty),
       .err(bus.err)
   );
-
 
   // Compares every frame taken by the sink with the one sent
   class loop_check extends orb_stream_hook;
@@ -79,6 +79,13 @@ module orb_tb_loop;
     source.gap_percent = 20;
     source.idle_seg_percent = 15;
     sink.ready_percent = 70;
+
+    // Start with the bus idle and hold the source until the checker has been
+    // reset on the first edge. Valid is written directly because the agents'
+    // first drives land only on that edge. The source offers nothing on it, so
+    // its next drive of valid cannot be lost against the direct write.
+    bus.valid = 1'b0;
+    source.hold = 1;
     fork
       source.run();
       sink.run();
@@ -102,6 +109,11 @@ module orb_tb_loop;
       source.push(frame);
       total++;
     end
+
+    // Release the checker, then the source
+    @(posedge clk) rst <= 1'b0;
+    @(negedge clk) source.hold = 0;
+
     while (!source.idle() || check.received < total) begin
       @(posedge clk);
       if (cycle > 200000) begin
