@@ -11,7 +11,36 @@ under traffic. A software MKA agent programs it through AXI4-Lite.
 | Large (400GbE) | `orb_macsec_400g` | 8 x 128 bits | 2 | 64 | 128 | 64 |
 | Small (100GbE) | `orb_macsec_100g` | 2 x 128 bits | 1 | 16 | 32 | 16 |
 
-Both builds target one 400 MHz clock on ASAP7.
+Both builds target one 400 MHz clock on ASAP7. This is release 1.0.
+
+## Features
+
+- Egress: a ternary classifier (64 rules in the large build, 16 in the
+  small) on DA, SA, EtherType, outer VLAN ID and priority selects a SecY,
+  bypass or drop for up to two frame starts per beat. EAPOL (EtherType
+  0x888E) bypasses. Each SecY sends with or without an SCI, with
+  confidentiality offset 0, 30 or 50 or integrity only, and stops at PN
+  exhaustion, with a per-SA PN threshold interrupt.
+- Ingress: the SCI of the SecTAG (or the one that ES or `PORT_IMPLICIT_SCI`
+  gives a frame without one) selects one of 128 or 32 receive SCs, and
+  untagged frames follow the default SecY's policy. validateFrames
+  Disabled, Check and Strict, replay protection with a window, and XPN PN
+  recovery from `lowestPN`, as in IEEE 802.1AE-2018 clause 10.6. A frame
+  that fails is discarded or passed as its mode says, and the outcome is
+  counted.
+- Keys: an install engine per direction expands each key and computes its
+  hash subkey powers, and a slot is written only after the frames that use
+  it have left. A commit of an AN, `lowestPN`, rule, SecY policy or port
+  setting takes effect between frames, so a rollover loses no frame.
+- Statistics: the SecY, transmit SC and SA, and receive SC and SA counters
+  of IEEE 802.1AE-2018 clause 10.7, 64 bits each, saturating and cleared on
+  read, through a latched `STAT_LO`/`STAT_HI` pair.
+- Host: AXI4-Lite registers with staged writes and commit tokens, and a
+  level interrupt (`doc/interface.rst`, Registers).
+
+A frame enters and leaves on a segmented bus of 128-bit segments, cut
+through, with at most 96 cycles from its first segment in to its first
+segment out.
 
 ## Block diagram
 
@@ -54,7 +83,9 @@ planted faults, `dv/formal/README.md`). It ends with a line `N passed, N failed,
 recorded eqy or sby run, or waived in `dv/mutants/waivers.tsv`).
 `.ci/run` installs what it needs and calls it.
 
-The tests of one list share build folders and run in order. Lists run in
+Every Verilator test starts from a random initial state that its seed name
+sets (`--x-initial unique` and `+verilator+rand+reset+2`), so a pass does
+not rest on flip-flops that power up at zero. The tests of one list share build folders and run in order. Lists run in
 parallel, longest first by the `# minutes` line of each list, which gives its
 run time in the coverage build. `make test` runs the same lists without
 coverage, at most one per core and one per 3 GB of memory. CI runs lint and
@@ -90,30 +121,44 @@ synthesizes and times one block, `make pnr` lays out the blocks of
 ## Measured results
 
 Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
-of `dv/lists/long.list`) or the make target that measured it.
+of `dv/lists/long.list`) or the make target that measured it. Every figure
+was measured on the RTL of this version, which last changed in commit
+`e955009`. The figures of `make test` entries were read from the logs of the
+CI run of commit `f738b3e` (Running), and the `long.list` entries were run on
+commit `c86eae5` with `scripts/run_tests.sh dv/lists/long.list`, in three
+copies of the tree side by side (all 19 passed, 18 minutes of wall time).
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
-| First-segment latency, egress | 96 cycles | 69 | 74 | `tb_smoke_400g`, `tb_smoke_100g` |
-| First-segment latency, ingress | 96 cycles | 61 | 62 | `tb_smoke_400g`, `tb_smoke_100g` |
+| First-segment latency, egress, output never held | 96 cycles | 69 idle, 64 to 77 saturated | 74 idle, 68 to 78 saturated | `tb_smoke_400g`, `tb_smoke_100g`, `tb_perf_*` |
+| First-segment latency, ingress, output never held | 96 cycles | 61 idle, 60 saturated | 62 idle, 62 saturated | `tb_smoke_400g`, `tb_smoke_100g`, `tb_perf_*` |
 | Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 100, 99.79, 100, 99.82% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
-| Key install on an idle link, at the ports | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_400g`, `tb_tokens_100g` |
-| Commit or install seen in the `SA_STATE` snapshot, idle link | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
-| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds, commit `dfe002c`) | 20,000 (two seeds, commit `dfe002c`) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, results in `dv/tb/README.rst`) |
-| Worst setup slack of every unit timed, slow corner, before placement | 0 ps or more | +275.5 ps or more | +748.0 ps or more | `scripts/run_synth.sh` (`syn/README.md`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +406.6 ps, 5,999,583 cells | +766.3 ps, 1,873,730 cells | `make synth` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 26 killed, 3 equivalent by proof (M01, M23, M33), 1 waived (M24, hangs the simulator) | | `make mutants` in the CI run above (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 15 passed, 0 failed in CI (`irx_replay_lanes2` runs outside CI) | | `make formal` |
+| `s_irx_ready` low during 12 rollovers under saturated 64-byte ingress | never | 0 beats | 0 beats | `tb_rollover_400g`, `tb_rollover_long_100g` |
+| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 165 | 161 to 168 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
+| Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
+| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
+| Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
+| Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
+| Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner, every unit's paths included | 0 ps or more | +406.6 ps, 5,998,191 cells | +766.3 ps, 1,876,953 cells | `make synth` (`syn/README.md`, Build tops) |
+| Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 26 killed, 3 equivalent by proof (M01, M23, M33), 1 waived (M24, hangs the simulator) | | `make mutants` in the CI run of commit `f738b3e` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 15 passed, 0 failed in that CI run, and `irx_replay_lanes2` passed in 53 s on commit `c86eae5` | | `make formal`, `dv/formal/run_formal.py long` |
+| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (24 s), `orb_interlock` 407,994 states (7 s), no error | | `make model` on commit `c86eae5` (`doc/models.rst`) |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 48 units with points | 100% in 47 of the 48 units with points, and 100% of lines and 97.6% of branches in `orb_irx_walk` | `make ci` on the code of commit `e955009` (every list but `long.list` in the coverage build, see Code coverage) |
 | Cover bins of the test plan | each bin hit or ruled out by the specification | 323 of 333 hit, 10 ruled out | 303 of 333 hit, 30 ruled out | `make ci` on the code of commit `e955009` (`dv/tb/README.rst`, Functional coverage) |
+
+The latency target applies to a link whose output is not held. The runs that
+hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
+ready 60% of the time) count the held cycles in their latency and are not
+compared with it.
 
 Through the whole top with GCM-AES-XPN-256, confidentiality, an SCI in every
 SecTAG and the SA changing every frame, under saturated load (`tb_perf_*`;
 the 1,518-byte small-build and 64-byte large-build runs are in `make test`,
-the others in `long.list`). Every row was run on commit `dfe002c`, and all
-ten runs passed with the same figures as on commits `2115dd6` and `c12f922`.
+the others in `long.list`), every frame and counter matched the model:
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
@@ -125,6 +170,28 @@ ten runs passed with the same figures as on commits `2115dd6` and `c12f922`.
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
+
+### Layout
+
+`make pnr` takes each block of `syn/blocks.tsv` through the OpenROAD flow at
+2,500 ps and checks it (`syn/README.md`, Layout): router violations, unrouted
+nets, setup and hold slack at WC and BC after extraction, reset from X with
+the advancing inputs driven high, and the unit test on the routed netlist
+where the block has one. Neither build top fits a layout on this machine, so
+the 45 blocks are the units of 40,000 cells or less as they are and the
+larger units through their parts. The large build's units above 40,000 cells,
+the transmit SA state table and the replay tables are laid out at reduced
+sizes (the small build's parameters, and 32 entries instead of 64 or 128).
+
+41 of the 45 blocks pass every check, each on the RTL of this version (a
+block's row was recorded after the last change of its RTL files). The
+classifier, transmit SA control, scan, expander and ingress input stage of
+the small build, and the large expander, were laid out again on this RTL, and
+the large scan, ingress input stage and output buffer were laid out for the
+first time. The small register block, the small egress input stage and the
+small key store control are misses after two attempts each (Known issues).
+`syn/README.md` gives each block's cells, area, utilization, slack, checks
+and wall time.
 
 ### Code coverage
 
@@ -324,13 +391,13 @@ starts in one beat. The cover bins of the same runs are given in
 
 | Issue | Reason |
 |---|---|
-| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,999,583 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,998,191 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
-| The small build is not laid out whole | The requirements ask `make pnr` to run the small build whole. `make synth` maps the small top to 1,873,730 cells (`syn/README.md`, Build tops), and a layout of 60,000 ASAP7 cells takes about 18 GB, so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` covers 39 of 42 blocks | Of the 42 blocks of `syn/blocks.tsv`, 39 pass every check of the layout (`syn/README.md`): no router violation, no unrouted net, setup and hold met at WC and BC, and reset from X. The egress classifier, both install engines, the ingress front buffer, the parser, the large register block and seven register files also pass their unit test on the routed netlist. Two blocks have failed twice and are misses with their best figures: the small register block (4,440 violations left in detailed routing) and the egress input stage (about 10 GB, never free beside the other runs). The key store control has had one attempt, which failed in clock tree synthesis (hold buffers on the RAM macro inputs that its cut ports drive could not all be placed). A block of 15,000 to 20,000 cells takes about two hours with `NUM_CORES=3` beside two other layouts, most of it in detailed routing, and peaks at 5 to 6.6 GB, one of 25,000 to 33,000 cells peaks at 8.7 to 10.9 GB, and the pre-check (41,027 cells after hold repair) peaked at 13.8 GB, so the machine runs two or three at a time. The small GCM, validator and transmit SA are laid out through their parts, the replay tables at 32 entries instead of 128 and the transmit SA state table at 32 entries instead of 64 (43,252 cells at full size). The classifier, transmit SA control, scan, ingress input stage and large expander were laid out before the frame-mark fixes of this version, which add a gate per mark. |
-| `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
-| Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown and has run on the statistics bank only, which has one control output. |
-| Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known (`syn/README.md`, Layouts), but no make target checks the module netlists of a `make synth` run. The check now drives the inputs that let a block advance high after reset. The routed netlists of the earlier layouts were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it (`syn/README.md`, Reset from X with advancing inputs). |
+| The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
+| `make pnr` passes 41 of 45 blocks | The large ingress input stage has had one attempt, killed for lack of memory in detailed routing beside another layout. Three blocks are misses after two attempts each, with their best figures in `syn/README.md` (Layout): the small register block (4,440 violations left in detailed routing), the small egress input stage (about 10 GB, never free beside the other runs) and the small key store control. The key store control first failed in clock tree synthesis, where hold buffers on the RAM macro inputs driven by its cut ports could not all be placed, and then in detailed placement, where 169 buffers that design repair had put over its 24 RAM macros found no free site. So `orb_key_store` and its RAM wrappers, and `orb_etx_input` and `orb_regs` of the small build, have no passing layout (the large `orb_regs` has one). The large build's units above 40,000 cells, the transmit SA state table and the replay tables are laid out at reduced sizes only. Detailed routing peaked at 3.5 to 5.9 GB for blocks of 6,000 to 16,000 cells, 7.8 to 10.2 GB for 26,000 to 32,000 cells and 13.2 to 13.8 GB for 41,000 to 46,000 cells. |
+| `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
+| Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
+| Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
 | Code coverage leaves out the long runs and eight units | `make coverage` and CI merge every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. In the small build one branch of `orb_irx_walk.v` is never taken, the else arm of the `?:` that counts frame starts, which needs more than `MAX_SOF` frame starts in one beat. It has no waiver, and the unit stays above the target at 97.6% of its branches. |
 | Functional cover bins ruled out | 10 of the 333 bins in the large build and 30 in the small build are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
@@ -338,6 +405,13 @@ starts in one beat. The cover bins of the same runs are given in
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
+| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 168 cycles in every run, `tb_random_*` with each output held one cycle in ten included. The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,979 and 1,987 cycles. `doc/interface.rst` (Key install) states the condition. |
+| Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. |
+| SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
+| Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
+| Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
+| Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
+| CI on two cores | CI aims at half an hour. `.ci/run` takes about 23 minutes on 8 cores and 110 processor-minutes, so on 2 cores it would take about an hour. A 2-core run has not been made. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
 | Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |

@@ -169,34 +169,38 @@ summary.
 
 ### Results
 
-Both build tops were synthesized from an empty store by `make synth`'s
-script on commit `2115dd6`, whose RTL and `syn/config.mk` are current, the
-two builds side by side, on a machine that also ran layouts and simulations (load 15 to 40 on
-8 cores). The cell, flip-flop and macro counts of that run were added up from
-the synthesis statistics of each module by the script that the Yosys `stat`
-count has since replaced; both gave the same three figures on the small AES
-farm, data pipe and key store. Each row was timed at WC from the stitched
-netlist with `syn/timing.tcl`. The levels count every cell between launch and
-capture, a macro included.
+The large build was synthesized from an empty store by `make synth`'s script
+(`scripts/synth_top.sh large`, with `ORB_SYNTH_JOBS=3`) on the RTL of this
+version, with one layout and three simulations beside it for its first half
+hour and the machine to itself after. It took 1 h 03 min from the start of
+elaboration to the end of its last OpenSTA run, 101 processor-minutes, and
+peaked at 17.5 GB in the Yosys cell count of the stitched netlist (17.1 GB)
+and 16.1 GB in the OpenSTA run of the top. The small top was synthesized
+again on the RTL of this version from the store of an earlier run, which
+mapped again only the units whose RTL had changed (`ORB_SYNTH_JOBS=4`, an
+otherwise idle machine). Its AES farm and GCM core rows come from that
+earlier run, on commit `2115dd6`: the RTL of the AES, GHASH and GCM units
+has not changed since, and the large farm and cores of this version gave
+the same counts and slacks as on that commit. Each row was timed at WC from
+the stitched netlist with `syn/timing.tcl`. The levels count every cell
+between launch and capture, a macro included.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst hold slack (ps) | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
-| `orb_macsec_100g` | small | 1,873,730 | 219,605 | 111 | +766.3 | 23 | +32.6 | 4:14, 5.0 GB |
+| `orb_macsec_100g` | small | 1,876,953 | 219,606 | 111 | +766.3 | 23 | +32.6 | 1:28, 5.0 GB |
 | `orb_aes_farm` | small | 306,460 | 26,157 | 0 | +1,373.2 | 22 | +32.6 | 1:14, 0.9 GB |
 | `orb_gcm_core`, egress | small | 559,669 | 49,981 | 0 | +1,373.2 | 22 | +32.6 | 1:16, 1.6 GB |
 | `orb_gcm_core`, ingress | small | 629,004 | 62,924 | 0 | +1,373.2 | 22 | +32.6 | 1:39, 1.7 GB |
-| `orb_aes_farm` | large | 1,034,060 | 62,612 | 0 | +1,322.6 | 12 | +32.6 | 2:18, 2.8 GB |
-| `orb_gcm_core`, egress | large | 1,793,372 | 139,274 | 0 | +780.1 | 18 | +32.6 | 5:03, 4.7 GB |
-| `orb_gcm_core`, ingress | large | 1,932,705 | 165,289 | 0 | +780.1 | 18 | +32.6 | 5:05, 5.0 GB |
-| `orb_macsec_400g` | large | 5,999,583 | 557,460 | 204 | +406.6 | 7 | +32.6 | 12:17, 16.1 GB |
+| `orb_aes_farm` | large | 1,034,060 | 62,612 | 0 | +1,322.6 | 12 | +32.6 | 1:06, 2.8 GB |
+| `orb_gcm_core`, egress | large | 1,793,372 | 139,274 | 0 | +780.1 | 18 | +32.6 | 1:53, 4.7 GB |
+| `orb_gcm_core`, ingress | large | 1,932,705 | 165,289 | 0 | +780.1 | 18 | +32.6 | 1:52, 5.0 GB |
+| `orb_macsec_400g` | large | 5,998,191 | 557,461 | 204 | +406.6 | 7 | +32.6 | 5:16, 16.1 GB |
 
-After the frame-mark fixes of this version, `scripts/synth_top.sh small`
-(`make synth` of the small build) ran again from the store of that run, with
-`ORB_SYNTH_JOBS=4` on an otherwise idle machine, and resynthesized the units
-whose RTL changed. The small top then has 1,876,953 cells, 219,606
-flip-flops and 111 macros, with +766.3 ps of setup slack over 23 levels on
-the same statistics path and +32.6 ps of hold slack (OpenSTA 1:28, 5.0 GB).
-The large build has not been synthesized again since the fixes.
+Every path of every unit is timed in the stitched top, so the two top rows
+also bound every unit of each build at the slow corner before placement.
+The run on commit `2115dd6`, before the frame-mark fixes, had given the
+small top 1,873,730 cells and +766.3 ps and the large top 5,999,583 cells
+and +406.6 ps, on the same worst paths.
 
 The worst path of the small top runs inside the statistics block, from the
 read data of a `fakeregfile_128x64` macro of an ingress bank
@@ -217,17 +221,15 @@ The worst path of the large top runs from the input `m_etx_ready` through the
 egress tail's advance logic to the enable copies of the egress AES farm
 (`u_macsec/u_etx/u_gcm/u_farm/adv_copies.copy_reg[0]`), 1,850.3 ps of
 arrival. The last gate of that path drives 340 pins with no buffer tree before
-placement, so the layout's repair decides its real margin. The run waited for
-17 GB of free memory before the large top's OpenSTA run, which started once
-the layouts beside it had finished their detailed routing.
+placement, so the layout's repair decides its real margin.
 
-The log of the run gives the mapping time and memory of each module. The
-longest were the large build's two replay register files (1:13:48 and
-48:59), its AES farm module without the lanes (43:15), key store and data pipe (42:30 each),
-and in the small build the register file of 85,920 cells (16:46) and the
-statistics block (16:23). No module needed more than 1.6 GB to map. The large
-build took 3 h 12 min from the start of elaboration to the end of its last
-OpenSTA run, and the small build 2 h 48 min.
+The log of the large run gives the mapping time and memory of each module.
+The longest were the two largest register files (492,310 and 375,276 cells,
+11:53 and 9:03), the packer (9:18) and a register file of 206,072 cells
+(5:01). The scan and the tail
+needed the most memory to map (3.9 and 3.4 GB), and every other module 1.6 GB
+or less. On the loaded machine of the run on commit `2115dd6`, the large build
+had taken 3 h 12 min and the small build 2 h 48 min from an empty store.
 
 No make target takes the module netlists of a `make synth` run out of
 reset. `make pnr` checks the reset of every block that it lays out (see
@@ -406,7 +408,9 @@ through all of its parts. A module laid out through its parts keeps its own
 glue logic (wiring, selects and the enable copies between the parts) out of
 every layout, except the AES farm, whose control is laid out with its lanes
 cut out. The large build's units above 40,000 cells are laid out at the small
-build's parameters only.
+build's parameters only, a reduced size, and the large install engine,
+strip, expander, scan, ingress input stage, output buffer and register block
+at their own.
 
 | Module | Laid-out block | Unit test on the netlist |
 |---|---|---|
@@ -416,7 +420,7 @@ build's parameters only.
 | `orb_etx_classifier` | `orb_etx_classifier_small` | `etx_classifier` |
 | `orb_tx_sa` | `orb_tx_sa_ctrl_small` (register files cut out) and `orb_regfile_secy_protect_small`, `orb_regfile_secy_an_small`, `orb_regfile_secy_policy_small`, `orb_regfile_sa_in_use_small`, `orb_regfile_sa_state_small` (32 entries, reduced) | not set up (its checkers read signals inside the unit) |
 | `orb_etx_framer` | Through `orb_etx_scan`, `orb_etx_expand` and `orb_etx_pack` | none |
-| `orb_etx_scan` | `orb_etx_scan_small` | none |
+| `orb_etx_scan` | `orb_etx_scan_small`, `orb_etx_scan_large` | none |
 | `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
 | `orb_etx_tail` | `orb_etx_tail_small` | none |
 | `orb_etx_pack` | `orb_etx_pack_small` | none |
@@ -433,7 +437,7 @@ build's parameters only.
 | `orb_gf128_mul_pipe` | `orb_gf128_mul_pipe_small` (`REDUCE=1`) | none |
 | `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
 | `orb_irx` | Through its units | none |
-| `orb_irx_input` | `orb_irx_input_small` | not set up |
+| `orb_irx_input` | `orb_irx_input_small`, `orb_irx_input_large` | not set up |
 | `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | `irx_parser` (the input stage stays RTL) |
 | `orb_irx_front_buf` | `orb_irx_front_buf_small` | `irx_parser` with `UNIT=buf` |
 | `orb_irx_validator` | `orb_irx_validator_ctrl_small` (its units cut out) | none |
@@ -441,7 +445,7 @@ build's parameters only.
 | `orb_irx_replay` | `orb_irx_replay_ctrl_small` (register files cut out) and `orb_regfile_low_small`, `orb_regfile_next_small` (32 entries, reduced) | `regfile` on the tables |
 | `orb_irx_precheck` | `orb_irx_precheck_small` | none |
 | `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none |
-| `orb_irx_outbuf` | `orb_irx_outbuf_small` | none |
+| `orb_irx_outbuf` | `orb_irx_outbuf_small`, `orb_irx_outbuf_large` | none |
 | `orb_key_store`, `orb_ram_sp`, `orb_ram_sp_macro` | `orb_key_store_ctrl_small` (install engines cut out, with its RAM macros) and the install engine | none |
 | `orb_install_engine`, `orb_aes_iter`, `orb_gf128_mul_serial` | `orb_install_engine_small`, `orb_install_engine_large` | `install` |
 | `orb_stats` | Through `orb_sync_fifo` and `orb_stats_dir` | none |
@@ -466,6 +470,14 @@ The configuration changes two things for this.
 - Repair may insert hold buffers up to 20 % of the instances by default.
   `syn/repair_hold.tcl` runs before clock tree synthesis and before global
   routing and raises that to `ORB_HOLD_BUFFER_PERCENT`.
+
+A block row may name, in `ORB_CUT_INPUTS`, a pattern of the input ports that
+a cut-out sibling drives from its own flip-flops. `syn/constraint.sdc` then
+times those inputs from the clock's arrival at a clock pin of the block (a
+RAM macro's where there is one, with `-reference_pin`), because the sibling
+sits on the same clock tree, and leaves every other port against the ideal
+clock. Only `orb_key_store_ctrl_small` sets it, and its layout has not yet
+reached clock tree synthesis with it.
 
 On the first layout of the small `orb_etx_input`, with neither change, repair
 after clock tree synthesis inserted 5,394 `BUFx2` cells and stopped with
@@ -738,7 +750,7 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
 | `orb_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 9 min |
 | `orb_etx_pack_small` | 7,884 | 1,140.8 | 54.0 % | 0 | 0 | +852.5 / +1,204.5 | +17.9 / +21.2 | pass | none | 93 min |
-| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,487 | 865.1 | 44.9 % | 0 | 0 | +921.8 / +1,239.5 | +15.1 / +17.8 | pass | none | 46 min |
+| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,335 | 852.6 | 44.4 % | 0 | 0 | +914.3 / +1,233.5 | +16.0 / +19.7 | pass, advancing inputs | none | 13 min |
 | `orb_irx_strip_small` | 5,723 | 781.6 | 50.6 % | 0 | 0 | +991.4 / +1,275.5 | +9.9 / +23.8 | pass | none | 67 min |
 | `orb_irx_outbuf_small` | 6,487 | 854.4 | 49.7 % | 0 | 0 | +926.4 / +1,324.8 | +14.4 / +26.4 | pass | none | 37 min |
 | `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
@@ -755,13 +767,13 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_aes_farm_ctrl_small` | 20,245 | 2,759.4 | 51.7 % | 0 | 0 | +1,083.1 / +1,530.0 | +36.6 / +25.4 | pass | none | 178 min |
 | `orb_irx_replay_ctrl_small` | 9,703 | 1,213.3 | 50.1 % | 0 | 0 | +268.4 / +1,185.0 | +15.1 / +19.3 | pass | none | 61 min |
 | `orb_etx_tail_small` | 13,487 | 1,669.8 | 48.5 % | 0 | 0 | +933.6 / +1,335.2 | +20.3 / +21.6 | pass | none | 129 min |
-| `orb_etx_scan_small` | 15,864 | 2,359.5 | 49.9 % | 0 | 0 | +931.0 / +1,243.0 | +38.3 / +25.9 | pass | none | 129 min |
-| `orb_irx_input_small` | 15,912 | 2,225.8 | 50.3 % | 0 | 0 | +484.5 / +1,277.4 | +44.6 / +28.2 | pass | none | 131 min |
-| `orb_tx_sa_ctrl_small` | 9,765 | 1,454.9 | 52.9 % | 0 | 0 | +652.0 / +1,256.1 | +18.2 / +23.0 | pass | none | 59 min |
+| `orb_etx_scan_small` | 15,845 | 2,356.6 | 49.9 % | 0 | 0 | +915.2 / +1,236.8 | +45.2 / +31.5 | pass, advancing inputs | none | 25 min |
+| `orb_irx_input_small` | 15,857 | 2,217.4 | 50.4 % | 0 | 0 | +364.0 / +1,323.1 | +41.5 / +28.3 | pass, advancing inputs | none | 23 min |
+| `orb_tx_sa_ctrl_small` | 9,796 | 1,455.2 | 52.9 % | 0 | 0 | +593.2 / +1,256.7 | +25.9 / +23.2 | pass, advancing inputs | none | 17 min |
 | `orb_ghash_align_small` (cell padding) | 20,881 | 2,719.6 | 50.2 % | 0 | 0 | +1,005.1 / +1,281.4 | +45.8 / +32.7 | pass | none | 107 min |
 | `orb_regs_large` (`PLACE_DENSITY=0.40`, cell padding) | 18,864 | 2,474.9 | 51.3 % | 0 | 0 | +628.2 / +1,109.4 | +51.8 / +32.1 | pass | pass (`regs`, seed `regs_default`) | 114 min |
 | `orb_regfile_next_small` (`PLACE_DENSITY=0.45`, cell padding) | 17,700 | 2,280.3 | 46.8 % | 0 | 0 | +622.5 / +1,005.1 | +45.4 / +25.7 | no reset input | pass (`regfile`) | 129 min |
-| `orb_etx_classifier_small` (cell padding) | 28,410 | 4,550.9 | 50.0 % | 0 | 0 | +849.4 / +1,454.7 | +84.7 / +34.7 | pass | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 79 min |
+| `orb_etx_classifier_small` (cell padding) | 28,593 | 4,557.6 | 49.8 % | 0 | 0 | +913.3 / +1,506.4 | +65.7 / +33.4 | pass, advancing inputs | pass (`etx_classifier`, seed `rule_priority_and_tokens`) | 30 min |
 | `orb_install_engine_small` (`COPY_W=1`, cell padding) | 28,367 | 3,576.5 | 48.8 % | 0 | 0 | +984.2 / +1,271.2 | +88.2 / +41.5 | pass | pass (`install`, seed `small_back_to_back`) | 101 min |
 | `orb_gf128_mul_pipe_small` (`REDUCE=1`, cell padding) | 33,030 | 4,351.1 | 45.1 % | 0 | 0 | +1,115.5 / +1,595.8 | +79.2 / +47.6 | no reset input | none | 96 min |
 | `orb_regfile_sa_state_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 17,880 | 2,313.8 | 44.5 % | 0 | 0 | +501.0 / +1,004.2 | +50.1 / +30.2 | pass | pass (`regfile`) | 41 min |
@@ -771,6 +783,8 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_regfile_low_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 20,767 | 2,588.6 | 46.4 % | 0 | 0 | +562.8 / +1,051.1 | +52.7 / +30.2 | no reset input | pass (`regfile`) | 56 min |
 | `orb_irx_parser_small` (cell padding) | 36,697 | 5,531.6 | 50.4 % | 0 | 0 | +674.8 / +1,390.4 | +86.1 / +38.4 | pass, advancing inputs | pass (`irx_parser`, seed `mixed_traffic`) | 32 min |
 | `orb_install_engine_large` (cell padding) | 28,174 | 3,564.3 | 48.9 % | 0 | 0 | +837.6 / +1,195.5 | +85.3 / +35.4 | pass, advancing inputs | pass (`install`, seed `large_back_to_back`) | 22 min |
+| `orb_etx_scan_large` (cell padding) | 45,516 | 6,429.9 | 54.2 % | 0 | 0 | +587.5 / +1,083.5 | +99.3 / +48.9 | pass, advancing inputs | none | 35 min |
+| `orb_irx_outbuf_large` (cell padding) | 26,125 | 3,505.2 | 51.3 % | 0 | 0 | +795.3 / +1,255.7 | +61.8 / +36.7 | pass, advancing inputs | none | 18 min |
 
 Detailed routing peaked at 2.9 GB for the packer, 2.4 GB for the expander,
 2.1 GB for the FIFO, 0.9 GB for the `in_use` register file, 4.5 GB for the
@@ -862,6 +876,24 @@ The large install engine was laid out in its first attempt, on the RTL of
 this version, with `NUM_CORES=8` and the machine to itself. It synthesizes to
 26,174 cells, and its detailed routing peaked at 10.2 GB.
 
+The small classifier, transmit SA control, scan, expander and ingress input
+stage were laid out again on the RTL of this version, after the frame-mark
+fixes, and their rows replace those of the earlier layouts. They ran with
+`NUM_CORES=2` to 4, two or three at a time, on a machine that was otherwise
+lightly loaded, and took 13 to 30 minutes each. Their runs peaked at 9.6 GB
+(classifier), 3.5 GB (transmit SA control), 5.8 GB (scan), 4.6 GB (expander)
+and 5.9 GB (input stage). Each ran the reset check with its advancing inputs
+driven high on its routed netlist, and the classifier passed its unit test
+on the routed netlist again.
+
+The large scan and output buffer were laid out for the first time, with cell
+padding and `NUM_CORES=4`, beside one other layout. The scan synthesizes to
+about 36,000 cells and grew to 45,516 with the hold buffers, and its run
+peaked at 13.2 GB in 35 minutes. The output buffer peaked at 7.8 GB in 18
+minutes. The first attempt of the large ingress input stage (34,945 cells
+from synthesis) was killed by the kernel for lack of memory in its first
+detailed-routing pass at 12.8 GB, beside the large expander at 13.8 GB.
+
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
 with 0 router violations, 0 unrouted nets, +985.6 / +1,507.3 ps setup and
@@ -873,7 +905,8 @@ The other blocks of the list have no layout yet.
 |---|---|
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
-| `orb_key_store_ctrl_small` | First attempt, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). Its row now drops the padding, which widens each of these small buffers by two sites, and lowers `CORE_UTILIZATION` to 35. A second start with that row was ended in global placement to free memory for other runs, so it is not counted as an attempt. |
+| `orb_key_store_ctrl_small` | Two attempts, a miss. The first, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). The second, without padding, with `CORE_UTILIZATION=35` and the cut inputs timed from the clock at a RAM macro (`ORB_CUT_INPUTS`, see Hold repair), failed earlier, in detailed placement before clock tree synthesis (19 min, 1.5 GB). Its 24 macros (12 of each size) fill most of the die, and the buffers that design repair put along the nets that cross them landed on top of the macros, so 169 of 45,247 instances found no free site within reach (`DPL-0036`). A floorplan with channels between the macros (a larger `MACRO_PLACE_HALO`, which `syn/config.mk` sets for every block) or a larger detailed-placement displacement is the next thing to try. |
+| `orb_irx_input_large` | One attempt, killed for lack of memory in its first detailed-routing pass (12.8 GB, 10,395 violations at 30 % of the pass) beside another layout. It needs the machine to itself or one small layout beside it. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
