@@ -79,7 +79,7 @@ class orb_coverage;
     x_ec_validate_icv: cross cp_ec, cp_validate, cp_icv;
   endgroup
 
-  // Corner cases of the requirements, each one bin
+  // Corner cases of the specification, each one bin
   covergroup cg_corner;
     cp_corner: coverpoint corner {
       bins xpn_wrap_below_lowest = {0};

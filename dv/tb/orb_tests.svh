@@ -398,7 +398,7 @@ class orb_tests;
     env.tx_an[target] = an;
   endtask
 
-  // Corner cases of the requirements
+  // Corner cases of the specification
   task test_corners();
     policy_t p;
     bit [31:0] word;

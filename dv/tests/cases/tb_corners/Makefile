@@ -1,4 +1,4 @@
-# Corner cases of the requirements
+# Corner cases of the specification
 
 TEST = corners
 include ../../../tb/tb.mk
