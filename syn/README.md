@@ -356,11 +356,12 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
-Of these, the front buffer, the classifier, the small install engine and
-the large register block have passed on their routed netlists. The `regs`
+Of these, the front buffer, the classifier, both install engines and the
+large register block have passed on their routed netlists, and the
+`irx_parser` test has passed on the routed netlist of the whole parser. The `regs`
 run at the small build was tried on the synthesized netlist of its block
 (`1_2_yosys.v`) in place of `6_final.v` and passed there. The `regfile` test of `dv/unit/regfile` has passed on the routed
-netlists of five register file blocks.
+netlists of seven register file blocks.
 
 The test `tb_smoke` builds `tb_smoke_100g` or `tb_smoke_400g` with a netlist
 in place of the build top's RTL, for example the stitched netlist of
@@ -590,7 +591,6 @@ them.
 | `orb_tx_sa` | large | flat, 4,500 s, twice | Stopped at the time limit in ABC, before and after the tables moved into `orb_regfile`. The hierarchical run above gives its figure. |
 | `orb_irx_replay` | large | flat, 4,500 s | Stopped at the time limit in ABC after the tables moved into `orb_regfile`. A flat run with `ABC_AREA=1` was ended by the out-of-memory killer in ABC while layouts shared the machine. |
 | `orb_irx_validator` with `orb_irx_replay` | large | hierarchical, 4,500 s, then 3,600 s with `ABC_AREA=1` | Both stopped at the time limit in ABC on the lowestPN register file of the replay unit (`u_replay.u_low_table`). The figure above comes from the modules that `make synth` mapped one at a time, where the two register files took 43 and 37 minutes. |
-| `orb_gcm_core`, ingress | large | `make synth` | Its timing run was ended by the out-of-memory killer (see Build tops). |
 
 The two earlier runs of the small build top stopped on the flow's array
 limit (before `SYNTH_MEMORY_MAX_BITS` was raised for the replay tables) and
