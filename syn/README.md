@@ -750,7 +750,7 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_aes_sbox_layout_small` | 460 | 49.5 | 48.5 % | 0 | 0 | +1,415.7 / +1,888.9 | +25.6 / +37.4 | pass | none | 9 min |
 | `orb_delay_small` (`WIDTH=1 DEPTH=3 RESET=1`) | 43 | 4.4 | 68.7 % | 0 | 0 | +1,785.4 / +1,898.6 | +66.3 / +54.3 | pass | none | 9 min |
 | `orb_etx_pack_small` | 7,884 | 1,140.8 | 54.0 % | 0 | 0 | +852.5 / +1,204.5 | +17.9 / +21.2 | pass | none | 93 min |
-| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,335 | 852.6 | 44.4 % | 0 | 0 | +914.3 / +1,233.5 | +16.0 / +19.7 | pass, advancing inputs | none | 13 min |
+| `orb_etx_expand_small` (`CORE_UTILIZATION=35`) | 6,335 | 852.6 | 44.4 % | 0 | 0 | +914.3 / +1,233.5 | +16.0 / +19.7 | pass | none | 13 min |
 | `orb_irx_strip_small` | 5,723 | 781.6 | 50.6 % | 0 | 0 | +991.4 / +1,275.5 | +9.9 / +23.8 | pass | none | 67 min |
 | `orb_irx_outbuf_small` | 6,487 | 854.4 | 49.7 % | 0 | 0 | +926.4 / +1,324.8 | +14.4 / +26.4 | pass | none | 37 min |
 | `orb_irx_front_buf_small` | 12,454 | 1,629.0 | 53.0 % | 0 | 0 | +723.3 / +1,108.0 | +18.5 / +19.5 | pass | pass (`irx_parser`, `UNIT=buf`, seed `random`) | 78 min |
@@ -777,7 +777,7 @@ netlists only (see [Reset from X with advancing inputs](#reset-from-x-with-advan
 | `orb_install_engine_small` (`COPY_W=1`, cell padding) | 28,367 | 3,576.5 | 48.8 % | 0 | 0 | +984.2 / +1,271.2 | +88.2 / +41.5 | pass | pass (`install`, seed `small_back_to_back`) | 101 min |
 | `orb_gf128_mul_pipe_small` (`REDUCE=1`, cell padding) | 33,030 | 4,351.1 | 45.1 % | 0 | 0 | +1,115.5 / +1,595.8 | +79.2 / +47.6 | no reset input | none | 96 min |
 | `orb_regfile_sa_state_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 17,880 | 2,313.8 | 44.5 % | 0 | 0 | +501.0 / +1,004.2 | +50.1 / +30.2 | pass | pass (`regfile`) | 41 min |
-| `orb_etx_expand_large` (`CORE_UTILIZATION=11`, `PLACE_DENSITY=0.30`) | 35,848 | 4,116.5 | 17.4 % | 0 | 0 | +537.5 / +1,086.9 | +101.3 / +49.7 | pass | none | 35 min |
+| `orb_etx_expand_large` (`CORE_UTILIZATION=11`, `PLACE_DENSITY=0.30`) | 35,848 | 4,116.5 | 17.4 % | 0 | 0 | +537.5 / +1,086.9 | +101.3 / +49.7 | pass | none | 36 min |
 | `orb_irx_strip_large` (cell padding) | 31,756 | 3,997.1 | 50.5 % | 0 | 0 | +907.1 / +1,230.9 | +75.4 / +37.2 | pass, advancing inputs | none | 43 min |
 | `orb_irx_precheck_small` (cell padding) | 41,027 | 5,537.3 | 50.1 % | 0 | 0 | +606.6 / +1,144.1 | +102.8 / +50.6 | pass, advancing inputs | none | 40 min |
 | `orb_regfile_low_small` (32 entries, `PLACE_DENSITY=0.45`, cell padding) | 20,767 | 2,588.6 | 46.4 % | 0 | 0 | +562.8 / +1,051.1 | +52.7 / +30.2 | no reset input | pass (`regfile`) | 56 min |
@@ -845,9 +845,12 @@ routing peaked at 6.9 GB. The large expander row is its second attempt. The
 first, with cell padding at the default utilization, failed in pin placement
 because its 6,095 ports need a die perimeter of 585 um and the 19,639 cells
 from synthesis gave 321 um (`PPL-0024`). `CORE_UTILIZATION=11` gives about
-620 um, and `PLACE_DENSITY=0.30` spreads the cells toward the pins. Its
-layout is of the RTL before the expander's return flags were taken only with
-a valid beat, a change of one gate per flag.
+620 um, and `PLACE_DENSITY=0.30` spreads the cells toward the pins. It was
+laid out again on the RTL of this version, after the expander's return flags
+were taken only with a valid beat, with `NUM_CORES=4` beside one other
+layout (36 minutes, 16.4 GB peak in detailed routing), and gave the same
+cell count, area and slacks as before the change. The expander has no input
+that the reset check drives high, so its check left every input at 0.
 
 The large strip row is its second attempt, on the RTL of this version, with
 `NUM_CORES=4` beside one other layout. Its first attempt had been ended in
@@ -882,8 +885,8 @@ fixes, and their rows replace those of the earlier layouts. They ran with
 `NUM_CORES=2` to 4, two or three at a time, on a machine that was otherwise
 lightly loaded, and took 13 to 30 minutes each. Their runs peaked at 9.6 GB
 (classifier), 3.5 GB (transmit SA control), 5.8 GB (scan), 4.6 GB (expander)
-and 5.9 GB (input stage). Each ran the reset check with its advancing inputs
-driven high on its routed netlist, and the classifier passed its unit test
+and 5.9 GB (input stage). Each but the expander, which has no such input, ran the
+reset check with its advancing inputs driven high on its routed netlist, and the classifier passed its unit test
 on the routed netlist again.
 
 The large scan and output buffer were laid out for the first time, with cell
