@@ -189,9 +189,10 @@ sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 block's row was recorded after the last change of its RTL files). The
 classifier, transmit SA control, scan, expander and ingress input stage of
 the small build, and the large expander, were laid out again on this RTL, and
-the large scan, ingress input stage and output buffer were laid out for the
-first time. The small register block, the small egress input stage and the
-small key store control are misses after two attempts each (Known issues).
+the large scan and output buffer were laid out for the first time. The small
+register block, the small egress input stage, the small key store control
+and the large ingress input stage are misses after two attempts each (Known
+issues).
 `syn/README.md` gives each block's cells, area, utilization, slack, checks
 and wall time.
 
@@ -398,7 +399,7 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,998,191 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` passes 41 of 45 blocks | The large ingress input stage has had one attempt, killed for lack of memory in detailed routing beside another layout. Three blocks are misses after two attempts each, with their best figures in `syn/README.md` (Layout): the small register block (4,440 violations left in detailed routing), the small egress input stage (about 10 GB, never free beside the other runs) and the small key store control. The key store control first failed in clock tree synthesis, where hold buffers on the RAM macro inputs driven by its cut ports could not all be placed, and then in detailed placement, where 169 buffers that design repair had put over its 24 RAM macros found no free site. So `orb_key_store` and its RAM wrappers, and `orb_etx_input` and `orb_regs` of the small build, have no passing layout (the large `orb_regs` has one). The large build's units above 40,000 cells, the transmit SA state table and the replay tables are laid out at reduced sizes only. Detailed routing peaked at 3.5 to 5.9 GB for blocks of 6,000 to 16,000 cells, 7.8 to 10.2 GB for 26,000 to 32,000 cells 13.2 to 13.8 GB for 41,000 to 46,000 cells, and 16.4 GB for the large expander (35,848 cells on a die sized for its 6,061 ports). |
+| `make pnr` passes 41 of 45 blocks | Four blocks are misses after two attempts each, with their best figures in `syn/README.md` (Layout): the small register block (4,440 violations left in detailed routing), the small egress input stage (about 10 GB, never free beside the other runs) the small key store control, and the large ingress input stage (first killed for lack of memory in detailed routing, then routed clean with hold met but setup at WC missed by 13.0 ps on a select net that repair buffered with a `BUFx2`). The key store control first failed in clock tree synthesis, where hold buffers on the RAM macro inputs driven by its cut ports could not all be placed, and then in detailed placement, where 169 buffers that design repair had put over its 24 RAM macros found no free site. So `orb_key_store` and its RAM wrappers, and `orb_etx_input` of the small build, have no passing layout, and `orb_regs` and `orb_irx_input` pass in one build only. The large build's units above 40,000 cells, the transmit SA state table and the replay tables are laid out at reduced sizes only. Detailed routing peaked at 3.5 to 5.9 GB for blocks of 6,000 to 16,000 cells, 7.8 to 10.2 GB for 26,000 to 32,000 cells 13.2 to 13.8 GB for 41,000 to 46,000 cells, and 16.4 GB for the large expander (35,848 cells on a die sized for its 6,061 ports). |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |

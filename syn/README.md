@@ -893,9 +893,8 @@ The large scan and output buffer were laid out for the first time, with cell
 padding and `NUM_CORES=4`, beside one other layout. The scan synthesizes to
 about 36,000 cells and grew to 45,516 with the hold buffers, and its run
 peaked at 13.2 GB in 35 minutes. The output buffer peaked at 7.8 GB in 18
-minutes. The first attempt of the large ingress input stage (34,945 cells
-from synthesis) was killed by the kernel for lack of memory in its first
-detailed-routing pass at 12.8 GB, beside the large expander at 13.8 GB.
+minutes. The large ingress input stage (34,945 cells from synthesis) is a miss
+after two attempts (see the table below).
 
 Before the block list, `ORB_CONTROL_PATTERN=count scripts/run_pnr.sh
 orb_sync_fifo small` (default parameters, 4,857 cells) passed every check,
@@ -909,7 +908,7 @@ The other blocks of the list have no layout yet.
 | `orb_etx_input_small` | Two attempts. The first stopped in hold repair (`RSZ-0060`) before the configuration allowed the hold buffers. The second inserted 2,231 hold buffers and reached detailed routing with about 28,000 instances, where it was stopped to keep the memory of the layouts under 9 GB and then lost. It is expected to need 10 GB or more, which was never free beside the other runs. |
 | `orb_regs_small` | Two attempts, both ended in detailed routing. The first, at the default utilization, had 2,543 violations at 60 % of the first pass (4.7 GB). The second, with `CORE_UTILIZATION=30` (16,668 cells, 34.7 % after global routing, 265 hold buffers), ended its first pass with 5,928 violations and was at 4,440 in the second pass (5.9 GB) when machine time ran out. Lower utilization did not help, so the congestion has another cause. The block has 2,624 ports in the small build, which crowd the die edge at low utilization, while the default `PLACE_DENSITY` of 0.60 keeps the cells in the middle. A lower `PLACE_DENSITY` (about 0.40) is the next setting to try. |
 | `orb_key_store_ctrl_small` | Two attempts, a miss. The first, with cell padding, failed in clock tree synthesis. The install engines' write data and read addresses are ports of the cut block that drive the RAM macros directly, so hold repair worked on 7,580 endpoints (worst -956.9 ps before repair) and grew the block from 31,938 to 68,613 instances. Detailed placement then could not place 1,994 of them (`DPL-0036`). The second, without padding, with `CORE_UTILIZATION=35` and the cut inputs timed from the clock at a RAM macro (`ORB_CUT_INPUTS`, see Hold repair), failed earlier, in detailed placement before clock tree synthesis (19 min, 1.5 GB). Its 24 macros (12 of each size) fill most of the die, and the buffers that design repair put along the nets that cross them landed on top of the macros, so 169 of 45,247 instances found no free site within reach (`DPL-0036`). A floorplan with channels between the macros (a larger `MACRO_PLACE_HALO`, which `syn/config.mk` sets for every block) or a larger detailed-placement displacement is the next thing to try. |
-| `orb_irx_input_large` | One attempt, killed for lack of memory in its first detailed-routing pass (12.8 GB, 10,395 violations at 30 % of the pass) beside another layout. It needs the machine to itself or one small layout beside it. |
+| `orb_irx_input_large` | Two attempts, a miss. The first was killed for lack of memory in its first detailed-routing pass (12.8 GB, 10,395 violations at 30 % of the pass) beside another layout. The second, with `NUM_CORES=6` beside the end of a CI run (43 min, 13.8 GB), routed with 0 violations and 0 unrouted nets, hold +101.0 / +49.7 ps and reset from X passing with `adv_next` high, but missed setup at WC by 13.0 ps (+1,161.6 ps at BC), with 42,512 cells, 5,592.6 um^2 and 53.3 % utilization. The worst path runs from `head_slot_reg[0]` through the slot select of the ICV capture to `i_icv[184]`, where the last buffer of a select net placed by repair (`BUFx2`) takes 242 ps. A larger buffer on that net, or the select registered one stage earlier, is the next thing to try. |
 
 The transmit SA state (56,450 cells) is laid out through its parts:
 `orb_tx_sa_ctrl_small` with its register files cut out, and one row for each
