@@ -21,9 +21,9 @@ RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f $
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_gcm_core_checker.sv $(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv \
 	$(ROOT)/dv/gcm/tb_gcm_core.sv
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build
 run: build

@@ -32,10 +32,8 @@ CYCLES ?= 400000
 SIZE ?= 0
 RUN_ARGS ?=
 
-# Random initial state, seeded from a seed name. Verilator picks a seed of its
-# own for 0, so the number is kept in 1 to 2147483646.
-seed_number = $$(( $$(printf '%s' '$(1)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
-random_init = +verilator+rand+reset+2 +verilator+seed+$(call seed_number,$(1))
+# Random initial state, seeded from a seed name
+include $(REPO)/dv/common/random_init.mk
 
 # The RTL file list names paths from the repository root
 $(TOP_BIN): $(TB_DEPS) $(RTL_DEPS)

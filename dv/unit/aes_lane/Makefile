@@ -17,9 +17,9 @@ VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial uniq
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/aes.f))
 SOURCES := $(ROOT)/dv/unit/aes_common/orb_aes_tb_pkg.sv \

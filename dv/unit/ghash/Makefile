@@ -18,9 +18,9 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_gf128_clmul64.v $(ROOT)/rt
 	$(ROOT)/rtl/orb_delay.v $(ROOT)/rtl/orb_ghash_align.v $(ROOT)/rtl/orb_ghash.v \
 	$(ROOT)/dv/gcm/orb_gcm_tb_pkg.sv tb_ghash.sv
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build
 run: build

@@ -21,9 +21,9 @@ VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial uniq
 	--top-module tb_irx_front -Mdir $(OBJ) -o tb_irx_front \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/rtl/orb_irx_input.v \

@@ -28,9 +28,9 @@ VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial uniq
           -CFLAGS -O2 -LDFLAGS -lcrypto +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common \
           --top-module tb_irx_top $(PARAMS)
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build clean
 run: build

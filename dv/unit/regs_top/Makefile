@@ -18,9 +18,9 @@ VERILATOR ?= verilator
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-WIDTH -Wno-TIMESCALEMOD \
 	--top-module tb_regs_top -Mdir $(BUILD) -o tb_regs_top $(PARAMS) -CFLAGS -O2
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 TB := dv/checkers/orb_axil_checker.sv dv/checkers/orb_regs_checker.sv \
 	dv/unit/regs_top/tb_regs_top.sv

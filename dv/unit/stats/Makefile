@@ -20,9 +20,9 @@ VFLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --binary --output-split-cfuncs 1000 -
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common $(PARAMS) -GCNT_W=$(CNT_W) \
 	-CFLAGS -O2
 
-# Seed the random initial state from the seed name. Seed 0 would make
-# Verilator pick one of its own.
-RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$(( $$(printf '%s' '$(SEED)' | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+# Random initial state, seeded from the seed name
+include $(ROOT)/dv/common/random_init.mk
+RANDOM_INIT = $(call random_init,$(SEED))
 
 RTL := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/ctrl.f))
 SOURCES := $(RTL) $(ROOT)/dv/checkers/orb_stats_checker.sv $(ROOT)/dv/checkers/orb_fifo_checker.sv \
