@@ -11,6 +11,9 @@ module orb_etx #(
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            init_busy,
+    input  wire                            chan_en,
+    input  wire [         `ORB_CHAN_W-1:0] s_etx_chan,
+    output wire [         `ORB_CHAN_W-1:0] m_etx_chan,
     input  wire                            s_etx_valid,
     output wire                            s_etx_ready,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] s_etx_data,
@@ -73,6 +76,8 @@ module orb_etx #(
   wire [            NUM_SEG-1:0] in_err;
   wire [            NUM_SEG-1:0] in_live;
   wire [         `ORB_TOK_W-1:0] in_tok;
+  wire [        `ORB_CHAN_W-1:0] in_chan;
+  wire [          MAX_SOF*7-1:0] in_sof_len;
 
   // Classifier outputs
   wire                           cls_valid;
@@ -83,6 +88,8 @@ module orb_etx #(
   wire [            NUM_SEG-1:0] cls_err;
   wire [            NUM_SEG-1:0] cls_live;
   wire [         `ORB_TOK_W-1:0] cls_tok;
+  wire [        `ORB_CHAN_W-1:0] cls_chan;
+  wire [          MAX_SOF*7-1:0] cls_sof_len;
   wire [            MAX_SOF-1:0] cls_start;
   wire [            MAX_SOF-1:0] cls_eapol;
   wire [          MAX_SOF*2-1:0] cls_action;
@@ -97,6 +104,8 @@ module orb_etx #(
   wire [            NUM_SEG-1:0] sa_err;
   wire [            NUM_SEG-1:0] sa_live;
   wire [MAX_SOF*`ORB_DESC_W-1:0] sa_desc;
+  wire [        `ORB_CHAN_W-1:0] sa_chan;
+  wire [          MAX_SOF*7-1:0] sa_sof_len;
 
   // Framer outputs
   wire                           fr_valid;
@@ -110,6 +119,7 @@ module orb_etx #(
   wire [MAX_SOF*`ORB_DESC_W-1:0] fr_desc;
   wire [ MAX_SOF*`ORB_REC_W-1:0] fr_rec;
   wire [            MAX_SOF-1:0] fr_ret;
+  wire [        `ORB_CHAN_W-1:0] fr_chan;
 
   // GCM outputs
   wire                           gcm_valid;
@@ -117,6 +127,10 @@ module orb_etx #(
   wire [             USER_W-1:0] gcm_user;
   wire [            NUM_SEG-1:0] gcm_tag_valid;
   wire [        MAX_SOF*128-1:0] gcm_tag;
+  wire [        `ORB_CHAN_W-1:0] gcm_chan;
+
+  // Channel of the output beat, until the tail drives it
+  assign m_etx_chan = {`ORB_CHAN_W{1'b0}};
 
   orb_etx_input #(
       .NUM_SEG(NUM_SEG),

@@ -11,6 +11,9 @@ module orb_irx #(
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            init_busy,
+    input  wire                            chan_en,
+    input  wire [         `ORB_CHAN_W-1:0] s_irx_chan,
+    output wire [         `ORB_CHAN_W-1:0] m_irx_chan,
     input  wire                            s_irx_valid,
     output wire                            s_irx_ready,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] s_irx_data,
@@ -73,6 +76,7 @@ module orb_irx #(
   wire [`ORB_SEG_W*MAX_SOF-1:0] i_icv;
   wire [NUM_SEG-1:0] i_len_bad;
   wire [`ORB_TOK_W-1:0] i_tok;
+  wire [`ORB_CHAN_W-1:0] i_chan;
 
   orb_irx_input #(
       .NUM_SEG(NUM_SEG),
@@ -118,6 +122,7 @@ module orb_irx #(
   wire [`ORB_DESC_W*MAX_SOF-1:0] f_desc;
   wire [`ORB_SEG_W*MAX_SOF-1:0] f_icv;
   wire [`ORB_TOK_W-1:0] f_tok;
+  wire [`ORB_CHAN_W-1:0] f_chan;
 
   orb_irx_parser #(
       .NUM_SEG (NUM_SEG),
@@ -169,6 +174,7 @@ module orb_irx #(
   wire [`ORB_DESC_W*MAX_SOF-1:0] p_desc;
   wire [`ORB_SEG_W*MAX_SOF-1:0] p_icv;
   wire [`ORB_TOK_W-1:0] p_tok;
+  wire [`ORB_CHAN_W-1:0] p_chan;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
@@ -235,6 +241,11 @@ module orb_irx #(
   wire [USER_W-1:0] g_out_user;
   wire [NUM_SEG-1:0] g_out_tag_valid;
   wire [MAX_SOF*128-1:0] g_out_tag;
+  wire [`ORB_CHAN_W-1:0] g_in_chan;
+  wire [`ORB_CHAN_W-1:0] g_out_chan;
+
+  // Channel of the output beat, until the output buffer drives it
+  assign m_irx_chan = {`ORB_CHAN_W{1'b0}};
 
   orb_irx_validator #(
       .NUM_SEG  (NUM_SEG),

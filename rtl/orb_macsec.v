@@ -7,10 +7,13 @@ module orb_macsec #(
     parameter integer MAX_SOF  = 2,
     parameter integer NUM_SECY = 64,
     parameter integer NUM_RXSC = 128,
-    parameter integer NUM_RULE = 64
+    parameter integer NUM_RULE = 64,
+    parameter integer NUM_CHAN = 4
 ) (
     input  wire                            clk,
     input  wire                            rst,
+    // Channelized mode, sampled while rst is high
+    input  wire                            chan_mode,
     // Egress plain in
     input  wire                            s_etx_valid,
     output wire                            s_etx_ready,
@@ -19,6 +22,7 @@ module orb_macsec #(
     input  wire [             NUM_SEG-1:0] s_etx_eop,
     input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] s_etx_empty,
     input  wire [             NUM_SEG-1:0] s_etx_err,
+    input  wire [         `ORB_CHAN_W-1:0] s_etx_chan,
     // Egress secured out
     output wire                            m_etx_valid,
     input  wire                            m_etx_ready,
@@ -27,6 +31,7 @@ module orb_macsec #(
     output wire [             NUM_SEG-1:0] m_etx_eop,
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] m_etx_empty,
     output wire [             NUM_SEG-1:0] m_etx_err,
+    output wire [         `ORB_CHAN_W-1:0] m_etx_chan,
     // Ingress secured in
     input  wire                            s_irx_valid,
     output wire                            s_irx_ready,
@@ -35,6 +40,7 @@ module orb_macsec #(
     input  wire [             NUM_SEG-1:0] s_irx_eop,
     input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] s_irx_empty,
     input  wire [             NUM_SEG-1:0] s_irx_err,
+    input  wire [         `ORB_CHAN_W-1:0] s_irx_chan,
     // Ingress plain out
     output wire                            m_irx_valid,
     input  wire                            m_irx_ready,
@@ -43,6 +49,7 @@ module orb_macsec #(
     output wire [             NUM_SEG-1:0] m_irx_eop,
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] m_irx_empty,
     output wire [             NUM_SEG-1:0] m_irx_err,
+    output wire [         `ORB_CHAN_W-1:0] m_irx_chan,
     // AXI4-Lite control
     input  wire                            s_axil_awvalid,
     output wire                            s_axil_awready,
@@ -68,6 +75,7 @@ module orb_macsec #(
 
   wire                          init_busy;
   wire                          port_open;
+  reg                           chan_en;
 
   wire                          etx_s_valid;
   wire                          etx_s_ready;
@@ -172,6 +180,11 @@ module orb_macsec #(
   wire [                  63:0] irx_sa_rd_next_pn;
   wire [                  63:0] irx_sa_rd_lowest_pn;
 
+  // Take the channel mode while in reset, so that it changes only across a reset
+  always @(posedge clk) begin
+    if (rst) chan_en <= (NUM_CHAN > 1) && chan_mode;
+  end
+
   // Close every stream port during reset and the counter sweep
   // Both sides of each handshake are gated, so a unit never sees a transfer
   // that its peer did not.
@@ -194,6 +207,9 @@ module orb_macsec #(
       .clk            (clk),
       .rst            (rst),
       .init_busy      (init_busy),
+      .chan_en        (chan_en),
+      .s_etx_chan     (s_etx_chan),
+      .m_etx_chan     (m_etx_chan),
       .s_etx_valid    (etx_s_valid),
       .s_etx_ready    (etx_s_ready),
       .s_etx_data     (s_etx_data),
@@ -248,6 +264,9 @@ module orb_macsec #(
       .clk            (clk),
       .rst            (rst),
       .init_busy      (init_busy),
+      .chan_en        (chan_en),
+      .s_irx_chan     (s_irx_chan),
+      .m_irx_chan     (m_irx_chan),
       .s_irx_valid    (irx_s_valid),
       .s_irx_ready    (irx_s_ready),
       .s_irx_data     (s_irx_data),

@@ -28,6 +28,15 @@
 `define ORB_SA_W 9
 `define ORB_RULE_W 6
 
+// Channels of the large build in channelized mode, and the index bits that
+// name an entry within a channel's part of each table
+`define ORB_L_NUM_CHAN 4
+`define ORB_S_NUM_CHAN 1
+`define ORB_CHAN_W 2
+`define ORB_PART_SECY_W 4
+`define ORB_PART_SC_W 5
+`define ORB_PART_RULE_W 4
+
 // Frame sizes in bytes
 `define ORB_MIN_FRAME 14
 `define ORB_MAX_FRAME 9216
@@ -148,8 +157,9 @@
 `define ORB_T_ACK 5
 `define ORB_T_SRC 6
 `define ORB_T_INDEX 15:7
-`define ORB_T_DATA 287:16
-`define ORB_TOK_DATA_W 272
+`define ORB_T_DATA 285:16
+`define ORB_TOK_DATA_W 270
+`define ORB_T_CHAN 287:286
 `define ORB_TOK_W 288
 
 // SecY policy, data of ORB_TOK_SECY
@@ -265,6 +275,7 @@
 `define ORB_REG_ID 16'h0000
 `define ORB_REG_BUILD 16'h0004
 `define ORB_REG_STATUS 16'h0008
+`define ORB_REG_CHAN 16'h000C
 `define ORB_REG_IRQ_STATUS 16'h0010
 `define ORB_REG_IRQ_ENABLE 16'h0014
 `define ORB_REG_IRQ_CAUSE 16'h0018
@@ -358,6 +369,8 @@
 `define ORB_BUILD_NUM_RXSC 23:16
 `define ORB_BUILD_NUM_RULE 31:24
 `define ORB_STATUS_INIT_DONE 0
+`define ORB_CHAN_NUM 3:0
+`define ORB_CHAN_MODE 8
 `define ORB_PORT_IRX_SECY 5:0
 `define ORB_RULE_ETYPE_VALUE 15:0
 `define ORB_RULE_ETYPE_MASK 31:16
@@ -365,5 +378,6 @@
 `define ORB_SA_STATE_IN_USE 0
 `define ORB_SA_STATE_EXHAUSTED 1
 `define ORB_INST_STATUS_BUSY 0
+`define ORB_INST_STATUS_PENDING 7:4
 
 `endif

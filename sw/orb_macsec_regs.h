@@ -15,6 +15,8 @@
 #define ORB_S_NUM_SECY 0x10u
 #define ORB_S_NUM_RXSC 0x20u
 #define ORB_S_NUM_RULE 0x10u
+#define ORB_L_NUM_CHAN 0x4u
+#define ORB_S_NUM_CHAN 0x1u
 #define ORB_SUITE_AES128 0x0u
 #define ORB_SUITE_AES256 0x1u
 #define ORB_SUITE_XPN128 0x2u
@@ -79,6 +81,7 @@
 #define ORB_REG_ID 0x0u
 #define ORB_REG_BUILD 0x4u
 #define ORB_REG_STATUS 0x8u
+#define ORB_REG_CHAN 0xCu
 #define ORB_REG_IRQ_STATUS 0x10u
 #define ORB_REG_IRQ_ENABLE 0x14u
 #define ORB_REG_IRQ_CAUSE 0x18u
@@ -235,5 +238,7 @@
 #define ORB_SA_STATE_EXHAUSTED_Msk 0x00000002u
 #define ORB_INST_STATUS_BUSY_Pos 0u
 #define ORB_INST_STATUS_BUSY_Msk 0x00000001u
+#define ORB_INST_STATUS_PENDING_Pos 4u
+#define ORB_INST_STATUS_PENDING_Msk 0x000000F0u
 
 #endif
