@@ -43,11 +43,13 @@ Ports
 -----
 
 ``orb_macsec`` has the parameters ``NUM_SEG``, ``MAX_SOF``, ``NUM_SECY``,
-``NUM_RXSC`` and ``NUM_RULE``. The wrappers ``orb_macsec_400g`` (large build)
+``NUM_RXSC``, ``NUM_RULE`` and ``NUM_CHAN``. The wrappers ``orb_macsec_400g`` (large build)
 and ``orb_macsec_100g`` (small build) fix them and add no logic. Their ports
 are listed below with the width of each build. ``orb_macsec`` has the same
 ports, with ``128*NUM_SEG`` bits of stream data, ``4*NUM_SEG`` bits of
-``empty`` and ``NUM_SEG`` bits of ``sop``, ``eop`` and ``err``.
+``empty`` and ``NUM_SEG`` bits of ``sop``, ``eop`` and ``err``. The small
+build has no ``chan`` ports and no ``chan_mode`` (the rows marked -- below),
+and ``orb_macsec_100g`` ties the inputs of ``orb_macsec`` to 0.
 
 There is one clock, and every input is sampled at the rising edge of
 ``clk``. The outputs come from registers, with two exceptions. ``awready``,
@@ -65,6 +67,7 @@ Port               Dir Large Small Clock   Reset     Meaning
 ================== === ===== ===== ======= ========= ===================================
 ``clk``            in  1     1             Running   Clock, 400 MHz.
 ``rst``            in  1     1     ``clk`` 1         Synchronous reset, active high.
+``chan_mode``      in  1     --    ``clk`` Sampled   Channelized mode (`Channelized mode`_).
 ``s_etx_valid``    in  1     1     ``clk`` Ignored   Beat valid.
 ``s_etx_ready``    out 1     1     ``clk`` 0         Beat accepted when valid.
 ``s_etx_data``     in  1024  256   ``clk`` Ignored   Segment data.
@@ -72,6 +75,7 @@ Port               Dir Large Small Clock   Reset     Meaning
 ``s_etx_eop``      in  8     2     ``clk`` Ignored   Frame ends in the segment.
 ``s_etx_empty``    in  32    8     ``clk`` Ignored   Unused bytes of an ``eop`` segment.
 ``s_etx_err``      in  8     2     ``clk`` Ignored   Frame error, with ``eop``.
+``s_etx_chan``     in  2     --    ``clk`` Ignored   Channel of the beat.
 ``m_etx_valid``    out 1     1     ``clk`` 0         Beat valid.
 ``m_etx_ready``    in  1     1     ``clk`` Ignored   Beat accepted when valid.
 ``m_etx_data``     out 1024  256   ``clk`` Undefined Segment data.
@@ -79,6 +83,7 @@ Port               Dir Large Small Clock   Reset     Meaning
 ``m_etx_eop``      out 8     2     ``clk`` 0         Frame ends in the segment.
 ``m_etx_empty``    out 32    8     ``clk`` Undefined Unused bytes of an ``eop`` segment.
 ``m_etx_err``      out 8     2     ``clk`` 0         Frame error, with ``eop``.
+``m_etx_chan``     out 2     --    ``clk`` Undefined Channel of the beat.
 ``s_irx_valid``    in  1     1     ``clk`` Ignored   Beat valid.
 ``s_irx_ready``    out 1     1     ``clk`` 0         Beat accepted when valid.
 ``s_irx_data``     in  1024  256   ``clk`` Ignored   Segment data.
@@ -86,6 +91,7 @@ Port               Dir Large Small Clock   Reset     Meaning
 ``s_irx_eop``      in  8     2     ``clk`` Ignored   Frame ends in the segment.
 ``s_irx_empty``    in  32    8     ``clk`` Ignored   Unused bytes of an ``eop`` segment.
 ``s_irx_err``      in  8     2     ``clk`` Ignored   Frame error, with ``eop``.
+``s_irx_chan``     in  2     --    ``clk`` Ignored   Channel of the beat.
 ``m_irx_valid``    out 1     1     ``clk`` 0         Beat valid.
 ``m_irx_ready``    in  1     1     ``clk`` Ignored   Beat accepted when valid.
 ``m_irx_data``     out 1024  256   ``clk`` Undefined Segment data.
@@ -93,6 +99,7 @@ Port               Dir Large Small Clock   Reset     Meaning
 ``m_irx_eop``      out 8     2     ``clk`` 0         Frame ends in the segment.
 ``m_irx_empty``    out 32    8     ``clk`` 0         Unused bytes of an ``eop`` segment.
 ``m_irx_err``      out 8     2     ``clk`` 0         Frame error, with ``eop``.
+``m_irx_chan``     out 2     --    ``clk`` Undefined Channel of the beat.
 ``s_axil_awvalid`` in  1     1     ``clk`` Ignored   Write address valid.
 ``s_axil_awready`` out 1     1     ``clk`` 0         Write address accepted.
 ``s_axil_awaddr``  in  16    16    ``clk`` Ignored   Write byte address.
@@ -467,6 +474,159 @@ egress frame after reset therefore passes unchanged and counts
 ``InPktsUntagged``, and a tagged frame has an unknown SCI (step 3). Every
 counter is zero.
 
+Channelized mode
+----------------
+
+In the channelized mode the large build carries four independent 100GbE
+ports, called channels, on its 1,024-bit buses. The buses are shared in time.
+Every beat belongs to exactly one channel, which ``s_etx_chan``,
+``m_etx_chan``, ``s_irx_chan`` and ``m_irx_chan`` give with the beat, and the
+beats of the four channels can interleave in any order. The small build has
+no channelized mode.
+
+Mode
+~~~~
+
+``chan_mode`` selects the mode. The engine samples it in every cycle in which
+``rst`` is high, and the value of the last such cycle is in effect until the
+next reset. A change of ``chan_mode`` outside reset therefore has no effect
+until the next reset. With the mode off, the engine ignores ``s_etx_chan``
+and ``s_irx_chan``, drives ``m_etx_chan`` and ``m_irx_chan`` to 0, and behaves
+exactly as described in the rest of this document. The register ``CHAN``
+(`Identification`_) gives the number of channels of the build and the mode in
+effect.
+
+Bus rules
+~~~~~~~~~
+
+Taken alone, the beats of one channel must form a valid stream of the base
+design. Every rule of `Segmented bus`_ applies to each channel on its own: a
+frame of channel ``c`` starts and ends in beats of channel ``c``, and its
+segments are consecutive within those beats, with beats of other channels
+anywhere between them. A beat holds segments of one channel only, with at
+most two frame starts and three frames, as in the base design. ``ready`` is
+shared by all channels, and the engine never asks you to stop one channel
+alone.
+
+Each output keeps the order of every channel's frames. Frames of different
+channels can leave in an order other than the one they arrived in. Every
+output beat carries segments of one channel only, and ``m_etx_chan`` or
+``m_irx_chan`` names it. On ingress an output beat has the channel and the
+segment layout of its input beat, because frames are stripped in place. On
+egress the beats are packed again, and a beat that holds the end of one frame
+and the start of the next of the same channel is normal.
+
+A channel can stop in the middle of a frame for as long as it needs. The
+other channels keep their throughput and latency meanwhile.
+
+Partition
+~~~~~~~~~
+
+In the channelized mode each table of the large build is split into four
+equal parts, one per channel. Each part has the size of the small build.
+
+================================ ==================================
+Table                            Part of channel ``c``
+================================ ==================================
+SecYs and transmit SCs (64)      SecYs ``16c`` to ``16c+15``
+Transmit SAs (256)               The SAs of those SecYs
+Receive SCs (128)                SCs ``32c`` to ``32c+31``
+Receive SAs (512)                The SAs of those SCs
+Classifier rules (64)            Rules ``16c`` to ``16c+15``
+Port settings                    One set per channel
+================================ ==================================
+
+You address every entry by its full index, as in the base mode. The engine
+forms every index that a frame uses from the frame's channel, so a frame of
+one channel never reads or changes the state of another, whatever you
+program:
+
+* an egress frame of channel ``c`` is compared only with rules ``16c`` to
+  ``16c+15``, and the rule with the lowest index among them that matches
+  wins;
+* a SecY named by a rule, by ``PORT_ETX_DEFAULT``, by ``PORT_IRX_SECY`` or by
+  a receive SC is taken within the part, so SecY ``s`` named for a frame of
+  channel ``c`` is SecY ``16c + (s mod 16)``;
+* an ingress frame of channel ``c`` looks its SCI up only among receive SCs
+  ``32c`` to ``32c+31``, and its SA is ``4*SC + AN`` of the SC found;
+* the port settings (default egress action and SecY, default ingress SecY and
+  implicit SCI) that a frame of channel ``c`` uses are those of channel ``c``.
+
+Counters stay per SecY, SC and SA, so the counters of a channel are those of
+its part.
+
+Commits per channel
+~~~~~~~~~~~~~~~~~~~
+
+Every commit belongs to one channel: the channel of the part that holds the
+entry it names. A ``PORT`` commit names its channel in bits 1:0 of its
+``INDEX`` and copies the one set of ``PORT_*`` staging registers into that
+channel's port settings. With the mode off, ``INDEX`` of a ``PORT`` commit is
+ignored.
+
+The commit rule holds per channel. A frame of channel ``c`` whose first
+segment is accepted in or before the cycle in which ``bvalid`` of a commit of
+channel ``c`` is first asserted uses the old values, and a frame of channel
+``c`` accepted after that cycle uses the new ones. Frames of other channels
+never read what the commit changes. Because a commit waits in the engine only
+behind earlier beats of its own channel, a channel that is stopped in the
+middle of a frame holds back its own commits inside the engine and no
+others.
+
+Latency of the mode
+~~~~~~~~~~~~~~~~~~~
+
+A stage that must see more of a frame than one beat holds waits for the next
+beat of the frame's channel. On ingress a beat whose end falls inside a frame
+waits for the next beat of its channel, because the frame's ICV can lie in
+it. On egress a beat waits until every frame that starts in it has its first
+64 bytes, which SL needs. An egress output beat that is not full waits a
+short time for the next beat of its channel before it leaves as it is.
+
+The first-segment latency of the mode is counted from the cycle in which the
+beat that makes the frame's first beat ready to proceed is accepted. That is
+the frame's first beat itself, or on ingress the next beat of its channel
+when the first beat ends inside a frame, or on egress the beat of its channel
+that completes the first 64 bytes of every frame starting in the first beat.
+With the channels in round-robin order that beat follows within three beats
+of other channels.
+
+Reset of the channels
+~~~~~~~~~~~~~~~~~~~~~
+
+A reset clears every channel, as in `Reset`_. A frame that a channel had
+open on an input when ``rst`` rose is discarded up to that channel's next
+``sop``, so you must start every channel again with a ``sop`` after a reset.
+
+Targets of the mode
+~~~~~~~~~~~~~~~~~~~
+
+The targets of `Performance`_ apply unchanged with the mode off. With the mode
+on, with GCM-AES-XPN-256, the SA changing every frame and all four channels
+saturated, they are as follows.
+
+============================ =====================================================
+Figure                       Target
+============================ =====================================================
+Ingress throughput           ``s_irx_ready`` stays high while ``m_irx_ready`` is
+                             high, with the channels in round-robin order, in
+                             random order and in runs of 1 to 8 beats, at 64,
+                             65, 1,518 and 9,216 bytes and random mixes, with
+                             channels of different sizes included.
+Egress throughput            Output segment use of at least 98%, as defined in
+                             `Performance`_, under the same loads.
+Latency                      At most 96 cycles in each direction, counted as in
+                             `Latency of the mode`_.
+Key install                  ``INSTALL_DONE`` within 600 cycles of the ``CMD``
+                             write, also when the four channels install one
+                             after another and while another channel is stopped.
+Isolation                    A channel stopped in the middle of a frame for 2,000
+                             cycles, with an install and a receive SC commit of
+                             its own pending, changes no frame and no latency of
+                             another channel, whose installs and commits complete
+                             meanwhile.
+============================ =====================================================
+
 Registers
 ---------
 
@@ -646,6 +806,7 @@ Name                     Offset           Access Reset      Bits   Meaning
 ``ID``                   0x0000           RO     0x4F524231 31:0   Block identifier.
 ``BUILD``                0x0004           RO     See below  Fields Build parameters (see `Identification`_).
 ``STATUS``               0x0008           RO     0x00000001 0      ``INIT_DONE`` (see `Reset`_).
+``CHAN``                 0x000C           RO     See below  Fields Channels and mode in effect (see `Identification`_).
 ``IRQ_STATUS``           0x0010           W1C/RO 0          3:0    Interrupt status (see `Interrupts`_).
 ``IRQ_ENABLE``           0x0014           RW     0          3:0    One enable per bit of ``IRQ_STATUS``.
 ``IRQ_CAUSE``            0x0018           RO     0          3:0    ``IRQ_STATUS`` AND ``IRQ_ENABLE``.
@@ -756,6 +917,20 @@ Bits     Field        400g     100g
 
 ``BUILD`` therefore reads 0x40804028 in the large build and 0x10201012 in
 the small one.
+
+``CHAN`` gives the channels of the build and the mode in effect.
+
+======== ============ ======== ========
+Bits     Field        400g     100g
+======== ============ ======== ========
+3:0      ``NUM``      4        1
+8        ``MODE``     Mode     0
+======== ============ ======== ========
+
+``MODE`` reads 1 while the channelized mode is in effect, which is the value
+``chan_mode`` had in the last cycle of the last reset. ``CHAN`` therefore
+reads 0x00000104 or 0x00000004 in the large build and 0x00000001 in the
+small one.
 
 Interrupts
 ~~~~~~~~~~
