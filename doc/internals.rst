@@ -33,6 +33,33 @@ the first byte on the wire in the most significant position, as in the GCM
 and IEEE 802.1AE texts. A 128-bit key sits in ``key[255:128]``. A received ICV
 on a bus-order sideband keeps bus order (byte 0 in bits ``[7:0]``).
 
+Channels
+--------
+
+In the channelized mode of the large build every beat carries its channel
+(``ORB_CHAN_W`` bits) from the input stage to the output, beside its valid
+bit. Each bundle ``X_valid`` between units has ``X_chan`` with the same
+timing, and the GCM core carries the channel with the same latency as its
+user bits. ``orb_macsec`` registers ``chan_en`` from ``chan_mode`` while
+``rst`` is high and gives it to every unit that keeps state per channel or
+forms an index from the channel. With ``chan_en`` low every channel is 0 and
+each unit works as in the base design. The small build has ``NUM_CHAN`` 1, so
+its per-channel arrays have one entry.
+
+A stage that keeps state for a frame open across a beat boundary keeps one
+such context per channel and selects it with the beat's channel. Where the
+context sits in a one-cycle loop, the stage selects the context of the next
+beat a cycle early from the channel of the beat in the stage before it, and
+forwards the updated context when two beats of one channel follow each
+other.
+
+Every token carries the channel of the entry it names in ``ORB_T_CHAN``,
+which its source sets (0 with ``chan_en`` low). The input stage of each
+direction keeps a token queue per channel and releases a token once every
+beat of its channel that was accepted before it has left. From then on the
+token rides a beat of any channel or a bubble, and every stage applies it by
+its index as before.
+
 Segment sideband
 ----------------
 
