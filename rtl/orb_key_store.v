@@ -11,10 +11,12 @@ module orb_key_store #(
     parameter integer MAX_SOF = 2,
     parameter integer NUM_SECY = 64,
     parameter integer NUM_RXSC = 128,
+    parameter integer NUM_CHAN = 1,
     parameter integer INFLIGHT_W = 9
 ) (
     input  wire                          clk,
     input  wire                          rst,
+    input  wire                          chan_en,
     // Egress slot use and memory reads
     input  wire [           MAX_SOF-1:0] etx_sel_valid,
     input  wire [ MAX_SOF*`ORB_SA_W-1:0] etx_sel_sa,
@@ -32,6 +34,7 @@ module orb_key_store #(
     output wire [        `ORB_TOK_W-1:0] etx_tok,
     input  wire                          etx_tok_ack_valid,
     input  wire                          etx_tok_ack_src,
+    input  wire [       `ORB_CHAN_W-1:0] etx_tok_ack_chan,
     input  wire                          etx_inst_valid,
     output wire                          etx_inst_ready,
     input  wire                          etx_inst_op,
@@ -41,7 +44,7 @@ module orb_key_store #(
     input  wire [                  95:0] etx_inst_salt,
     input  wire [                  31:0] etx_inst_ssci,
     input  wire [                  63:0] etx_inst_pn,
-    output wire                          etx_inst_busy,
+    output wire [          NUM_CHAN-1:0] etx_inst_pending,
     output wire                          etx_inst_done,
     // Ingress slot use and memory reads
     input  wire [           MAX_SOF-1:0] irx_sel_valid,
@@ -60,6 +63,7 @@ module orb_key_store #(
     output wire [        `ORB_TOK_W-1:0] irx_tok,
     input  wire                          irx_tok_ack_valid,
     input  wire                          irx_tok_ack_src,
+    input  wire [       `ORB_CHAN_W-1:0] irx_tok_ack_chan,
     input  wire                          irx_inst_valid,
     output wire                          irx_inst_ready,
     input  wire                          irx_inst_op,
@@ -69,13 +73,14 @@ module orb_key_store #(
     input  wire [                  95:0] irx_inst_salt,
     input  wire [                  31:0] irx_inst_ssci,
     input  wire [                  63:0] irx_inst_pn,
-    output wire                          irx_inst_busy,
+    output wire [          NUM_CHAN-1:0] irx_inst_pending,
     output wire                          irx_inst_done,
-    // Receive SC drain query, upper index bits unused in the small build
+    // Receive SC drain queries, one per channel, upper index bits unused in
+    // the small build
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         `ORB_SC_W-1:0] q_sc,
+    input  wire [NUM_CHAN*`ORB_SC_W-1:0] q_sc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                          q_sc_idle
+    output wire [          NUM_CHAN-1:0] q_sc_idle
 );
 
   localparam integer NUM_COPY = MAX_SOF + 1;
@@ -97,6 +102,7 @@ module orb_key_store #(
   wire [                     1:0] tok_ready_dir;
   wire [                     1:0] tok_ack_valid_dir;
   wire [                     1:0] tok_ack_src_dir;
+  wire [       2*`ORB_CHAN_W-1:0] tok_ack_chan_dir;
   wire [                     1:0] inst_valid_dir;
   wire [                     1:0] inst_op_dir;
   wire [         2*`ORB_SA_W-1:0] inst_slot_dir;
@@ -108,14 +114,14 @@ module orb_key_store #(
   wire [                     1:0] tok_valid_dir;
   wire [        2*`ORB_TOK_W-1:0] tok_dir;
   wire [                     1:0] inst_ready_dir;
-  wire [                     1:0] inst_busy_dir;
+  wire [          2*NUM_CHAN-1:0] inst_pending_dir;
   wire [                     1:0] inst_done_dir;
 
   // Install writes and drain state, observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                     1:0] wr_en_dir;
   wire [         2*`ORB_SA_W-1:0] wr_addr_dir;
-  wire [                     1:0] drain_idle_dir;
+  wire [          2*NUM_CHAN-1:0] drain_idle_dir;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [            NUM_RXSC-1:0] rxsc_idle;
@@ -132,6 +138,7 @@ module orb_key_store #(
   assign tok_ready_dir = {irx_tok_ready, etx_tok_ready};
   assign tok_ack_valid_dir = {irx_tok_ack_valid, etx_tok_ack_valid};
   assign tok_ack_src_dir = {irx_tok_ack_src, etx_tok_ack_src};
+  assign tok_ack_chan_dir = {irx_tok_ack_chan, etx_tok_ack_chan};
   assign inst_valid_dir = {irx_inst_valid, etx_inst_valid};
   assign inst_op_dir = {irx_inst_op, etx_inst_op};
   assign inst_slot_dir = {irx_inst_slot, etx_inst_slot};
@@ -145,10 +152,13 @@ module orb_key_store #(
   genvar slot;
   genvar lane;
   genvar copy;
+  genvar chan;
   generate
     for (dir = 0; dir < 2; dir = dir + 1) begin : gen_dir
       localparam integer NUM_SLOTS = (dir == 0) ? 4 * NUM_SECY : 4 * NUM_RXSC;
       localparam integer SLOT_W = $clog2(NUM_SLOTS);
+      // Slot index bits above the part of one channel name the channel
+      localparam integer CHAN_LSB = $clog2(NUM_SLOTS / NUM_CHAN);
 
       reg  [             MAX_SOF-1:0] sel_valid_reg;
       reg  [           LANE_SA_W-1:0] sel_sa_reg;
@@ -156,7 +166,7 @@ module orb_key_store #(
       reg  [           LANE_SA_W-1:0] ret_sa_reg;
       reg  [NUM_SLOTS*INFLIGHT_W-1:0] count_reg;
       wire [           NUM_SLOTS-1:0] slot_idle;
-      reg                             drain_idle_reg;
+      reg  [            NUM_CHAN-1:0] drain_idle_reg;
 
       wire                            wr_en;
       wire [              COPY_W-1:0] wr_copy;
@@ -165,7 +175,7 @@ module orb_key_store #(
       wire [          `ORB_HPW_W-1:0] wr_hpw;
       // Slot indices are sized for the large build, so upper bits can be unused
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [           `ORB_SA_W-1:0] drain_slot;
+      wire [  NUM_CHAN*`ORB_SA_W-1:0] drain_slot;
       /* verilator lint_on UNUSEDSIGNAL */
 
       // Register slot use
@@ -218,21 +228,27 @@ module orb_key_store #(
         assign slot_idle[slot] = (count_reg[slot*INFLIGHT_W+:INFLIGHT_W] == {INFLIGHT_W{1'b0}});
       end
 
-      always @(posedge clk) begin
-        if (rst) begin
-          drain_idle_reg <= 1'b0;
-        end else begin
-          drain_idle_reg <= slot_idle[drain_slot[SLOT_W-1:0]];
+      // Look up the drain of each channel's pending slot
+      for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin : gen_drain
+        always @(posedge clk) begin
+          if (rst) begin
+            drain_idle_reg[chan] <= 1'b0;
+          end else begin
+            drain_idle_reg[chan] <= slot_idle[drain_slot[chan*`ORB_SA_W+:SLOT_W]];
+          end
         end
       end
 
       // Install engine
       orb_install_engine #(
-          .MAX_SOF(MAX_SOF),
-          .COPY_W (COPY_W)
+          .MAX_SOF (MAX_SOF),
+          .COPY_W  (COPY_W),
+          .NUM_CHAN(NUM_CHAN),
+          .CHAN_LSB(CHAN_LSB)
       ) u_engine (
           .clk          (clk),
           .rst          (rst),
+          .chan_en      (chan_en),
           .inst_valid   (inst_valid_dir[dir]),
           .inst_ready   (inst_ready_dir[dir]),
           .inst_op      (inst_op_dir[dir]),
@@ -242,13 +258,14 @@ module orb_key_store #(
           .inst_salt    (inst_salt_dir[dir*96+:96]),
           .inst_ssci    (inst_ssci_dir[dir*32+:32]),
           .inst_pn      (inst_pn_dir[dir*64+:64]),
-          .inst_busy    (inst_busy_dir[dir]),
+          .inst_pending (inst_pending_dir[dir*NUM_CHAN+:NUM_CHAN]),
           .inst_done    (inst_done_dir[dir]),
           .tok_valid    (tok_valid_dir[dir]),
           .tok_ready    (tok_ready_dir[dir]),
           .tok          (tok_dir[dir*`ORB_TOK_W+:`ORB_TOK_W]),
           .tok_ack_valid(tok_ack_valid_dir[dir]),
           .tok_ack_src  (tok_ack_src_dir[dir]),
+          .tok_ack_chan (tok_ack_chan_dir[dir*`ORB_CHAN_W+:`ORB_CHAN_W]),
           .drain_slot   (drain_slot),
           .drain_idle   (drain_idle_reg),
           .wr_en        (wr_en),
@@ -260,7 +277,7 @@ module orb_key_store #(
 
       assign wr_en_dir[dir] = wr_en;
       assign wr_addr_dir[dir*`ORB_SA_W+:`ORB_SA_W] = wr_addr;
-      assign drain_idle_dir[dir] = drain_idle_reg;
+      assign drain_idle_dir[dir*NUM_CHAN+:NUM_CHAN] = drain_idle_reg;
 
       // Steer read lane i to copy i, or to copy i+1 when copy i or a lower
       // one is being written, so every read finds a copy that is not.
@@ -372,11 +389,16 @@ module orb_key_store #(
   assign irx_tok = tok_dir[`ORB_TOK_W+:`ORB_TOK_W];
   assign etx_inst_ready = inst_ready_dir[0];
   assign irx_inst_ready = inst_ready_dir[1];
-  assign etx_inst_busy = inst_busy_dir[0];
-  assign irx_inst_busy = inst_busy_dir[1];
+  assign etx_inst_pending = inst_pending_dir[0+:NUM_CHAN];
+  assign irx_inst_pending = inst_pending_dir[NUM_CHAN+:NUM_CHAN];
   assign etx_inst_done = inst_done_dir[0];
   assign irx_inst_done = inst_done_dir[1];
 
-  assign q_sc_idle = rxsc_idle[q_sc[$clog2(NUM_RXSC)-1:0]];
+  // Answer each channel's receive SC drain query
+  generate
+    for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin : gen_query
+      assign q_sc_idle[chan] = rxsc_idle[q_sc[chan*`ORB_SC_W+:$clog2(NUM_RXSC)]];
+    end
+  endgenerate
 
 endmodule

@@ -133,7 +133,7 @@ module orb_macsec #(
   wire [                  95:0] etx_inst_salt;
   wire [                  31:0] etx_inst_ssci;
   wire [                  63:0] etx_inst_pn;
-  wire                          etx_inst_busy;
+  wire [          NUM_CHAN-1:0] etx_inst_pending;
   wire                          etx_inst_done;
   wire                          irx_inst_valid;
   wire                          irx_inst_ready;
@@ -144,10 +144,12 @@ module orb_macsec #(
   wire [                  95:0] irx_inst_salt;
   wire [                  31:0] irx_inst_ssci;
   wire [                  63:0] irx_inst_pn;
-  wire                          irx_inst_busy;
+  wire [          NUM_CHAN-1:0] irx_inst_pending;
   wire                          irx_inst_done;
-  wire [         `ORB_SC_W-1:0] q_sc;
-  wire                          q_sc_idle;
+  wire [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
+  wire [          NUM_CHAN-1:0] q_sc_idle;
+  wire [       `ORB_CHAN_W-1:0] etx_tok_ack_chan;
+  wire [       `ORB_CHAN_W-1:0] irx_tok_ack_chan;
 
   wire [           MAX_SOF-1:0] etx_rec_valid;
   wire [MAX_SOF*`ORB_REC_W-1:0] etx_rec;
@@ -305,14 +307,23 @@ module orb_macsec #(
       .sa_rd_lowest_pn(irx_sa_rd_lowest_pn)
   );
 
+  // Channel of each acknowledged token. The selection stages do not report
+  // it yet, so every acknowledgement counts as channel 0 until they do.
+  assign etx_tok_ack_chan = {`ORB_CHAN_W{1'b0}};
+  assign irx_tok_ack_chan = {`ORB_CHAN_W{1'b0}};
+
   orb_key_store #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RXSC(NUM_RXSC)
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_CHAN(NUM_CHAN)
   ) u_key_store (
       .clk              (clk),
       .rst              (rst),
+      .chan_en          (chan_en),
+      .etx_tok_ack_chan (etx_tok_ack_chan),
+      .irx_tok_ack_chan (irx_tok_ack_chan),
       .etx_sel_valid    (etx_sel_valid),
       .etx_sel_sa       (etx_sel_sa),
       .etx_ret_valid    (etx_ret_valid),
@@ -337,7 +348,7 @@ module orb_macsec #(
       .etx_inst_salt    (etx_inst_salt),
       .etx_inst_ssci    (etx_inst_ssci),
       .etx_inst_pn      (etx_inst_pn),
-      .etx_inst_busy    (etx_inst_busy),
+      .etx_inst_pending (etx_inst_pending),
       .etx_inst_done    (etx_inst_done),
       .irx_sel_valid    (irx_sel_valid),
       .irx_sel_sa       (irx_sel_sa),
@@ -363,7 +374,7 @@ module orb_macsec #(
       .irx_inst_salt    (irx_inst_salt),
       .irx_inst_ssci    (irx_inst_ssci),
       .irx_inst_pn      (irx_inst_pn),
-      .irx_inst_busy    (irx_inst_busy),
+      .irx_inst_pending (irx_inst_pending),
       .irx_inst_done    (irx_inst_done),
       .q_sc             (q_sc),
       .q_sc_idle        (q_sc_idle)
@@ -400,10 +411,13 @@ module orb_macsec #(
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
       .NUM_RXSC(NUM_RXSC),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_CHAN)
   ) u_regs (
       .clk                (clk),
       .rst                (rst),
+      .chan_en            (chan_en),
+      .irx_tok_ack_chan   (irx_tok_ack_chan),
       .init_busy          (init_busy),
       .s_axil_awvalid     (s_axil_awvalid),
       .s_axil_awready     (s_axil_awready),
@@ -450,7 +464,7 @@ module orb_macsec #(
       .etx_inst_salt      (etx_inst_salt),
       .etx_inst_ssci      (etx_inst_ssci),
       .etx_inst_pn        (etx_inst_pn),
-      .etx_inst_busy      (etx_inst_busy),
+      .etx_inst_pending   (etx_inst_pending),
       .etx_inst_done      (etx_inst_done),
       .irx_inst_valid     (irx_inst_valid),
       .irx_inst_ready     (irx_inst_ready),
@@ -461,7 +475,7 @@ module orb_macsec #(
       .irx_inst_salt      (irx_inst_salt),
       .irx_inst_ssci      (irx_inst_ssci),
       .irx_inst_pn        (irx_inst_pn),
-      .irx_inst_busy      (irx_inst_busy),
+      .irx_inst_pending   (irx_inst_pending),
       .irx_inst_done      (irx_inst_done),
       .pn_evt_thr         (pn_evt_thr),
       .pn_evt_exh         (pn_evt_exh),

@@ -8,110 +8,113 @@ module orb_regs #(
     parameter integer NUM_SECY = 64,
     parameter integer NUM_RXSC = 128,
     parameter integer NUM_RULE = 64,
-    parameter integer CUT_W    = 32
+    parameter integer CUT_W    = 32,
+    parameter integer NUM_CHAN = 1
 ) (
-    input  wire                         clk,
-    input  wire                         rst,
-    input  wire                         init_busy,
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          chan_en,
+    input  wire                          init_busy,
     // AXI4-Lite slave
-    input  wire                         s_axil_awvalid,
-    output wire                         s_axil_awready,
+    input  wire                          s_axil_awvalid,
+    output wire                          s_axil_awready,
     // Byte lanes are selected by wstrb, so address bits 1:0 are not decoded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `ORB_AXI_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [   `ORB_AXI_ADDR_W-1:0] s_axil_awaddr,
     /* verilator lint_on UNUSEDSIGNAL */
     // Protection bits are not used by this slave
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                  2:0] s_axil_awprot,
+    input  wire [                   2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                         s_axil_wvalid,
-    output wire                         s_axil_wready,
-    input  wire [  `ORB_AXI_DATA_W-1:0] s_axil_wdata,
-    input  wire [                  3:0] s_axil_wstrb,
-    output wire                         s_axil_bvalid,
-    input  wire                         s_axil_bready,
-    output wire [                  1:0] s_axil_bresp,
-    input  wire                         s_axil_arvalid,
-    output wire                         s_axil_arready,
+    input  wire                          s_axil_wvalid,
+    output wire                          s_axil_wready,
+    input  wire [   `ORB_AXI_DATA_W-1:0] s_axil_wdata,
+    input  wire [                   3:0] s_axil_wstrb,
+    output wire                          s_axil_bvalid,
+    input  wire                          s_axil_bready,
+    output wire [                   1:0] s_axil_bresp,
+    input  wire                          s_axil_arvalid,
+    output wire                          s_axil_arready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `ORB_AXI_ADDR_W-1:0] s_axil_araddr,
+    input  wire [   `ORB_AXI_ADDR_W-1:0] s_axil_araddr,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                  2:0] s_axil_arprot,
+    input  wire [                   2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                         s_axil_rvalid,
-    input  wire                         s_axil_rready,
-    output wire [  `ORB_AXI_DATA_W-1:0] s_axil_rdata,
-    output wire [                  1:0] s_axil_rresp,
-    output wire                         irq,
+    output wire                          s_axil_rvalid,
+    input  wire                          s_axil_rready,
+    output wire [   `ORB_AXI_DATA_W-1:0] s_axil_rdata,
+    output wire [                   1:0] s_axil_rresp,
+    output wire                          irq,
     // Tokens to the direction pipelines
-    output wire                         etx_tok_valid,
-    input  wire                         etx_tok_ready,
-    output wire [       `ORB_TOK_W-1:0] etx_tok,
-    output wire                         irx_tok_valid,
-    input  wire                         irx_tok_ready,
-    output wire [       `ORB_TOK_W-1:0] irx_tok,
-    input  wire                         irx_tok_ack_valid,
-    input  wire                         irx_tok_ack_src,
+    output wire                          etx_tok_valid,
+    input  wire                          etx_tok_ready,
+    output wire [        `ORB_TOK_W-1:0] etx_tok,
+    output wire                          irx_tok_valid,
+    input  wire                          irx_tok_ready,
+    output wire [        `ORB_TOK_W-1:0] irx_tok,
+    input  wire                          irx_tok_ack_valid,
+    input  wire                          irx_tok_ack_src,
+    input  wire [       `ORB_CHAN_W-1:0] irx_tok_ack_chan,
     // Tokens from the key store
-    input  wire                         ks_etx_tok_valid,
-    output wire                         ks_etx_tok_ready,
-    input  wire [       `ORB_TOK_W-1:0] ks_etx_tok,
-    input  wire                         ks_irx_tok_valid,
-    output wire                         ks_irx_tok_ready,
-    input  wire [       `ORB_TOK_W-1:0] ks_irx_tok,
-    // Receive SC drain query
-    output wire [        `ORB_SC_W-1:0] q_sc,
-    input  wire                         q_sc_idle,
+    input  wire                          ks_etx_tok_valid,
+    output wire                          ks_etx_tok_ready,
+    input  wire [        `ORB_TOK_W-1:0] ks_etx_tok,
+    input  wire                          ks_irx_tok_valid,
+    output wire                          ks_irx_tok_ready,
+    input  wire [        `ORB_TOK_W-1:0] ks_irx_tok,
+    // Receive SC drain queries, one per channel
+    output wire [NUM_CHAN*`ORB_SC_W-1:0] q_sc,
+    input  wire [          NUM_CHAN-1:0] q_sc_idle,
     // Install commands
-    output wire                         etx_inst_valid,
-    input  wire                         etx_inst_ready,
-    output wire                         etx_inst_op,
-    output wire [        `ORB_SA_W-1:0] etx_inst_slot,
-    output wire                         etx_inst_k256,
-    output wire [                255:0] etx_inst_key,
-    output wire [                 95:0] etx_inst_salt,
-    output wire [                 31:0] etx_inst_ssci,
-    output wire [                 63:0] etx_inst_pn,
-    input  wire                         etx_inst_busy,
-    input  wire                         etx_inst_done,
-    output wire                         irx_inst_valid,
-    input  wire                         irx_inst_ready,
-    output wire                         irx_inst_op,
-    output wire [        `ORB_SA_W-1:0] irx_inst_slot,
-    output wire                         irx_inst_k256,
-    output wire [                255:0] irx_inst_key,
-    output wire [                 95:0] irx_inst_salt,
-    output wire [                 31:0] irx_inst_ssci,
-    output wire [                 63:0] irx_inst_pn,
-    input  wire                         irx_inst_busy,
-    input  wire                         irx_inst_done,
+    output wire                          etx_inst_valid,
+    input  wire                          etx_inst_ready,
+    output wire                          etx_inst_op,
+    output wire [         `ORB_SA_W-1:0] etx_inst_slot,
+    output wire                          etx_inst_k256,
+    output wire [                 255:0] etx_inst_key,
+    output wire [                  95:0] etx_inst_salt,
+    output wire [                  31:0] etx_inst_ssci,
+    output wire [                  63:0] etx_inst_pn,
+    input  wire [          NUM_CHAN-1:0] etx_inst_pending,
+    input  wire                          etx_inst_done,
+    output wire                          irx_inst_valid,
+    input  wire                          irx_inst_ready,
+    output wire                          irx_inst_op,
+    output wire [         `ORB_SA_W-1:0] irx_inst_slot,
+    output wire                          irx_inst_k256,
+    output wire [                 255:0] irx_inst_key,
+    output wire [                  95:0] irx_inst_salt,
+    output wire [                  31:0] irx_inst_ssci,
+    output wire [                  63:0] irx_inst_pn,
+    input  wire [          NUM_CHAN-1:0] irx_inst_pending,
+    input  wire                          irx_inst_done,
     // Transmit PN events and thresholds
-    input  wire [          MAX_SOF-1:0] pn_evt_thr,
-    input  wire [          MAX_SOF-1:0] pn_evt_exh,
-    input  wire [MAX_SOF*`ORB_SA_W-1:0] pn_evt_sa,
-    output wire [                 31:0] cfg_pn_thr32,
-    output wire [                 63:0] cfg_pn_thr64,
+    input  wire [           MAX_SOF-1:0] pn_evt_thr,
+    input  wire [           MAX_SOF-1:0] pn_evt_exh,
+    input  wire [ MAX_SOF*`ORB_SA_W-1:0] pn_evt_sa,
+    output wire [                  31:0] cfg_pn_thr32,
+    output wire [                  63:0] cfg_pn_thr64,
     // SA state reads
-    output wire [        `ORB_SA_W-1:0] etx_sa_rd_addr,
-    input  wire                         etx_sa_rd_in_use,
-    input  wire [                 63:0] etx_sa_rd_next_pn,
-    input  wire                         etx_sa_rd_exhausted,
-    output wire [        `ORB_SA_W-1:0] irx_sa_rd_addr,
-    input  wire                         irx_sa_rd_in_use,
-    input  wire [                 63:0] irx_sa_rd_next_pn,
-    input  wire [                 63:0] irx_sa_rd_lowest_pn,
+    output wire [         `ORB_SA_W-1:0] etx_sa_rd_addr,
+    input  wire                          etx_sa_rd_in_use,
+    input  wire [                  63:0] etx_sa_rd_next_pn,
+    input  wire                          etx_sa_rd_exhausted,
+    output wire [         `ORB_SA_W-1:0] irx_sa_rd_addr,
+    input  wire                          irx_sa_rd_in_use,
+    input  wire [                  63:0] irx_sa_rd_next_pn,
+    input  wire [                  63:0] irx_sa_rd_lowest_pn,
     // Egress frames cut by a sop
-    input  wire                         etx_cut_evt,
+    input  wire                          etx_cut_evt,
     // Counter reads
-    output wire                         st_rd_valid,
-    input  wire                         st_rd_ready,
-    output wire                         st_rd_dir,
-    output wire [                  1:0] st_rd_kind,
-    output wire [        `ORB_SA_W-1:0] st_rd_index,
-    output wire [                  3:0] st_rd_counter,
-    input  wire                         st_rsp_valid,
-    input  wire [                 63:0] st_rsp_data
+    output wire                          st_rd_valid,
+    input  wire                          st_rd_ready,
+    output wire                          st_rd_dir,
+    output wire [                   1:0] st_rd_kind,
+    output wire [         `ORB_SA_W-1:0] st_rd_index,
+    output wire [                   3:0] st_rd_counter,
+    input  wire                          st_rsp_valid,
+    input  wire [                  63:0] st_rsp_data
 );
 
   localparam integer NUM_TXSA = 4 * NUM_SECY;
@@ -213,6 +216,10 @@ module orb_regs #(
   wire [               15:0] wr_addr;
   wire [               15:0] rd_addr;
   wire [                3:0] irq_status;
+  wire [    `ORB_CHAN_W-1:0] etx_inst_chan;
+  wire [    `ORB_CHAN_W-1:0] irx_inst_chan;
+  reg  [                3:0] etx_pending;
+  reg  [                3:0] irx_pending;
 
   wire                       wr_error;
   wire                       wr_is_commit;
@@ -242,8 +249,10 @@ module orb_regs #(
       .NUM_RXSC (NUM_RXSC),
       .NUM_RULE (NUM_RULE),
       .CUT_W    (CUT_W),
-      .MAP_WORDS(MAP_WORDS)
+      .MAP_WORDS(MAP_WORDS),
+      .NUM_CHAN (NUM_CHAN)
   ) u_decode (
+      .chan_en       (chan_en),
       .wr_addr       (wr_addr),
       .wr_data       (s_axil_wdata),
       .wr_strb       (s_axil_wstrb),
@@ -263,10 +272,8 @@ module orb_regs #(
       .thr64_lo      (thr64_lo_reg),
       .thr64_hi      (thr64_hi_reg),
       .cut_count     (cut_count_reg),
-      .etx_inst_valid(etx_inst_valid),
-      .etx_inst_busy (etx_inst_busy),
-      .irx_inst_valid(irx_inst_valid),
-      .irx_inst_busy (irx_inst_busy),
+      .etx_pending   (etx_pending),
+      .irx_pending   (irx_pending),
       .sa_sel        (sa_sel_reg),
       .snap_next_pn  (snap_next_pn_reg),
       .snap_lowest_pn(snap_lowest_pn_reg),
@@ -310,9 +317,15 @@ module orb_regs #(
   );
 
   // Write channel, commit tokens and install commands
-  orb_regs_commit u_commit (
+  orb_regs_commit #(
+      .NUM_SECY(NUM_SECY),
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_CHAN)
+  ) u_commit (
       .clk              (clk),
       .rst              (rst),
+      .chan_en          (chan_en),
       .accept_ok        (accept_ok),
       .s_axil_awvalid   (s_axil_awvalid),
       .s_axil_awready   (s_axil_awready),
@@ -336,6 +349,7 @@ module orb_regs #(
       .irx_tok          (irx_tok),
       .irx_tok_ack_valid(irx_tok_ack_valid),
       .irx_tok_ack_src  (irx_tok_ack_src),
+      .irx_tok_ack_chan (irx_tok_ack_chan),
       .ks_etx_tok_valid (ks_etx_tok_valid),
       .ks_etx_tok_ready (ks_etx_tok_ready),
       .ks_etx_tok       (ks_etx_tok),
@@ -375,8 +389,23 @@ module orb_regs #(
       .irx_inst_key     (irx_inst_key),
       .irx_inst_salt    (irx_inst_salt),
       .irx_inst_ssci    (irx_inst_ssci),
-      .irx_inst_pn      (irx_inst_pn)
+      .irx_inst_pn      (irx_inst_pn),
+      .etx_inst_chan    (etx_inst_chan),
+      .irx_inst_chan    (irx_inst_chan)
   );
+
+  // Mark each channel with an install command taken or presented
+  always @(*) begin : pending
+    integer index;
+    etx_pending = 4'd0;
+    irx_pending = 4'd0;
+    for (index = 0; index < NUM_CHAN; index = index + 1) begin
+      etx_pending[index] = etx_inst_pending[index] ||
+          (etx_inst_valid && (etx_inst_chan == index[`ORB_CHAN_W-1:0]));
+      irx_pending[index] = irx_inst_pending[index] ||
+          (irx_inst_valid && (irx_inst_chan == index[`ORB_CHAN_W-1:0]));
+    end
+  end
 
   // Collect PN events and map clears
   always @(*) begin : collect_events

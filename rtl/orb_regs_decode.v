@@ -9,8 +9,10 @@ module orb_regs_decode #(
     parameter integer NUM_RXSC  = 128,
     parameter integer NUM_RULE  = 64,
     parameter integer CUT_W     = 32,
-    parameter integer MAP_WORDS = 8
+    parameter integer MAP_WORDS = 8,
+    parameter integer NUM_CHAN  = 1
 ) (
+    input  wire                    chan_en,
     // Write decode
     input  wire [            15:0] wr_addr,
     // Only the commit and install command fields are used here
@@ -35,10 +37,8 @@ module orb_regs_decode #(
     input  wire [            31:0] thr64_lo,
     input  wire [            31:0] thr64_hi,
     input  wire [       CUT_W-1:0] cut_count,
-    input  wire                    etx_inst_valid,
-    input  wire                    etx_inst_busy,
-    input  wire                    irx_inst_valid,
-    input  wire                    irx_inst_busy,
+    input  wire [             3:0] etx_pending,
+    input  wire [             3:0] irx_pending,
     input  wire [            31:0] sa_sel,
     input  wire [            63:0] snap_next_pn,
     input  wire [            63:0] snap_lowest_pn,
@@ -67,11 +67,14 @@ module orb_regs_decode #(
   localparam [9:0] LIMIT_RXSC = NUM_RXSC[9:0];
   localparam [9:0] LIMIT_TXSA = NUM_TXSA[9:0];
   localparam [9:0] LIMIT_RXSA = NUM_RXSA[9:0];
+  localparam [9:0] LIMIT_CHAN = NUM_CHAN[9:0];
+  localparam [3:0] CHAN_COUNT = NUM_CHAN[3:0];
 
   // Register addresses
   localparam [15:0] A_ID = `ORB_REG_ID;
   localparam [15:0] A_BUILD = `ORB_REG_BUILD;
   localparam [15:0] A_STATUS = `ORB_REG_STATUS;
+  localparam [15:0] A_CHAN = `ORB_REG_CHAN;
   localparam [15:0] A_IRQ_STATUS = `ORB_REG_IRQ_STATUS;
   localparam [15:0] A_IRQ_ENABLE = `ORB_REG_IRQ_ENABLE;
   localparam [15:0] A_IRQ_CAUSE = `ORB_REG_IRQ_CAUSE;
@@ -113,7 +116,7 @@ module orb_regs_decode #(
     wr_is_etx_cmd = 1'b0;
     wr_is_irx_cmd = 1'b0;
     case (wr_addr)
-      A_ID, A_BUILD, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_CAUSE: ;
+      A_ID, A_BUILD, A_STATUS, A_CHAN, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_CAUSE: ;
       A_THR32, A_THR64_LO, A_THR64_HI, A_CUT_FRAMES: ;
       A_SA_SEL, A_SA_STATE, A_SA_NEXTPN_LO, A_SA_NEXTPN_HI, A_SA_LOWPN_LO, A_SA_LOWPN_HI: ;
       A_STAT_SEL, A_STAT_LO, A_STAT_HI: ;
@@ -146,7 +149,9 @@ module orb_regs_decode #(
       commit_index_ok = {1'b0, wr_data[`ORB_COMMIT_INDEX]} < LIMIT_SECY;
       `ORB_TOK_LOWPN: commit_index_ok = {1'b0, wr_data[`ORB_COMMIT_INDEX]} < LIMIT_RXSA;
       `ORB_TOK_RXSC: commit_index_ok = {1'b0, wr_data[`ORB_COMMIT_INDEX]} < LIMIT_RXSC;
-      `ORB_TOK_PORT: commit_index_ok = 1'b1;
+      // A port commit names its channel in the channelized mode
+      `ORB_TOK_PORT:
+      commit_index_ok = !chan_en || ({1'b0, wr_data[`ORB_COMMIT_INDEX]} < LIMIT_CHAN);
       default: commit_index_ok = 1'b0;
     endcase
     if (wr_is_etx_cmd) begin
@@ -174,6 +179,10 @@ module orb_regs_decode #(
       A_ID: rd_value = `ORB_ID_VALUE;
       A_BUILD: rd_value = BUILD_VALUE;
       A_STATUS: rd_value = {31'd0, !init_busy};
+      A_CHAN: begin
+        rd_value[`ORB_CHAN_NUM]  = CHAN_COUNT;
+        rd_value[`ORB_CHAN_MODE] = chan_en;
+      end
       A_IRQ_STATUS: rd_value = {28'd0, irq_status};
       A_IRQ_ENABLE: rd_value = irq_enable;
       A_IRQ_CAUSE: rd_value = {28'd0, irq_status & irq_enable[3:0]};
@@ -185,8 +194,14 @@ module orb_regs_decode #(
         rd_is_cut = 1'b1;
       end
       A_COMMIT: rd_value = 32'd0;
-      A_ETX_INST + I_STATUS: rd_value = {31'd0, etx_inst_valid || etx_inst_busy};
-      A_IRX_INST + I_STATUS: rd_value = {31'd0, irx_inst_valid || irx_inst_busy};
+      A_ETX_INST + I_STATUS: begin
+        rd_value[`ORB_INST_STATUS_PENDING] = etx_pending;
+        rd_value[`ORB_INST_STATUS_BUSY] = |etx_pending;
+      end
+      A_IRX_INST + I_STATUS: begin
+        rd_value[`ORB_INST_STATUS_PENDING] = irx_pending;
+        rd_value[`ORB_INST_STATUS_BUSY] = |irx_pending;
+      end
       A_ETX_INST + I_CMD, A_IRX_INST + I_CMD: rd_value = 32'd0;
       A_SA_SEL: rd_value = sa_sel;
       A_SA_STATE: rd_is_sa_state = 1'b1;

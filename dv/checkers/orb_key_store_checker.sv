@@ -6,10 +6,12 @@ module orb_key_store_checker #(
     parameter int MAX_SOF = 2,
     parameter int NUM_SECY = 64,
     parameter int NUM_RXSC = 128,
+    parameter int NUM_CHAN = 1,
     parameter int INFLIGHT_W = 9
 ) (
     input logic clk,
     input logic rst,
+    input logic chan_en,
     input logic [MAX_SOF-1:0] etx_sel_valid,
     input logic [MAX_SOF*`ORB_SA_W-1:0] etx_sel_sa,
     input logic [MAX_SOF-1:0] etx_ret_valid,
@@ -26,11 +28,15 @@ module orb_key_store_checker #(
     input logic [`ORB_TOK_W-1:0] irx_tok,
     input logic etx_inst_valid,
     input logic etx_inst_ready,
-    input logic etx_inst_busy,
+    input logic [`ORB_SA_W-1:0] etx_inst_slot,
+    input logic [NUM_CHAN-1:0] etx_inst_pending,
+    input logic [NUM_CHAN-1:0] etx_done_chan,
     input logic etx_inst_done,
     input logic irx_inst_valid,
     input logic irx_inst_ready,
-    input logic irx_inst_busy,
+    input logic [`ORB_SA_W-1:0] irx_inst_slot,
+    input logic [NUM_CHAN-1:0] irx_inst_pending,
+    input logic [NUM_CHAN-1:0] irx_done_chan,
     input logic irx_inst_done,
     input logic [1:0] wr_en_dir,
     input logic [2*`ORB_SA_W-1:0] wr_addr_dir
@@ -44,7 +50,6 @@ module orb_key_store_checker #(
   logic [1:0] underflow;
   logic [1:0] overflow;
   logic [1:0] write_in_flight;
-  logic [1:0] outstanding;
 
   logic [MAX_SOF-1:0] sel_valid[2];
   logic [MAX_SOF*`ORB_SA_W-1:0] sel_sa[2];
@@ -125,41 +130,68 @@ module orb_key_store_checker #(
   assert property (@(posedge clk) disable iff (rst) write_in_flight == 2'b00)
   else $error("%m: install write to a slot with frames in flight");
 
-  // Every accepted command completes before the engine goes idle
+  // Every accepted command completes before its channel goes idle, and a
+  // channel holds one command at a time
+  localparam int TXSA_PART = 4 * NUM_SECY / NUM_CHAN;
+  localparam int RXSA_PART = 4 * NUM_RXSC / NUM_CHAN;
+
+  logic [NUM_CHAN-1:0] outstanding_chan[2];
+  logic [NUM_CHAN-1:0] take_chan[2];
+  logic [NUM_CHAN-1:0] pending[2];
+  logic [NUM_CHAN-1:0] done_chan[2];
+  logic [1:0] take_twice;
+  logic [1:0] done_without;
+  logic [1:0] idle_open;
+  logic [1:0] done_mismatch;
+
+  assign pending[0] = etx_inst_pending;
+  assign pending[1] = irx_inst_pending;
+  assign done_chan[0] = etx_done_chan;
+  assign done_chan[1] = irx_done_chan;
+
+  always_comb begin
+    int etx_chan;
+    int irx_chan;
+    etx_chan = chan_en ? int'(etx_inst_slot) / TXSA_PART : 0;
+    irx_chan = chan_en ? int'(irx_inst_slot) / RXSA_PART : 0;
+    take_chan[0] = '0;
+    take_chan[1] = '0;
+    if (etx_inst_valid && etx_inst_ready && etx_chan < NUM_CHAN) take_chan[0][etx_chan] = 1'b1;
+    if (irx_inst_valid && irx_inst_ready && irx_chan < NUM_CHAN) take_chan[1][irx_chan] = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      take_twice[d] = |(take_chan[d] & outstanding_chan[d]);
+      done_without[d] = |(done_chan[d] & ~outstanding_chan[d]);
+      idle_open[d] = |(~pending[d] & outstanding_chan[d]);
+    end
+    done_mismatch = {irx_inst_done != |irx_done_chan, etx_inst_done != |etx_done_chan};
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      outstanding <= 2'b00;
+      outstanding_chan[0] <= '0;
+      outstanding_chan[1] <= '0;
     end else begin
-      if (etx_inst_valid && etx_inst_ready) outstanding[0] <= 1'b1;
-      else if (etx_inst_done) outstanding[0] <= 1'b0;
-      if (irx_inst_valid && irx_inst_ready) outstanding[1] <= 1'b1;
-      else if (irx_inst_done) outstanding[1] <= 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        outstanding_chan[d] <= (outstanding_chan[d] & ~done_chan[d]) | take_chan[d];
+      end
     end
   end
 
-  a_etx_one_command :
-  assert property (@(posedge clk) disable iff (rst) etx_inst_valid && etx_inst_ready |-> !outstanding[0])
-  else $error("%m: egress command accepted while one is open");
+  a_one_command_per_chan :
+  assert property (@(posedge clk) disable iff (rst) take_twice == 2'b00)
+  else $error("%m: command accepted while its channel has one open");
 
-  a_irx_one_command :
-  assert property (@(posedge clk) disable iff (rst) irx_inst_valid && irx_inst_ready |-> !outstanding[1])
-  else $error("%m: ingress command accepted while one is open");
+  a_done_open :
+  assert property (@(posedge clk) disable iff (rst) done_without == 2'b00)
+  else $error("%m: done without an accepted command of that channel");
 
-  a_etx_done_open :
-  assert property (@(posedge clk) disable iff (rst) etx_inst_done |-> outstanding[0])
-  else $error("%m: egress done without an accepted command");
+  a_complete :
+  assert property (@(posedge clk) disable iff (rst) idle_open == 2'b00)
+  else $error("%m: channel idle with an accepted command not done");
 
-  a_irx_done_open :
-  assert property (@(posedge clk) disable iff (rst) irx_inst_done |-> outstanding[1])
-  else $error("%m: ingress done without an accepted command");
-
-  a_etx_complete :
-  assert property (@(posedge clk) disable iff (rst) !etx_inst_busy |-> !outstanding[0])
-  else $error("%m: egress engine idle with an accepted command not done");
-
-  a_irx_complete :
-  assert property (@(posedge clk) disable iff (rst) !irx_inst_busy |-> !outstanding[1])
-  else $error("%m: ingress engine idle with an accepted command not done");
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) done_mismatch == 2'b00)
+  else $error("%m: inst_done is not the OR of the channels' completions");
 
   // Tokens hold while they wait
   a_etx_tok_hold :
@@ -182,10 +214,12 @@ bind orb_key_store orb_key_store_checker #(
     .MAX_SOF   (MAX_SOF),
     .NUM_SECY  (NUM_SECY),
     .NUM_RXSC  (NUM_RXSC),
+    .NUM_CHAN  (NUM_CHAN),
     .INFLIGHT_W(INFLIGHT_W)
 ) u_key_store_checker (
     .clk           (clk),
     .rst           (rst),
+    .chan_en       (chan_en),
     .etx_sel_valid (etx_sel_valid),
     .etx_sel_sa    (etx_sel_sa),
     .etx_ret_valid (etx_ret_valid),
@@ -202,11 +236,15 @@ bind orb_key_store orb_key_store_checker #(
     .irx_tok       (irx_tok),
     .etx_inst_valid(etx_inst_valid),
     .etx_inst_ready(etx_inst_ready),
-    .etx_inst_busy (etx_inst_busy),
+    .etx_inst_slot (etx_inst_slot),
+    .etx_inst_pending(etx_inst_pending),
+    .etx_done_chan (gen_dir[0].u_engine.done_chan),
     .etx_inst_done (etx_inst_done),
     .irx_inst_valid(irx_inst_valid),
     .irx_inst_ready(irx_inst_ready),
-    .irx_inst_busy (irx_inst_busy),
+    .irx_inst_slot (irx_inst_slot),
+    .irx_inst_pending(irx_inst_pending),
+    .irx_done_chan (gen_dir[1].u_engine.done_chan),
     .irx_inst_done (irx_inst_done),
     .wr_en_dir     (wr_en_dir),
     .wr_addr_dir   (wr_addr_dir)

@@ -19,8 +19,10 @@ response_bmc: depth 180
 response_bmc: smtbmc yices
 
 [script]
-write_model: read_slang -I . orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
-response_model: read_slang -I . -G CHECK_RESPONSE=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+write: read_slang -I . -G ENGINE_HELPERS=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+write_bmc: read_slang -I . orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+response: read_slang -I . -G CHECK_RESPONSE=1 -G ENGINE_HELPERS=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
+response_bmc: read_slang -I . -G CHECK_RESPONSE=1 orb_ram_sp.v orb_aes_iter.v orb_gf128_mul_serial.v orb_install_engine.v orb_key_store.v orb_key_store_interlock_formal.sv --top orb_key_store_interlock_formal
 prep -top orb_key_store_interlock_formal
 
 [files]

@@ -9,6 +9,9 @@ module orb_key_store_interlock_formal #(
     parameter integer INFLIGHT_W     = 3,
     parameter integer DRAIN_CYCLES   = 12,
     parameter integer CHECK_RESPONSE = 0,
+    // Check the engine's shared state in the proofs, where it strengthens
+    // the induction, and leave it out of the bounded runs of planted faults
+    parameter integer ENGINE_HELPERS = 0,
     parameter integer CHECK_DIRS     = 3
 ) (
     input wire                         clk,
@@ -66,6 +69,7 @@ module orb_key_store_interlock_formal #(
   wire [        `ORB_TOK_W-1:0] etx_tok;
   wire                          etx_inst_ready;
   wire                          etx_inst_busy;
+  wire                          etx_inst_pending;
   wire                          etx_inst_done;
   wire [MAX_SOF*`ORB_KEY_W-1:0] irx_key_rd_data;
   wire [MAX_SOF*`ORB_HPW_W-1:0] irx_hpw_rd_data;
@@ -73,8 +77,13 @@ module orb_key_store_interlock_formal #(
   wire [        `ORB_TOK_W-1:0] irx_tok;
   wire                          irx_inst_ready;
   wire                          irx_inst_busy;
+  wire                          irx_inst_pending;
   wire                          irx_inst_done;
   wire                          q_sc_idle;
+
+  // One channel, the base mode
+  assign etx_inst_busy = etx_inst_pending;
+  assign irx_inst_busy = irx_inst_pending;
 
   orb_key_store #(
       .NUM_SEG   (1),
@@ -85,6 +94,7 @@ module orb_key_store_interlock_formal #(
   ) dut (
       .clk              (clk),
       .rst              (rst),
+      .chan_en          (1'b0),
       .etx_sel_valid    (etx_sel_valid),
       .etx_sel_sa       (etx_sel_sa),
       .etx_ret_valid    (etx_ret_valid),
@@ -100,6 +110,7 @@ module orb_key_store_interlock_formal #(
       .etx_tok          (etx_tok),
       .etx_tok_ack_valid(etx_tok_ack_valid),
       .etx_tok_ack_src  (etx_tok_ack_src),
+      .etx_tok_ack_chan (2'd0),
       .etx_inst_valid   (etx_inst_valid),
       .etx_inst_ready   (etx_inst_ready),
       .etx_inst_op      (etx_inst_op),
@@ -109,7 +120,7 @@ module orb_key_store_interlock_formal #(
       .etx_inst_salt    (etx_inst_salt),
       .etx_inst_ssci    (etx_inst_ssci),
       .etx_inst_pn      (etx_inst_pn),
-      .etx_inst_busy    (etx_inst_busy),
+      .etx_inst_pending (etx_inst_pending),
       .etx_inst_done    (etx_inst_done),
       .irx_sel_valid    (irx_sel_valid),
       .irx_sel_sa       (irx_sel_sa),
@@ -126,6 +137,7 @@ module orb_key_store_interlock_formal #(
       .irx_tok          (irx_tok),
       .irx_tok_ack_valid(irx_tok_ack_valid),
       .irx_tok_ack_src  (irx_tok_ack_src),
+      .irx_tok_ack_chan (2'd0),
       .irx_inst_valid   (irx_inst_valid),
       .irx_inst_ready   (irx_inst_ready),
       .irx_inst_op      (irx_inst_op),
@@ -135,7 +147,7 @@ module orb_key_store_interlock_formal #(
       .irx_inst_salt    (irx_inst_salt),
       .irx_inst_ssci    (irx_inst_ssci),
       .irx_inst_pn      (irx_inst_pn),
-      .irx_inst_busy    (irx_inst_busy),
+      .irx_inst_pending (irx_inst_pending),
       .irx_inst_done    (irx_inst_done),
       .q_sc             (q_sc),
       .q_sc_idle        (q_sc_idle)
@@ -267,8 +279,27 @@ module orb_key_store_interlock_formal #(
       wire [MAX_SOF*`ORB_SA_W-1:0] unit_sel_sa = dut.gen_dir[dir].sel_sa_reg;
       wire [MAX_SOF-1:0] unit_ret_valid = dut.gen_dir[dir].ret_valid_reg;
       wire [MAX_SOF*`ORB_SA_W-1:0] unit_ret_sa = dut.gen_dir[dir].ret_sa_reg;
-      wire [2:0] engine_state = dut.gen_dir[dir].u_engine.state_reg;
-      wire [`ORB_SA_W-1:0] engine_slot = dut.gen_dir[dir].u_engine.slot_reg;
+      wire [2:0] engine_state = dut.gen_dir[dir].u_engine.gen_chan[0].state_reg;
+      wire [`ORB_SA_W-1:0] engine_slot = dut.gen_dir[dir].u_engine.gen_chan[0].slot_reg;
+
+      // The shared token, write and key expansion state serve channel 0 only,
+      // and hold what the channel's state says
+      wire write_busy = dut.gen_dir[dir].u_engine.write_busy_reg;
+      wire aes_active = dut.gen_dir[dir].u_engine.u_aes.busy_reg ||
+          dut.gen_dir[dir].u_engine.u_aes.done_reg;
+      wire mul_active = dut.gen_dir[dir].u_engine.u_mul.busy_reg ||
+          dut.gen_dir[dir].u_engine.u_mul.done_reg || dut.gen_dir[dir].u_engine.mul_start_reg;
+      wire shared_agree = (dut.gen_dir[dir].u_engine.write_chan_reg == 1'b0) &&
+          (dut.gen_dir[dir].u_engine.tok_hold_chan_reg == 1'b0) &&
+          (dut.gen_dir[dir].u_engine.calc_chan_reg == 1'b0) &&
+          !dut.gen_dir[dir].u_engine.gen_chan[0].calc_wait_reg &&
+          (write_busy == (engine_state == 3'd4)) &&
+          (!dut.gen_dir[dir].u_engine.tok_hold_reg || engine_state == 3'd1 || engine_state == 3'd5) &&
+          (!dut.gen_dir[dir].u_engine.calc_busy_reg || (!dut.gen_dir[dir].u_engine.gen_chan[0].calc_done_reg &&
+          dut.gen_dir[dir].u_engine.gen_chan[0].op_reg == `ORB_INST_INSTALL &&
+          (engine_state == 3'd1 || engine_state == 3'd2 || engine_state == 3'd3))) &&
+          (!aes_active || !mul_active) &&
+          (dut.gen_dir[dir].u_engine.calc_busy_reg || (!aes_active && !mul_active));
       reg counts_agree;
       reg [INFLIGHT_W+1:0] pending;
       integer inv_slot;
@@ -294,6 +325,7 @@ module orb_key_store_interlock_formal #(
       always @(posedge clk) begin
         if (!rst && CHECKED && !CHECK_RESPONSE) begin
           assert (counts_agree);
+          if (ENGINE_HELPERS) assert (shared_agree);
           if (engine_state == 3'd3 || engine_state == 3'd4 || engine_state == 3'd5)
             assert (blocked_reg[engine_slot[$clog2(NUM_SLOTS)-1:0]] && !ack_wait_reg);
           if (engine_state != 3'd0) assert (engine_slot < NUM_SLOTS);
@@ -311,7 +343,7 @@ module orb_key_store_interlock_formal #(
       reg [TIMER_W-1:0] since_ready_reg;
       wire take = inst_valid_dir[dir] && !inst_busy_dir[dir];
       wire offer = tok_valid_dir[dir] && tok_is_valid;
-      wire powers_ready = dut.gen_dir[dir].u_engine.calc_done_reg;
+      wire powers_ready = dut.gen_dir[dir].u_engine.gen_chan[0].calc_done_reg;
       wire ready = install_reg && acked_reg && powers_ready && count_reg[install_slot_reg[$clog2(
           NUM_SLOTS
       )-1:0]] == {INFLIGHT_W{1'b0}};
@@ -349,6 +381,7 @@ module orb_key_store_interlock_formal #(
       always @(posedge clk) begin
         if (!rst && CHECKED && CHECK_RESPONSE) begin
           assert (counts_agree);
+          if (ENGINE_HELPERS) assert (shared_agree);
           if (engine_state != 3'd0) assert (engine_slot < NUM_SLOTS);
           if (engine_state == 3'd0 || engine_state == 3'd1 || engine_state == 3'd6)
             assert (!ack_wait_reg);
@@ -360,7 +393,7 @@ module orb_key_store_interlock_formal #(
           if (engine_state == 3'd3 || engine_state == 3'd4) assert (acked_reg);
           if (engine_state == 3'd1 || engine_state == 3'd2) assert (!acked_reg);
           if (engine_state == 3'd1)
-            assert (install_reg == (dut.gen_dir[dir].u_engine.op_reg == `ORB_INST_INSTALL) &&
+            assert (install_reg == (dut.gen_dir[dir].u_engine.gen_chan[0].op_reg == `ORB_INST_INSTALL) &&
                     (!install_reg || install_slot_reg == engine_slot));
           if (engine_state == 3'd6) assert (!install_reg);
           if (engine_state == 3'd0) assert (!install_reg);

@@ -122,6 +122,7 @@ module tb_regs;
   ) dut (
       .clk                (clk),
       .rst                (rst),
+      .chan_en            (1'b0),
       .init_busy          (init_busy),
       .s_axil_awvalid     (s_axil_awvalid),
       .s_axil_awready     (s_axil_awready),
@@ -151,6 +152,7 @@ module tb_regs;
       .irx_tok            (irx_tok),
       .irx_tok_ack_valid  (irx_tok_ack_valid),
       .irx_tok_ack_src    (irx_tok_ack_src),
+      .irx_tok_ack_chan   (2'd0),
       .ks_etx_tok_valid   (ks_etx_tok_valid),
       .ks_etx_tok_ready   (ks_etx_tok_ready),
       .ks_etx_tok         (ks_etx_tok),
@@ -168,7 +170,7 @@ module tb_regs;
       .etx_inst_salt      (etx_inst_salt),
       .etx_inst_ssci      (etx_inst_ssci),
       .etx_inst_pn        (etx_inst_pn),
-      .etx_inst_busy      (etx_inst_busy),
+      .etx_inst_pending   (etx_inst_busy),
       .etx_inst_done      (etx_inst_done),
       .irx_inst_valid     (irx_inst_valid),
       .irx_inst_ready     (irx_inst_ready),
@@ -179,7 +181,7 @@ module tb_regs;
       .irx_inst_salt      (irx_inst_salt),
       .irx_inst_ssci      (irx_inst_ssci),
       .irx_inst_pn        (irx_inst_pn),
-      .irx_inst_busy      (irx_inst_busy),
+      .irx_inst_pending   (irx_inst_busy),
       .irx_inst_done      (irx_inst_done),
       .pn_evt_thr         (pn_evt_thr),
       .pn_evt_exh         (pn_evt_exh),
@@ -246,6 +248,7 @@ module tb_regs;
     map_reg(`ORB_REG_ID, K_RO, '0);
     map_reg(`ORB_REG_BUILD, K_RO, '0);
     map_reg(`ORB_REG_STATUS, K_RO, '0);
+    map_reg(`ORB_REG_CHAN, K_RO, '0);
     map_reg(`ORB_REG_IRQ_STATUS, K_W1C, 32'h3);
     map_reg(`ORB_REG_IRQ_ENABLE, K_RW, 32'hF);
     map_reg(`ORB_REG_IRQ_CAUSE, K_RO, '0);
@@ -362,6 +365,7 @@ module tb_regs;
       `ORB_REG_BUILD:
       data = NUM_SEG | (MAX_SOF << 4) | (NUM_SECY << 8) | (NUM_RXSC << 16) | (NUM_RULE << 24);
       `ORB_REG_STATUS: data = 32'd1;
+      `ORB_REG_CHAN: data = 32'd1;
       `ORB_REG_IRQ_STATUS: data = {28'd0, irq_status_m()};
       `ORB_REG_IRQ_CAUSE: data = {28'd0, irq_status_m() & value_of[`ORB_REG_IRQ_ENABLE][3:0]};
       `ORB_REG_SA_NEXTPN_LO: data = snap_next_m[31:0];
@@ -371,9 +375,11 @@ module tb_regs;
       `ORB_REG_STAT_HI: data = stat_hi_m;
       `ORB_REG_ETX_CUT_FRAMES: data = cut_m;
       `ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS:
-      data = {31'd0, inst_pending_m[0] || ks_state[0] != KS_IDLE};
+      // BUSY and PENDING bit 0, the only channel of this build
+      data = (inst_pending_m[0] || ks_state[0] != KS_IDLE) ? 32'h11 : 32'h0;
       `ORB_REG_IRX_INSTALL_BASE + `ORB_INST_STATUS:
-      data = {31'd0, inst_pending_m[1] || ks_state[1] != KS_IDLE};
+      // BUSY and PENDING bit 0, the only channel of this build
+      data = (inst_pending_m[1] || ks_state[1] != KS_IDLE) ? 32'h11 : 32'h0;
       default: begin
         if (address >= `ORB_REG_TX_PN_THR_MAP && address < `ORB_REG_TX_PN_THR_MAP + 32) begin
           data = map_word(thr_map_m, (address - `ORB_REG_TX_PN_THR_MAP) / 4);
