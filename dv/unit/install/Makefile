@@ -6,9 +6,16 @@ SEED ?= install_default
 BUILD := $(ROOT)/build/ctrl/install_$(BUILD_NAME)
 
 ifeq ($(BUILD_NAME),small)
-PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32
+PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32 -GNUM_CHAN=1
 else
-PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128
+PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128 -GNUM_CHAN=4
+endif
+
+# Channelized mode, large build only
+CHAN ?= 0
+ifeq ($(CHAN),1)
+PARAMS += -GCHAN_EN=1
+BUILD := $(BUILD)_chan
 endif
 
 VERILATOR ?= verilator

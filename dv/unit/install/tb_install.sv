@@ -9,8 +9,11 @@ module tb_install;
   parameter int MAX_SOF = 2;
   parameter int NUM_SECY = 64;
   parameter int NUM_RXSC = 128;
+  parameter int NUM_CHAN = 1;
+  parameter bit CHAN_EN = 0;
 
   localparam int MAX_SLOTS = 512;
+  localparam int MAX_CHAN = 4;
   localparam int BUDGET = 600;
   localparam longint WATCHDOG = 400000;
 
@@ -35,6 +38,7 @@ module tb_install;
   logic [`ORB_TOK_W-1:0] tok[2];
   logic tok_ack_valid[2];
   logic tok_ack_src[2];
+  logic [1:0] tok_ack_chan[2];
   logic inst_valid[2];
   logic inst_ready[2];
   logic inst_op[2];
@@ -44,20 +48,21 @@ module tb_install;
   logic [95:0] inst_salt[2];
   logic [31:0] inst_ssci[2];
   logic [63:0] inst_pn[2];
-  logic inst_busy[2];
+  logic [NUM_CHAN-1:0] inst_pending[2];
   logic inst_done[2];
-  logic [`ORB_SC_W-1:0] q_sc;
-  logic q_sc_idle;
+  logic [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
+  logic [NUM_CHAN-1:0] q_sc_idle;
 
   orb_key_store #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RXSC(NUM_RXSC)
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk              (clk),
       .rst              (rst),
-      .chan_en          (1'b0),
+      .chan_en          (CHAN_EN),
       .etx_sel_valid    (sel_valid[0]),
       .etx_sel_sa       (sel_sa[0]),
       .etx_ret_valid    (ret_valid[0]),
@@ -73,7 +78,7 @@ module tb_install;
       .etx_tok          (tok[0]),
       .etx_tok_ack_valid(tok_ack_valid[0]),
       .etx_tok_ack_src  (tok_ack_src[0]),
-      .etx_tok_ack_chan (2'd0),
+      .etx_tok_ack_chan (tok_ack_chan[0]),
       .etx_inst_valid   (inst_valid[0]),
       .etx_inst_ready   (inst_ready[0]),
       .etx_inst_op      (inst_op[0]),
@@ -83,7 +88,7 @@ module tb_install;
       .etx_inst_salt    (inst_salt[0]),
       .etx_inst_ssci    (inst_ssci[0]),
       .etx_inst_pn      (inst_pn[0]),
-      .etx_inst_pending (inst_busy[0]),
+      .etx_inst_pending (inst_pending[0]),
       .etx_inst_done    (inst_done[0]),
       .irx_sel_valid    (sel_valid[1]),
       .irx_sel_sa       (sel_sa[1]),
@@ -100,7 +105,7 @@ module tb_install;
       .irx_tok          (tok[1]),
       .irx_tok_ack_valid(tok_ack_valid[1]),
       .irx_tok_ack_src  (tok_ack_src[1]),
-      .irx_tok_ack_chan (2'd0),
+      .irx_tok_ack_chan (tok_ack_chan[1]),
       .irx_inst_valid   (inst_valid[1]),
       .irx_inst_ready   (inst_ready[1]),
       .irx_inst_op      (inst_op[1]),
@@ -110,7 +115,7 @@ module tb_install;
       .irx_inst_salt    (inst_salt[1]),
       .irx_inst_ssci    (inst_ssci[1]),
       .irx_inst_pn      (inst_pn[1]),
-      .irx_inst_pending (inst_busy[1]),
+      .irx_inst_pending (inst_pending[1]),
       .irx_inst_done    (inst_done[1]),
       .q_sc             (q_sc),
       .q_sc_idle        (q_sc_idle)
@@ -171,21 +176,28 @@ module tb_install;
   int inflight[2][MAX_SLOTS];
   longint slot_change[2][MAX_SLOTS];
 
-  // Command in progress per direction
-  logic [`ORB_KEY_W-1:0] cmd_key[2];
-  logic [`ORB_HPW_W-1:0] cmd_hpw[2];
-  logic [63:0] cmd_pn[2];
-  int cmd_slot[2];
-  bit cmd_disable[2];
-  longint cmd_start[2];
-  longint cmd_accept[2];
-  longint cmd_ack[2];
-  longint cmd_done[2];
-  bit cmd_acked[2];
-  int inflight_at_ack[2];
-  bit cmd_open[2];
+  // Command in progress per direction and channel
+  logic [`ORB_KEY_W-1:0] cmd_key[2][MAX_CHAN];
+  logic [`ORB_HPW_W-1:0] cmd_hpw[2][MAX_CHAN];
+  logic [63:0] cmd_pn[2][MAX_CHAN];
+  int cmd_slot[2][MAX_CHAN];
+  bit cmd_disable[2][MAX_CHAN];
+  longint cmd_start[2][MAX_CHAN];
+  longint cmd_accept[2][MAX_CHAN];
+  longint cmd_ack[2][MAX_CHAN];
+  longint cmd_done[2][MAX_CHAN];
+  bit cmd_acked[2][MAX_CHAN];
+  int inflight_at_ack[2][MAX_CHAN];
+  bit cmd_open[2][MAX_CHAN];
   int cmd_count[2];
   int worst_latency[2];
+  int last_chan[2] = '{0, 0};
+  int worst_free[2] = '{0, 0};
+
+  // Acknowledgements withheld from one channel per direction
+  int stall_chan[2] = '{-1, -1};
+  int stall_cycles = 2000;
+  bit stall_used[2] = '{0, 0};
 
   // Frames that selected a slot
   typedef struct {
@@ -214,13 +226,18 @@ module tb_install;
   longint reads_during_write = 0;
 
   // Scheduled acknowledgements and token effects
-  longint ack_at[2];
-  longint valid_at[2];
-  int valid_slot[2];
-  logic [`ORB_KEY_W-1:0] valid_key[2];
-  logic [`ORB_HPW_W-1:0] valid_hpw[2];
-  longint inval_at[2];
-  int inval_slot[2];
+  longint ack_at[2][MAX_CHAN];
+  longint valid_at[2][MAX_CHAN];
+  int valid_slot[2][MAX_CHAN];
+  logic [`ORB_KEY_W-1:0] valid_key[2][MAX_CHAN];
+  logic [`ORB_HPW_W-1:0] valid_hpw[2][MAX_CHAN];
+  longint inval_at[2][MAX_CHAN];
+  int inval_slot[2][MAX_CHAN];
+
+  // Channel of a slot, from the partition of the tables
+  function automatic int chan_of(int dir, int slot);
+    return CHAN_EN ? slot / (num_slots[dir] / NUM_CHAN) : 0;
+  endfunction
 
   function automatic void fail(string text);
     $display("ERROR cycle %0d: %s", cycle, text);
@@ -228,19 +245,19 @@ module tb_install;
   endfunction
 
   // Expected memory contents for a command
-  function automatic void expect_install(int dir, bit k256, logic [255:0] key, logic [95:0] salt,
-                                         logic [31:0] ssci);
+  function automatic void expect_install(int dir, int c, bit k256, logic [255:0] key,
+                                         logic [95:0] salt, logic [31:0] ssci);
     logic [127:0] h;
     logic [127:0] power;
     int status;
     status = orb_dpi_aes_block(k256 ? 256 : 128, key, 128'd0, h);
     if (status != 1) fail("OpenSSL AES failed");
-    cmd_key[dir] = {k256, ssci, salt, key};
+    cmd_key[dir][c] = {k256, ssci, salt, key};
     power = h;
-    cmd_hpw[dir][127:0] = h;
+    cmd_hpw[dir][c][127:0] = h;
     for (int i = 1; i < `ORB_HPOW_N; i++) begin
       power = gf_mul(power, h);
-      cmd_hpw[dir][128*i+:128] = power;
+      cmd_hpw[dir][c][128*i+:128] = power;
     end
   endfunction
 
@@ -257,6 +274,7 @@ module tb_install;
     inst_ssci[dir] <= 32'(rnd64());
     inst_pn[dir] <= rnd64();
     inst_valid[dir] <= 1'b1;
+    last_chan[dir] = chan_of(dir, slot);
     @(posedge clk);
     while (!(inst_valid[dir] && inst_ready[dir])) @(posedge clk);
     inst_valid[dir] <= 1'b0;
@@ -264,9 +282,19 @@ module tb_install;
     @(posedge clk);
   endtask
 
-  // Wait for the command of a direction to complete
+  // Wait for the commands of a direction to complete
   task automatic finish(int dir);
-    while (cmd_open[dir]) @(posedge clk);
+    bit open = 1'b1;
+    while (open) begin
+      open = 1'b0;
+      for (int c = 0; c < MAX_CHAN; c++) open |= cmd_open[dir][c];
+      if (open) @(posedge clk);
+    end
+  endtask
+
+  // Wait for the command of one channel to complete
+  task automatic finish_chan(int dir, int c);
+    while (cmd_open[dir][c]) @(posedge clk);
   endtask
 
   // Track commands, tokens and acknowledgements
@@ -274,108 +302,139 @@ module tb_install;
     if (!rst) begin
       for (int d = 0; d < 2; d++) track_commands(d);
     end else begin
-      for (int d = 0; d < 2; d++) tok_ack_valid[d] <= 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        tok_ack_valid[d] <= 1'b0;
+        tok_ack_chan[d]  <= 2'd0;
+      end
     end
   end
 
   task automatic track_commands(int d);
-    begin
-      begin
-        tok_ack_valid[d] <= 1'b0;
+    int present_chan;
+    bit done_expected;
+    bit ack_sent;
+    present_chan = chan_of(d, int'(inst_slot[d]));
+    done_expected = 1'b0;
+    tok_ack_valid[d] <= 1'b0;
+    tok_ack_src[d] <= `ORB_TOK_SRC_KEYS;
+    tok_ack_chan[d] <= 2'(rnd(4));
+    tok_ready[d] <= (rnd(100) < tok_ready_rate);
+
+    // Command appears
+    if (inst_valid[d] && !cmd_open[d][present_chan] && cmd_start[d][present_chan] < 0) begin
+      cmd_start[d][present_chan] = cycle;
+    end
+
+    // A second command of a channel must wait while that channel is busy
+    if (inst_valid[d] && inst_ready[d] && cmd_open[d][present_chan])
+      fail($sformatf("command accepted while channel %0d is busy", present_chan));
+
+    // Tokens
+    if (tok_valid[d] && tok_ready[d]) begin
+      int slot = int'(tok[d][`ORB_T_INDEX]);
+      int c = chan_of(d, slot);
+      if (tok[d][`ORB_T_SRC] != `ORB_TOK_SRC_KEYS) fail("token source is not the key store");
+      if (int'(tok[d][`ORB_T_CHAN]) != c)
+        fail($sformatf("token of slot %0d names channel %0d, expected %0d", slot,
+                       tok[d][`ORB_T_CHAN], c));
+      if (tok[d][`ORB_T_OP] == `ORB_TOK_SA_INVAL) begin
+        if (cmd_open[d][c]) fail("second invalidation before done");
+        if (!(inst_valid[d] && inst_ready[d])) fail("inst_ready not given with SA_INVAL");
+        cmd_open[d][c] = 1'b1;
+        cmd_acked[d][c] = 1'b0;
+        cmd_accept[d][c] = cycle;
+        cmd_slot[d][c] = slot;
+        cmd_disable[d][c] = (inst_op[d] == `ORB_INST_DISABLE);
+        cmd_pn[d][c] = inst_pn[d];
+        if (slot != int'(inst_slot[d])) fail("SA_INVAL names the wrong slot");
+        if (tok[d][`ORB_T_ACK] != !cmd_disable[d][c]) fail("SA_INVAL ACK bit wrong");
+        if (!cmd_disable[d][c]) begin
+          expect_install(d, c, inst_k256[d], inst_key[d], inst_salt[d], inst_ssci[d]);
+          ack_at[d][c] = cycle + longint'(ack_delay);
+          if (c == stall_chan[d] && !stall_used[d]) begin
+            ack_at[d][c] = cycle + longint'(stall_cycles);
+            stall_used[d] = 1'b1;
+          end
+        end else begin
+          inval_at[d][c]   = cycle + 1;
+          inval_slot[d][c] = slot;
+        end
+        slot_busy[d][slot] = 1'b1;
+      end else if (tok[d][`ORB_T_OP] == `ORB_TOK_SA_VALID) begin
+        if (!cmd_open[d][c] || cmd_disable[d][c]) fail("SA_VALID without an install");
+        if (!cmd_acked[d][c]) fail("SA_VALID before the acknowledgement");
+        if (slot != cmd_slot[d][c]) fail("SA_VALID names the wrong slot");
+        if (inflight[d][slot] != 0) fail("SA_VALID with frames in flight");
+        if (tok[d][`ORB_T_DATA] !== {{(`ORB_TOK_DATA_W - 64) {1'b0}}, cmd_pn[d][c]})
+          fail("SA_VALID does not carry the PN of the command");
+        if (!inst_done[d]) fail("inst_done not given with SA_VALID");
+        valid_at[d][c] = cycle + 2 + longint'(rnd(4));
+        valid_slot[d][c] = slot;
+        valid_key[d][c] = cmd_key[d][c];
+        valid_hpw[d][c] = cmd_hpw[d][c];
+        done_expected = 1'b1;
+        close_command(d, c);
+      end else begin
+        fail($sformatf("unexpected token op %0d", tok[d][`ORB_T_OP]));
+      end
+    end
+
+    // A DISABLE completes the cycle after its not-valid token
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (cmd_open[d][c] && cmd_disable[d][c] && cycle == cmd_accept[d][c] + 1) begin
+        done_expected = 1'b1;
+        close_command(d, c);
+      end
+    end
+    if (inst_done[d] != done_expected)
+      fail($sformatf("inst_done %0d, expected %0d", inst_done[d], done_expected));
+
+    // The selection stage applies SA_INVAL and acknowledges it, one a cycle
+    ack_sent = 1'b0;
+    for (int c = 0; c < NUM_CHAN && !ack_sent; c++) begin
+      if (ack_at[d][c] >= 0 && ack_at[d][c] <= cycle) begin
+        tok_ack_valid[d] <= 1'b1;
         tok_ack_src[d] <= `ORB_TOK_SRC_KEYS;
-        tok_ready[d] <= (rnd(100) < tok_ready_rate);
-
-        // Command appears
-        if (inst_valid[d] && !cmd_open[d] && !inst_busy[d] && cmd_start[d] < 0) begin
-          cmd_start[d] = cycle;
-        end
-
-        // A second command must wait while the engine is busy
-        if (inst_valid[d] && inst_ready[d] && cmd_open[d]) fail("command accepted while busy");
-
-        // Invalidation token
-        if (tok_valid[d] && tok_ready[d]) begin
-          int slot = int'(tok[d][`ORB_T_INDEX]);
-          if (tok[d][`ORB_T_SRC] != `ORB_TOK_SRC_KEYS) fail("token source is not the key store");
-          if (tok[d][`ORB_T_OP] == `ORB_TOK_SA_INVAL) begin
-            if (cmd_open[d]) fail("second invalidation before done");
-            if (!(inst_valid[d] && inst_ready[d])) fail("inst_ready not given with SA_INVAL");
-            cmd_open[d] = 1'b1;
-            cmd_acked[d] = 1'b0;
-            cmd_accept[d] = cycle;
-            cmd_slot[d] = slot;
-            cmd_disable[d] = (inst_op[d] == `ORB_INST_DISABLE);
-            cmd_pn[d] = inst_pn[d];
-            if (slot != int'(inst_slot[d])) fail("SA_INVAL names the wrong slot");
-            if (tok[d][`ORB_T_ACK] != !cmd_disable[d]) fail("SA_INVAL ACK bit wrong");
-            if (!cmd_disable[d]) begin
-              expect_install(d, inst_k256[d], inst_key[d], inst_salt[d], inst_ssci[d]);
-              ack_at[d] = cycle + longint'(ack_delay);
-            end else begin
-              inval_at[d]   = cycle + 1;
-              inval_slot[d] = slot;
-            end
-            slot_busy[d][slot] = 1'b1;
-          end else if (tok[d][`ORB_T_OP] == `ORB_TOK_SA_VALID) begin
-            if (!cmd_open[d] || cmd_disable[d]) fail("SA_VALID without an install");
-            if (!cmd_acked[d]) fail("SA_VALID before the acknowledgement");
-            if (slot != cmd_slot[d]) fail("SA_VALID names the wrong slot");
-            if (inflight[d][slot] != 0) fail("SA_VALID with frames in flight");
-            if (tok[d][`ORB_T_DATA] !== {{(`ORB_TOK_DATA_W - 64) {1'b0}}, cmd_pn[d]})
-              fail("SA_VALID does not carry the PN of the command");
-            if (!inst_done[d]) fail("inst_done not given with SA_VALID");
-            valid_at[d]   = cycle + 2 + longint'(rnd(4));
-            valid_slot[d] = slot;
-            valid_key[d]  = cmd_key[d];
-            valid_hpw[d]  = cmd_hpw[d];
-          end else begin
-            fail($sformatf("unexpected token op %0d", tok[d][`ORB_T_OP]));
-          end
-        end
-
-        // Done pulse
-        if (inst_done[d]) begin
-          if (!cmd_open[d]) fail("inst_done without a command");
-          else if (cmd_disable[d] && cycle != cmd_accept[d] + 1)
-            fail("DISABLE done not one cycle after");
-          else if (!cmd_disable[d] && !(tok_valid[d] && tok_ready[d]))
-            fail("inst_done without token");
-          if (!cmd_disable[d]) begin
-            int latency = int'(cycle - cmd_start[d]);
-            if (latency > worst_latency[d]) worst_latency[d] = latency;
-          end
-          cmd_done[d]  = cycle;
-          cmd_open[d]  = 1'b0;
-          cmd_start[d] = -1;
-          cmd_count[d]++;
-        end
-
-        // The selection stage applies SA_INVAL and acknowledges it
-        if (cycle == ack_at[d]) begin
-          tok_ack_valid[d] <= 1'b1;
-          tok_ack_src[d]   <= `ORB_TOK_SRC_KEYS;
-          slot_valid[d][cmd_slot[d]] = 1'b0;
-          cmd_acked[d] = 1'b1;
-          cmd_ack[d] = cycle;
-          inflight_at_ack[d] = inflight[d][cmd_slot[d]];
-        end else if (rnd(50) == 0) begin
-          // Acknowledgements of register commits must be ignored
-          tok_ack_valid[d] <= 1'b1;
-          tok_ack_src[d]   <= `ORB_TOK_SRC_REGS;
-        end
-        if (cycle == inval_at[d]) begin
-          slot_valid[d][inval_slot[d]] = 1'b0;
-          slot_busy[d][inval_slot[d]]  = 1'b0;
-        end
-        if (cycle == valid_at[d]) begin
-          slot_valid[d][valid_slot[d]] = 1'b1;
-          slot_busy[d][valid_slot[d]] = 1'b0;
-          exp_key[d][valid_slot[d]] = valid_key[d];
-          exp_hpw[d][valid_slot[d]] = valid_hpw[d];
-        end
+        tok_ack_chan[d] <= CHAN_EN ? 2'(c) : 2'(rnd(4));
+        slot_valid[d][cmd_slot[d][c]] = 1'b0;
+        cmd_acked[d][c] = 1'b1;
+        cmd_ack[d][c] = cycle;
+        inflight_at_ack[d][c] = inflight[d][cmd_slot[d][c]];
+        ack_at[d][c] = -1;
+        ack_sent = 1'b1;
+      end
+    end
+    if (!ack_sent && rnd(50) == 0) begin
+      // Acknowledgements of register commits must be ignored
+      tok_ack_valid[d] <= 1'b1;
+      tok_ack_src[d]   <= `ORB_TOK_SRC_REGS;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (cycle == inval_at[d][c]) begin
+        slot_valid[d][inval_slot[d][c]] = 1'b0;
+        slot_busy[d][inval_slot[d][c]]  = 1'b0;
+      end
+      if (cycle == valid_at[d][c]) begin
+        slot_valid[d][valid_slot[d][c]] = 1'b1;
+        slot_busy[d][valid_slot[d][c]] = 1'b0;
+        exp_key[d][valid_slot[d][c]] = valid_key[d][c];
+        exp_hpw[d][valid_slot[d][c]] = valid_hpw[d][c];
       end
     end
   endtask
+
+  // Close a completed command and record its latency from its presentation
+  function automatic void close_command(int d, int c);
+    if (!cmd_disable[d][c]) begin
+      int latency = int'(cycle - cmd_start[d][c]);
+      if (latency > worst_latency[d]) worst_latency[d] = latency;
+      if (c != stall_chan[d] && latency > worst_free[d]) worst_free[d] = latency;
+    end
+    cmd_done[d][c]  = cycle;
+    cmd_open[d][c]  = 1'b0;
+    cmd_start[d][c] = -1;
+    cmd_count[d]++;
+  endfunction
 
   function automatic int pick_valid(int d);
     int slot = 0;
@@ -539,16 +598,17 @@ module tb_install;
   end
 
   task automatic check_query();
-    begin
-      int sc = int'(q_sc);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int sc = int'(q_sc[c*`ORB_SC_W+:`ORB_SC_W]);
       bit idle = 1'b1;
       bit settled = 1'b1;
       for (int k = 0; k < 4; k++) begin
         if (inflight[1][4*sc+k] != 0) idle = 1'b0;
         if (slot_change[1][4*sc+k] + 4 > cycle) settled = 1'b0;
       end
-      if (settled && q_sc_idle !== idle) fail($sformatf("q_sc_idle wrong for SC %0d", sc));
-      q_sc <= `ORB_SC_W'(rnd(NUM_RXSC));
+      if (settled && q_sc_idle[c] !== idle)
+        fail($sformatf("q_sc_idle of channel %0d wrong for SC %0d", c, sc));
+      q_sc[c*`ORB_SC_W+:`ORB_SC_W] <= `ORB_SC_W'(rnd(NUM_RXSC));
     end
   endtask
 
@@ -568,6 +628,16 @@ module tb_install;
       int slot = rnd(num_slots[dir]);
       if (!slot_valid[dir][slot] && !slot_busy[dir][slot] && inflight[dir][slot] == 0) return slot;
     end
+    return 0;
+  endfunction
+
+  // Pick an idle slot of one channel
+  function automatic int idle_slot_chan(int dir, int c);
+    for (int tries = 0; tries < 1000; tries++) begin
+      int slot = idle_slot(dir);
+      if (chan_of(dir, slot) == c) return slot;
+    end
+    fail($sformatf("no idle slot in channel %0d", c));
     return 0;
   endfunction
 
@@ -644,17 +714,17 @@ module tb_install;
     repeat (50) @(posedge clk);
     ack_delay = 300;
     issue(dir, 1'b0, slot, 1'b1);
-    while (!cmd_acked[dir]) @(posedge clk);
+    while (!cmd_acked[dir][last_chan[dir]]) @(posedge clk);
     focus_slot[dir] = -1;
     frame_hold = saved_hold;
     frame_rate = saved_rate;
     finish(dir);
-    if (cmd_done[dir] <= cmd_ack[dir]) fail("held frames: done before the acknowledgement");
-    if (inflight_at_ack[dir] == 0)
+    if (cmd_done[dir][last_chan[dir]] <= cmd_ack[dir][last_chan[dir]]) fail("held frames: done before the acknowledgement");
+    if (inflight_at_ack[dir][last_chan[dir]] == 0)
       fail("held frames: no frame of the slot in flight at the acknowledgement");
     $display("  held frames, dir %0d: ack at +%0d with %0d frames in flight, done at +%0d cycles",
-             dir, cmd_ack[dir] - cmd_accept[dir], inflight_at_ack[dir],
-             cmd_done[dir] - cmd_accept[dir]);
+             dir, cmd_ack[dir][last_chan[dir]] - cmd_accept[dir][last_chan[dir]], inflight_at_ack[dir][last_chan[dir]],
+             cmd_done[dir][last_chan[dir]] - cmd_accept[dir][last_chan[dir]]);
   endtask
 
   // Restage the command inputs while an install waits for its drain. The
@@ -674,7 +744,7 @@ module tb_install;
     restage[dir]  = 1'b1;
     fork
       begin
-        while (!cmd_acked[dir]) @(posedge clk);
+        while (!cmd_acked[dir][last_chan[dir]]) @(posedge clk);
         focus_slot[dir] = -1;
         frame_hold = saved_hold;
         finish(dir);
@@ -691,10 +761,10 @@ module tb_install;
       fail($sformatf(
            "restage: only %0d cycles of restaging before done", restage_cycles[dir] - restage_start
            ));
-    if (inflight_at_ack[dir] == 0) fail("restage: no frame of the slot in flight at the ack");
+    if (inflight_at_ack[dir][last_chan[dir]] == 0) fail("restage: no frame of the slot in flight at the ack");
 
     // Read the slot again under the new key
-    while (cycle <= valid_at[dir]) @(posedge clk);
+    while (cycle <= valid_at[dir][last_chan[dir]]) @(posedge clk);
     watch_reads[dir] = 0;
     watch_slot[dir]  = slot;
     focus_slot[dir]  = slot;
@@ -705,22 +775,22 @@ module tb_install;
     watch_slot[dir] = -1;
     if (watch_reads[dir] == 0) fail("restage: the installed slot was never read");
     $display("  restage, dir %0d: %0d cycles restaged, %0d frames in flight at the ack, %0d reads",
-             dir, restage_cycles[dir] - restage_start, inflight_at_ack[dir], watch_reads[dir]);
+             dir, restage_cycles[dir] - restage_start, inflight_at_ack[dir][last_chan[dir]], watch_reads[dir]);
   endtask
 
   // A second command waits while the first one runs
   task automatic command_while_busy(int dir);
     int first = live_slot(dir);
-    int second = idle_slot(dir);
+    int second = idle_slot_chan(dir, chan_of(dir, first));
     longint first_done;
     ack_delay = 40;
     issue(dir, 1'b0, first, 1'b0);
     issue(dir, 1'b0, second, 1'b1);
-    first_done = cmd_done[dir];
-    if (cmd_accept[dir] <= first_done) fail("second command accepted before the first was done");
+    first_done = cmd_done[dir][last_chan[dir]];
+    if (cmd_accept[dir][last_chan[dir]] <= first_done) fail("second command accepted before the first was done");
     finish(dir);
     $display("  command while busy, dir %0d: second accepted %0d cycles after the first was done",
-             dir, cmd_accept[dir] - first_done);
+             dir, cmd_accept[dir][last_chan[dir]] - first_done);
   endtask
 
   task automatic disable_slot(int dir);
@@ -742,15 +812,17 @@ module tb_install;
       issue(1, 1'b0, slot[1], 1'b0);
     join
     repeat (20 + rnd(60)) @(posedge clk);
-    if (!inst_busy[0] || !inst_busy[1]) fail("engines idle before the reset");
+    if (inst_pending[0] == '0 || inst_pending[1] == '0) fail("engines idle before the reset");
     rst <= 1'b1;
     repeat (3) @(posedge clk);
     for (int d = 0; d < 2; d++) begin
-      cmd_open[d] = 1'b0;
-      cmd_start[d] = -1;
-      ack_at[d] = -1;
-      valid_at[d] = -1;
-      inval_at[d] = -1;
+      for (int c = 0; c < MAX_CHAN; c++) begin
+        cmd_open[d][c] = 1'b0;
+        cmd_start[d][c] = -1;
+        ack_at[d][c] = -1;
+        valid_at[d][c] = -1;
+        inval_at[d][c] = -1;
+      end
       for (int s = 0; s < MAX_SLOTS; s++) begin
         slot_valid[d][s] = 1'b0;
         slot_busy[d][s]  = 1'b0;
@@ -767,7 +839,7 @@ module tb_install;
     // Check the first cycle after reset, then install again
     @(posedge clk);
     for (int d = 0; d < 2; d++) begin
-      if (inst_busy[d] || tok_valid[d] || inst_done[d]) fail("engine not idle after reset");
+      if (inst_pending[d] != '0 || tok_valid[d] || inst_done[d]) fail("engine not idle after reset");
     end
     frame_rate = 40;
     fork
@@ -791,13 +863,91 @@ module tb_install;
       fail("in-flight counts not zero after the second drain");
   endtask
 
+  // Four installs, one per channel, presented one after another. Each must
+  // complete within the budget counted from its own presentation.
+  task automatic four_channels(bit k256);
+    ack_delay = 16;
+    for (int d = 0; d < 2; d++) worst_free[d] = 0;
+    fork
+      for (int c = 0; c < NUM_CHAN; c++) issue(0, 1'b0, idle_slot_chan(0, c), k256);
+      for (int c = 0; c < NUM_CHAN; c++) issue(1, 1'b0, idle_slot_chan(1, c), k256);
+    join
+    fork
+      finish(0);
+      finish(1);
+    join
+    $display("  four channels, %0d-bit keys: worst install egress %0d, ingress %0d cycles (limit %0d)",
+             k256 ? 256 : 128, worst_free[0], worst_free[1], BUDGET);
+    for (int d = 0; d < 2; d++) begin
+      if (worst_free[d] > BUDGET)
+        fail($sformatf("dir %0d: an install of four took %0d cycles", d, worst_free[d]));
+    end
+  endtask
+
+  // One channel's acknowledgement is withheld. The other channels install
+  // within the budget meanwhile, and a second install of the stalled channel
+  // is taken only once its first one is done.
+  task automatic stalled_channel(int dir, int stalled);
+    int first_chan_slot = idle_slot_chan(dir, stalled);
+    longint first_accept;
+    longint first_done;
+    longint second_present;
+    int installs = 0;
+    worst_free[dir] = 0;
+    ack_delay = 8 + rnd(40);
+    stall_chan[dir] = stalled;
+    stall_used[dir] = 1'b0;
+    issue(dir, 1'b0, first_chan_slot, 1'b1);
+    first_accept = cmd_accept[dir][stalled];
+    while (cycle < first_accept + longint'(stall_cycles) - 700) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (c != stalled) begin
+          issue(dir, rnd(8) == 0, idle_slot_chan(dir, c), rnd(2) == 1);
+          installs++;
+        end
+      end
+      for (int c = 0; c < NUM_CHAN; c++) if (c != stalled) finish_chan(dir, c);
+    end
+    if (!cmd_open[dir][stalled]) fail("stalled install finished early");
+    if (cmd_acked[dir][stalled]) fail("stalled install acknowledged early");
+
+    // Present the second install of the stalled channel
+    second_present = cycle;
+    issue(dir, 1'b0, idle_slot_chan(dir, stalled), 1'b0);
+    first_done = cmd_done[dir][stalled];
+    if (cmd_accept[dir][stalled] <= first_done)
+      fail("second install of the stalled channel taken before the first was done");
+    if (first_done < first_accept + longint'(stall_cycles))
+      fail("stalled install done before its acknowledgement");
+    stall_chan[dir] = -1;
+    finish(dir);
+    $display("  stalled channel %0d, dir %0d: %0d commands of other channels, worst install %0d cycles; second install held %0d cycles, taken %0d cycles after the first was done",
+             stalled, dir, installs, worst_free[dir], cmd_accept[dir][stalled] - second_present,
+             cmd_accept[dir][stalled] - first_done);
+    if (installs < 3 * (NUM_CHAN - 1)) fail("too few installs of other channels during the stall");
+    if (worst_free[dir] > BUDGET)
+      fail($sformatf("dir %0d: an install of another channel took %0d cycles during the stall", dir,
+                     worst_free[dir]));
+  endtask
+
+  // Commands of random channels overlap, each channel waiting only for its own
+  task automatic overlapped(int dir, int count);
+    for (int i = 0; i < count; i++) begin
+      int c = rnd(NUM_CHAN);
+      ack_delay = 4 + rnd(300);
+      if (rnd(6) == 0) issue(dir, 1'b1, live_slot(dir), 1'b0);
+      else issue(dir, 1'b0, rnd(2) == 0 ? idle_slot_chan(dir, c) : live_slot(dir), rnd(2) == 1);
+    end
+    finish(dir);
+  endtask
+
   // Main sequence
   initial begin
     string seed_name;
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "install_default";
     rng_state = fnv_hash(seed_name) | 64'd1;
-    $display("tb_install: NUM_SEG=%0d MAX_SOF=%0d NUM_SECY=%0d NUM_RXSC=%0d SEED=%s", NUM_SEG,
-             MAX_SOF, NUM_SECY, NUM_RXSC, seed_name);
+    $display("tb_install: NUM_SEG=%0d MAX_SOF=%0d NUM_SECY=%0d NUM_RXSC=%0d NUM_CHAN=%0d CHAN_EN=%0d SEED=%s",
+             NUM_SEG, MAX_SOF, NUM_SECY, NUM_RXSC, NUM_CHAN, CHAN_EN, seed_name);
     num_slots[0] = 4 * NUM_SECY;
     num_slots[1] = 4 * NUM_RXSC;
     for (int d = 0; d < 2; d++) begin
@@ -812,6 +962,7 @@ module tb_install;
       tok_ready[d] = 1'b0;
       tok_ack_valid[d] = 1'b0;
       tok_ack_src[d] = 1'b0;
+      tok_ack_chan[d] = 2'd0;
       inst_valid[d] = 1'b0;
       inst_op[d] = 1'b0;
       inst_slot[d] = '0;
@@ -820,11 +971,13 @@ module tb_install;
       inst_salt[d] = '0;
       inst_ssci[d] = '0;
       inst_pn[d] = '0;
-      cmd_open[d] = 1'b0;
-      cmd_start[d] = -1;
-      ack_at[d] = -1;
-      valid_at[d] = -1;
-      inval_at[d] = -1;
+      for (int c = 0; c < MAX_CHAN; c++) begin
+        cmd_open[d][c] = 1'b0;
+        cmd_start[d][c] = -1;
+        ack_at[d][c] = -1;
+        valid_at[d][c] = -1;
+        inval_at[d][c] = -1;
+      end
       cmd_count[d] = 0;
       worst_latency[d] = 0;
       for (int s = 0; s < MAX_SLOTS; s++) begin
@@ -894,6 +1047,24 @@ module tb_install;
 
     $display("step 9: reset during an install, then install again");
     reset_mid_install();
+
+    if (CHAN_EN) begin
+      $display("step 10: four channels install one after another");
+      four_channels(1'b0);
+      four_channels(1'b1);
+
+      $display("step 11: one channel stalled while the others install");
+      fork
+        stalled_channel(0, rnd(NUM_CHAN));
+        stalled_channel(1, rnd(NUM_CHAN));
+      join
+
+      $display("step 12: overlapped commands of random channels");
+      fork
+        overlapped(0, 40);
+        overlapped(1, 40);
+      join
+    end
 
     $display("commands: egress %0d, ingress %0d; worst install latency %0d and %0d cycles",
              cmd_count[0], cmd_count[1], worst_latency[0], worst_latency[1]);
