@@ -101,8 +101,28 @@ Egress receives ``RULE``, ``SECY``, ``TXSC_AN``, ``PORT`` and the transmit
 ``SA_*`` tokens. Ingress receives ``SECY``, ``PORT``, ``LOWPN``, ``RXSC``,
 ``RXSC_OFF`` and the receive ``SA_*`` tokens. A token with ``ACK`` set makes
 the selection stage pulse ``tok_ack_valid`` with ``tok_ack_src`` equal to the
-token's ``SRC`` in the cycle it applies the token. Each source has at most one
-acknowledged token in flight per direction.
+token's ``SRC`` and ``tok_ack_chan`` equal to its ``CHAN`` in the cycle it
+applies the token. The selection stage acknowledges the tokens of one channel
+in the order it took them. Each source has at most one acknowledged token in
+flight per direction and channel.
+
+In the channelized mode the source sets ``CHAN`` to the channel of the entry
+that the token names, and in the base mode it leaves ``CHAN`` at 0. The
+channel is these bits of the index:
+
+===================================== ==================================
+Operation                             Channel
+===================================== ==================================
+``RULE``, ``SECY``, ``TXSC_AN``       index[5:4]
+transmit ``SA_INVAL``, ``SA_VALID``   index[7:6]
+receive ``SA_INVAL``, ``SA_VALID``,   index[8:7]
+``LOWPN``
+``RXSC``, ``RXSC_OFF``                index[6:5]
+``PORT``                              index[1:0], the channel that the
+                                      commit names
+===================================== ==================================
+
+In the base mode a ``PORT`` token's index means nothing.
 The other fields of a token word mean nothing while ``ORB_T_VALID`` is clear,
 and no stage may act on them.
 
@@ -114,7 +134,8 @@ Key store ports
 ---------------
 
 Each direction has one set of these ports on ``orb_key_store``. The prefix is
-``etx_`` or ``irx_``.
+``etx_`` or ``irx_``. ``NUM_CHAN`` is 4 in the large build and 1 in the small
+build, and ``chan_en`` selects the channelized mode.
 
 =================== ======================== ==================================
 Signal              Width                    Meaning
@@ -137,6 +158,7 @@ Signal              Width                    Meaning
 ``tok``             ``ORB_TOK_W``            ``SA_INVAL`` or ``SA_VALID``.
 ``tok_ack_valid``   1                        From the selection stage.
 ``tok_ack_src``     1                        Source of the acknowledged token.
+``tok_ack_chan``    ``ORB_CHAN_W``           Channel of the acknowledged token.
 ``inst_valid``      1                        Command from ``orb_regs``.
 ``inst_ready``      1                        Command accepted and copied.
 ``inst_op``         1                        ``ORB_INST_INSTALL`` or ``DISABLE``.
@@ -146,28 +168,70 @@ Signal              Width                    Meaning
 ``inst_salt``       96                       Salt.
 ``inst_ssci``       32                       SSCI.
 ``inst_pn``         64                       Initial PN of the slot.
-``inst_busy``       1                        Engine busy.
-``inst_done``       1                        One-cycle pulse when the valid
+``inst_pending``    ``NUM_CHAN``             One bit per channel that holds a
+                                             command.
+``inst_done``       1                        One-cycle pulse when a valid
                                              token is accepted, or for
                                              ``DISABLE`` the cycle after its
                                              not-valid token is accepted.
 =================== ======================== ==================================
 
 Read data is not held by the memory. The reader captures it in a register
-that ignores advance (review R7). ``orb_key_store`` also answers
-``q_sc`` (``ORB_SC_W``) with ``q_sc_idle``, set when the four receive slots of
-that SC have no frame in flight, for the receive SC commit.
+that ignores advance (review R7). ``orb_key_store`` also answers one receive
+SC query per channel for the receive SC commits: ``q_sc``
+(``NUM_CHAN*ORB_SC_W``, channel ``c`` at ``[c*ORB_SC_W +: ORB_SC_W]``) with
+``q_sc_idle`` (``NUM_CHAN``), whose bit ``c`` is set when the four receive
+slots of channel ``c``'s SC have no frame in flight.
 
-The install engine sends ``SA_INVAL`` with ``ACK`` set, waits for the
-acknowledgement, then for an in-flight count of zero, writes every memory
-copy and sends ``SA_VALID`` with ``inst_pn`` as data. ``inst_ready`` is given
-in the cycle the ``SA_INVAL`` token is accepted, so that the install
-command's write response follows the commit rule. The engine copies
+Install engine
+--------------
+
+Each direction's ``orb_install_engine`` holds one command per channel. The
+command's channel comes from its slot (``inst_slot[7:6]`` on egress and
+``[8:7]`` on ingress in the channelized mode, always 0 in the base mode). The
+engine takes a presented command only while its channel holds none, so a
+command of a busy channel stays presented and holds the write channel of
+``orb_regs`` until the earlier command of that channel completes. It copies
 ``inst_slot``, ``inst_k256``, ``inst_key``, ``inst_salt``, ``inst_ssci`` and
 ``inst_pn`` when it takes the command, so the staging registers can change
-while the install waits for its drain. The key store itself never waits for
-a frame. The acknowledgement arrives when the selection stage applies the
-token, and the in-flight counts fall as frames retire.
+while the install waits for its drain.
+
+For each command the engine sends ``SA_INVAL`` with ``ACK`` set, waits for the
+acknowledgement of its own channel, then for an in-flight count of zero on
+its slot, writes every memory copy and sends ``SA_VALID`` with ``inst_pn`` as
+data. ``inst_ready`` is given in the cycle the ``SA_INVAL`` token is accepted,
+so that the command's write response follows the commit rule. One token
+leaves per cycle, and an offered token stays offered until it is taken. The
+channels share one key expansion and H-power unit, which serves the waiting
+commands lowest channel first, and one write port, which writes the
+``MAX_SOF+1`` copies of one slot in consecutive cycles. A channel that waits
+for its acknowledgement or drain holds neither. In the base mode the powers
+are made by one multiplier in seven steps, exactly as before, and in the
+channelized mode by two multipliers in four steps, so four installs of four
+channels presented together all complete within about 410 cycles. The key
+store itself never waits for a frame. The acknowledgement arrives when the
+selection stage applies the token, and the in-flight counts fall as frames
+retire.
+
+Register block
+--------------
+
+``orb_regs`` takes ``NUM_CHAN`` and ``chan_en``, and reports both in
+``REG_CHAN``. Its write channel takes one write at a time and answers a
+commit in the cycle its token is accepted, as in `Tokens`_, and an install
+command in the cycle the engine takes it.
+
+A receive SC commit has a machine of its own per channel. The write is taken
+only in a cycle where ingress can take a token and the commit's channel holds
+no receive SC commit, and its ``RXSC_OFF`` token leaves in that cycle. The
+machine copies the SC index and the staged record, waits for the
+acknowledgement of its channel, two settling cycles and ``q_sc_idle`` of its
+channel, and then sends the ``RXSC`` token. In the channelized mode the write
+response follows the acceptance like a plain register write, so a commit of
+a stalled channel holds no write of another channel. In the base mode the
+response waits for the ``RXSC`` token as before, and the write channel is
+held meanwhile. ``RXSC`` tokens of the machines go into free ingress slots
+after the key store's tokens and a waiting commit's token.
 
 Statistics records
 ------------------

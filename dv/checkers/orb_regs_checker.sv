@@ -2,9 +2,15 @@
 
 `include "orb_macsec_defs.vh"
 
-module orb_regs_checker (
+module orb_regs_checker #(
+    parameter int NUM_SECY = 64,
+    parameter int NUM_RXSC = 128,
+    parameter int NUM_RULE = 64,
+    parameter int NUM_CHAN = 1
+) (
     input logic clk,
     input logic rst,
+    input logic chan_en,
     input logic etx_tok_valid,
     input logic etx_tok_ready,
     input logic [`ORB_TOK_W-1:0] etx_tok,
@@ -36,6 +42,30 @@ module orb_regs_checker (
   wire [`ORB_TOK_OP_W-1:0] irx_op = irx_tok[`ORB_T_OP];
   wire etx_both = etx_op == `ORB_TOK_SECY || etx_op == `ORB_TOK_PORT;
   wire irx_both = irx_op == `ORB_TOK_SECY || irx_op == `ORB_TOK_PORT;
+
+  // Channel of a register token, from the partition of the tables
+  function automatic int part_chan(logic [`ORB_TOK_W-1:0] tok);
+    int index = int'(tok[`ORB_T_INDEX]);
+    if (!chan_en || NUM_CHAN < 2) return 0;
+    case (tok[`ORB_T_OP])
+      `ORB_TOK_RULE: return index / (NUM_RULE / NUM_CHAN);
+      `ORB_TOK_SECY, `ORB_TOK_TXSC_AN: return index / (NUM_SECY / NUM_CHAN);
+      `ORB_TOK_LOWPN: return index / (4 * NUM_RXSC / NUM_CHAN);
+      `ORB_TOK_RXSC, `ORB_TOK_RXSC_OFF: return index / (NUM_RXSC / NUM_CHAN);
+      `ORB_TOK_PORT: return index;
+      default: return -1;
+    endcase
+  endfunction
+
+  a_etx_chan :
+  assert property (@(posedge clk) disable iff (rst)
+      etx_from_regs |-> int'(etx_tok[`ORB_T_CHAN]) == part_chan(etx_tok))
+  else $error("%m: egress register token of op %0d names channel %0d", etx_op, etx_tok[`ORB_T_CHAN]);
+
+  a_irx_chan :
+  assert property (@(posedge clk) disable iff (rst)
+      irx_from_regs |-> int'(irx_tok[`ORB_T_CHAN]) == part_chan(irx_tok))
+  else $error("%m: ingress register token of op %0d names channel %0d", irx_op, irx_tok[`ORB_T_CHAN]);
 
   // Offered tokens hold until taken
   a_etx_tok_hold :
@@ -138,9 +168,15 @@ module orb_regs_checker (
 
 endmodule
 
-bind orb_regs orb_regs_checker u_regs_checker (
+bind orb_regs orb_regs_checker #(
+    .NUM_SECY(NUM_SECY),
+    .NUM_RXSC(NUM_RXSC),
+    .NUM_RULE(NUM_RULE),
+    .NUM_CHAN(NUM_CHAN)
+) u_regs_checker (
     .clk             (clk),
     .rst             (rst),
+    .chan_en         (chan_en),
     .etx_tok_valid   (etx_tok_valid),
     .etx_tok_ready   (etx_tok_ready),
     .etx_tok         (etx_tok),

@@ -11,6 +11,7 @@ module tb_regs;
   parameter int NUM_RXSC = 128;
   parameter int NUM_RULE = 64;
   parameter int CUT_W = 32;
+  parameter int NUM_CHAN = 1;
 
   localparam int NUM_TXSA = 4 * NUM_SECY;
   localparam int NUM_RXSA = 4 * NUM_RXSC;
@@ -73,8 +74,10 @@ module tb_regs;
   logic ks_irx_tok_valid;
   logic ks_irx_tok_ready;
   logic [`ORB_TOK_W-1:0] ks_irx_tok;
-  logic [`ORB_SC_W-1:0] q_sc;
-  logic q_sc_idle;
+  logic [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
+  logic [NUM_CHAN-1:0] q_sc_idle;
+  logic [NUM_CHAN-1:0] etx_pending_v;
+  logic [NUM_CHAN-1:0] irx_pending_v;
 
   logic etx_inst_valid, irx_inst_valid;
   logic etx_inst_ready, irx_inst_ready;
@@ -118,7 +121,8 @@ module tb_regs;
       .NUM_SECY(NUM_SECY),
       .NUM_RXSC(NUM_RXSC),
       .NUM_RULE(NUM_RULE),
-      .CUT_W   (CUT_W)
+      .CUT_W   (CUT_W),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk                (clk),
       .rst                (rst),
@@ -170,7 +174,7 @@ module tb_regs;
       .etx_inst_salt      (etx_inst_salt),
       .etx_inst_ssci      (etx_inst_ssci),
       .etx_inst_pn        (etx_inst_pn),
-      .etx_inst_pending   (etx_inst_busy),
+      .etx_inst_pending   (etx_pending_v),
       .etx_inst_done      (etx_inst_done),
       .irx_inst_valid     (irx_inst_valid),
       .irx_inst_ready     (irx_inst_ready),
@@ -181,7 +185,7 @@ module tb_regs;
       .irx_inst_salt      (irx_inst_salt),
       .irx_inst_ssci      (irx_inst_ssci),
       .irx_inst_pn        (irx_inst_pn),
-      .irx_inst_pending   (irx_inst_busy),
+      .irx_inst_pending   (irx_pending_v),
       .irx_inst_done      (irx_inst_done),
       .pn_evt_thr         (pn_evt_thr),
       .pn_evt_exh         (pn_evt_exh),
@@ -365,7 +369,7 @@ module tb_regs;
       `ORB_REG_BUILD:
       data = NUM_SEG | (MAX_SOF << 4) | (NUM_SECY << 8) | (NUM_RXSC << 16) | (NUM_RULE << 24);
       `ORB_REG_STATUS: data = 32'd1;
-      `ORB_REG_CHAN: data = 32'd1;
+      `ORB_REG_CHAN: data = NUM_CHAN;
       `ORB_REG_IRQ_STATUS: data = {28'd0, irq_status_m()};
       `ORB_REG_IRQ_CAUSE: data = {28'd0, irq_status_m() & value_of[`ORB_REG_IRQ_ENABLE][3:0]};
       `ORB_REG_SA_NEXTPN_LO: data = snap_next_m[31:0];
@@ -504,7 +508,11 @@ module tb_regs;
   assign irx_inst_busy = ks_state[1] != KS_IDLE;
   assign etx_inst_done = ks_state[0] == KS_VALID && ks_etx_tok_ready;
   assign irx_inst_done = ks_state[1] == KS_VALID && ks_irx_tok_ready;
-  assign q_sc_idle = cycle >= drain_until;
+  assign q_sc_idle = {NUM_CHAN{cycle >= drain_until}};
+
+  // The base mode puts every command in channel 0
+  assign etx_pending_v = NUM_CHAN'(etx_inst_busy);
+  assign irx_pending_v = NUM_CHAN'(irx_inst_busy);
 
   function automatic longint counter_key(logic dir, logic [1:0] kind, logic [8:0] index,
                                          logic [3:0] counter);
@@ -828,7 +836,7 @@ module tb_regs;
           if (wr_open.is_rxsc && (cycle <= wr_open.ack_cycle || cycle < wr_open.idle_cycle)) begin
             fail("receive SC token before its acknowledgement and drain");
           end
-          if (wr_open.is_rxsc && q_sc !== wr_open.tok[`ORB_T_INDEX+0][6:0]) begin
+          if (wr_open.is_rxsc && q_sc[`ORB_SC_W-1:0] !== wr_open.tok[`ORB_T_INDEX+0][6:0]) begin
             fail("drain query names another SC");
           end
           if (!s_axil_bvalid || b_seen) fail("commit response not given in the token's cycle");

@@ -10,6 +10,11 @@ PARAMS := -GLARGE=1
 else
 PARAMS := -GLARGE=0
 endif
+CHAN_MODE ?= 0
+PARAMS += -GCHAN_MODE=$(CHAN_MODE)
+ifeq ($(CHAN_MODE),1)
+BUILD := $(BUILD)_chan
+endif
 
 # Waivers, each with its reason:
 #   WIDTH          the testbench ties idle stream inputs with unsized zeros

@@ -6,12 +6,14 @@
 module tb_regs_top;
 
   parameter int LARGE = 0;
+  parameter bit CHAN_MODE = 0;
 
   localparam int NUM_SEG = LARGE ? 8 : 2;
   localparam int NUM_SECY = LARGE ? 64 : 16;
   localparam int NUM_RXSC = LARGE ? 128 : 32;
   localparam int NUM_RULE = LARGE ? 64 : 16;
   localparam int MAX_SOF = LARGE ? 2 : 1;
+  localparam int NUM_CHAN = LARGE ? 4 : 1;
   localparam int SWEEP_LIMIT = 1024;
   localparam int INSTALL_LIMIT = 600;
   localparam int WATCHDOG = 200000;
@@ -61,11 +63,12 @@ module tb_regs_top;
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
       .NUM_RXSC(NUM_RXSC),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk           (clk),
       .rst           (rst),
-      .chan_mode     (1'b0),
+      .chan_mode     (CHAN_MODE),
       .s_etx_valid   (1'b0),
       .s_etx_ready   (s_etx_ready),
       .s_etx_data    ('0),
@@ -274,7 +277,7 @@ module tb_regs_top;
     longint accepted;
     longint start;
     int base;
-    $display("tb_regs_top: %s build", LARGE ? "large" : "small");
+    $display("tb_regs_top: %s build, channel mode %0d", LARGE ? "large" : "small", CHAN_MODE);
     repeat (8) @(negedge clk);
     rst <= 1'b0;
     rst_fall = cycle + 1;
@@ -287,6 +290,7 @@ module tb_regs_top;
     expect_read(`ORB_REG_BUILD,
                 NUM_SEG | (MAX_SOF << 4) | (NUM_SECY << 8) | (NUM_RXSC << 16) | (NUM_RULE << 24),
                 "BUILD");
+    expect_read(`ORB_REG_CHAN, ((LARGE && CHAN_MODE) << `ORB_CHAN_MODE) | NUM_CHAN, "CHAN");
 
     // Commits reach both real pipelines
     axi_write(`ORB_REG_SECY_CTRL, 32'h008, resp, accepted);
