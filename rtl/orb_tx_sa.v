@@ -25,6 +25,8 @@ module orb_tx_sa #(
     input  wire [             MAX_SOF-1:0] in_eapol,
     input  wire [           MAX_SOF*2-1:0] in_action,
     input  wire [ MAX_SOF*`ORB_SECY_W-1:0] in_secy,
+    input  wire [         `ORB_CHAN_W-1:0] in_chan,
+    input  wire [           MAX_SOF*7-1:0] in_sof_len,
     output reg                             out_valid,
     output reg  [  `ORB_SEG_W*NUM_SEG-1:0] out_data,
     output reg  [             NUM_SEG-1:0] out_sop,
@@ -33,6 +35,8 @@ module orb_tx_sa #(
     output reg  [             NUM_SEG-1:0] out_err,
     output reg  [             NUM_SEG-1:0] out_live,
     output reg  [ MAX_SOF*`ORB_DESC_W-1:0] out_desc,
+    output reg  [         `ORB_CHAN_W-1:0] out_chan,
+    output reg  [           MAX_SOF*7-1:0] out_sof_len,
     output reg  [             MAX_SOF-1:0] sel_valid,
     output reg  [   MAX_SOF*`ORB_SA_W-1:0] sel_sa,
     output wire                            tok_ack_valid,
@@ -82,6 +86,8 @@ module orb_tx_sa #(
   reg [MAX_SOF-1:0] pol_eapol_reg;
   reg [MAX_SOF*2-1:0] pol_action_reg;
   reg [MAX_SOF*`ORB_SECY_W-1:0] pol_secy_reg;
+  reg [`ORB_CHAN_W-1:0] pol_chan_reg;
+  reg [MAX_SOF*7-1:0] pol_sof_len_reg;
 
   // SA state read stage
   reg rd_valid_reg;
@@ -93,6 +99,8 @@ module orb_tx_sa #(
   reg [MAX_SOF*`ORB_SECY_W-1:0] rd_secy_reg;
   reg [MAX_SOF*POL_W-1:0] rd_pol_reg;
   reg [MAX_SOF*2-1:0] rd_an_reg;
+  reg [`ORB_CHAN_W-1:0] rd_chan_reg;
+  reg [MAX_SOF*7-1:0] rd_sof_len_reg;
 
   // Allocation stage
   reg al_valid_reg;
@@ -107,6 +115,8 @@ module orb_tx_sa #(
   reg [MAX_SOF-1:0] al_in_use_reg;
   reg [MAX_SOF-1:0] al_exhausted_reg;
   reg [MAX_SOF*64-1:0] al_pn_reg;
+  reg [`ORB_CHAN_W-1:0] al_chan_reg;
+  reg [MAX_SOF*7-1:0] al_sof_len_reg;
 
   // Writes of the beat ahead, which the table read missed
   reg [MAX_SOF-1:0] fw_alloc_reg;
@@ -237,19 +247,22 @@ module orb_tx_sa #(
       pol_valid_reg <= 1'b0;
       pol_tok_reg   <= {TOK_KEEP{1'b0}};
       pol_start_reg <= {MAX_SOF{1'b0}};
+      pol_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       pol_valid_reg <= in_valid;
       pol_tok_reg   <= in_valid ? in_tok[TOK_KEEP-1:0] : {TOK_KEEP{1'b0}};
       pol_start_reg <= in_valid ? in_start : {MAX_SOF{1'b0}};
+      pol_chan_reg  <= in_chan;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      pol_beat_reg   <= {in_data, in_sop, in_eop, in_empty, in_err, in_live};
-      pol_eapol_reg  <= in_eapol;
+      pol_beat_reg <= {in_data, in_sop, in_eop, in_empty, in_err, in_live};
+      pol_sof_len_reg <= in_sof_len;
+      pol_eapol_reg <= in_eapol;
       pol_action_reg <= in_action;
-      pol_secy_reg   <= in_secy;
+      pol_secy_reg <= in_secy;
     end
   end
 
@@ -271,21 +284,24 @@ module orb_tx_sa #(
       rd_valid_reg <= 1'b0;
       rd_tok_reg   <= {TOK_KEEP{1'b0}};
       rd_start_reg <= {MAX_SOF{1'b0}};
+      rd_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       rd_valid_reg <= pol_valid_reg;
       rd_tok_reg   <= pol_tok_reg;
       rd_start_reg <= pol_start_reg;
+      rd_chan_reg  <= pol_chan_reg;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      rd_beat_reg   <= pol_beat_reg;
-      rd_eapol_reg  <= pol_eapol_reg;
-      rd_action_reg <= pol_action_reg;
-      rd_secy_reg   <= pol_secy_reg;
-      rd_pol_reg    <= pol_read;
-      rd_an_reg     <= an_read;
+      rd_beat_reg    <= pol_beat_reg;
+      rd_sof_len_reg <= pol_sof_len_reg;
+      rd_eapol_reg   <= pol_eapol_reg;
+      rd_action_reg  <= pol_action_reg;
+      rd_secy_reg    <= pol_secy_reg;
+      rd_pol_reg     <= pol_read;
+      rd_an_reg      <= an_read;
     end
   end
 
@@ -319,16 +335,19 @@ module orb_tx_sa #(
       al_valid_reg <= 1'b0;
       al_tok_reg   <= {TOK_KEEP{1'b0}};
       al_start_reg <= {MAX_SOF{1'b0}};
+      al_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       al_valid_reg <= rd_valid_reg;
       al_tok_reg   <= rd_tok_reg;
       al_start_reg <= rd_start_reg;
+      al_chan_reg  <= rd_chan_reg;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
       al_beat_reg      <= rd_beat_reg;
+      al_sof_len_reg   <= rd_sof_len_reg;
       al_eapol_reg     <= rd_eapol_reg;
       al_action_reg    <= rd_action_reg;
       al_secy_reg      <= rd_secy_reg;
@@ -545,8 +564,10 @@ module orb_tx_sa #(
       out_sop   <= {NUM_SEG{1'b0}};
       out_eop   <= {NUM_SEG{1'b0}};
       out_err   <= {NUM_SEG{1'b0}};
+      out_chan  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       out_valid <= al_valid_reg;
+      out_chan  <= al_chan_reg;
       out_live  <= al_valid_reg ? al_beat_reg[0+:NUM_SEG] : {NUM_SEG{1'b0}};
       out_sop   <= al_sop;
       out_eop   <= al_eop;
@@ -556,9 +577,10 @@ module orb_tx_sa #(
 
   always @(posedge clk) begin
     if (adv) begin
-      out_data  <= al_beat_reg[NUM_SEG*(4+`ORB_EMPTY_W)+:`ORB_SEG_W*NUM_SEG];
+      out_data <= al_beat_reg[NUM_SEG*(4+`ORB_EMPTY_W)+:`ORB_SEG_W*NUM_SEG];
       out_empty <= al_beat_reg[NUM_SEG*2+:`ORB_EMPTY_W*NUM_SEG];
-      out_desc  <= desc;
+      out_desc <= desc;
+      out_sof_len <= al_sof_len_reg;
     end
   end
 

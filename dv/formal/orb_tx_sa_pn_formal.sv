@@ -24,6 +24,8 @@ module orb_tx_sa_pn_formal #(
     input wire [             MAX_SOF-1:0] in_eapol,
     input wire [           MAX_SOF*2-1:0] in_action,
     input wire [ MAX_SOF*`ORB_SECY_W-1:0] in_secy,
+    input wire [         `ORB_CHAN_W-1:0] in_chan,
+    input wire [           MAX_SOF*7-1:0] in_sof_len,
     input wire [                    31:0] cfg_pn_thr32,
     input wire [                    63:0] cfg_pn_thr64
 );
@@ -44,6 +46,8 @@ module orb_tx_sa_pn_formal #(
   wire [             NUM_SEG-1:0] out_err;
   wire [             NUM_SEG-1:0] out_live;
   wire [ MAX_SOF*`ORB_DESC_W-1:0] out_desc;
+  wire [         `ORB_CHAN_W-1:0] out_chan;
+  wire [           MAX_SOF*7-1:0] out_sof_len;
   wire [             MAX_SOF-1:0] sel_valid;
   wire [   MAX_SOF*`ORB_SA_W-1:0] sel_sa;
   wire                            tok_ack_valid;
@@ -78,6 +82,8 @@ module orb_tx_sa_pn_formal #(
       .in_eapol     (in_eapol),
       .in_action    (in_action),
       .in_secy      (in_secy),
+      .in_chan      (in_chan),
+      .in_sof_len   (in_sof_len),
       .out_valid    (out_valid),
       .out_data     (out_data),
       .out_sop      (out_sop),
@@ -86,6 +92,8 @@ module orb_tx_sa_pn_formal #(
       .out_err      (out_err),
       .out_live     (out_live),
       .out_desc     (out_desc),
+      .out_chan     (out_chan),
+      .out_sof_len  (out_sof_len),
       .sel_valid    (sel_valid),
       .sel_sa       (sel_sa),
       .tok_ack_valid(tok_ack_valid),
