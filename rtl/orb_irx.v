@@ -128,11 +128,13 @@ module orb_irx #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RXSC(NUM_RXSC)
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_CHAN(NUM_RXSC / 32)
   ) u_parser (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (front_adv_next),
+      .chan_en      (chan_en),
       .i_valid      (i_valid),
       .i_data       (i_data),
       .i_next       (i_next),
@@ -145,6 +147,7 @@ module orb_irx #(
       .i_icv        (i_icv),
       .i_len_bad    (i_len_bad),
       .i_tok        (i_tok),
+      .i_chan       (i_chan),
       .p_valid      (f_valid),
       .p_data       (f_data),
       .p_sop        (f_sop),
@@ -156,6 +159,7 @@ module orb_irx #(
       .p_desc       (f_desc),
       .p_icv        (f_icv),
       .p_tok        (f_tok),
+      .p_chan       (f_chan),
       .tok_ack_valid(tok_ack_valid),
       .tok_ack_src  (tok_ack_src),
       .sel_valid    (sel_valid),
@@ -195,6 +199,7 @@ module orb_irx #(
       .f_desc        (f_desc),
       .f_icv         (f_icv),
       .f_tok         (f_tok),
+      .f_chan        (f_chan),
       .p_valid       (p_valid),
       .p_data        (p_data),
       .p_sop         (p_sop),
@@ -205,7 +210,8 @@ module orb_irx #(
       .p_dlast_pos   (p_dlast_pos),
       .p_desc        (p_desc),
       .p_icv         (p_icv),
-      .p_tok         (p_tok)
+      .p_tok         (p_tok),
+      .p_chan        (p_chan)
   );
 
   // SA in use, kept from the parser's own tokens for the register read

@@ -23,6 +23,7 @@ module orb_irx_front_buf #(
     input wire [ `ORB_DESC_W*MAX_SOF-1:0] f_desc,
     input wire [  `ORB_SEG_W*MAX_SOF-1:0] f_icv,
     input wire [          `ORB_TOK_W-1:0] f_tok,
+    input wire [         `ORB_CHAN_W-1:0] f_chan,
 
     output wire                            p_valid,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] p_data,
@@ -34,7 +35,8 @@ module orb_irx_front_buf #(
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_dlast_pos,
     output wire [ `ORB_DESC_W*MAX_SOF-1:0] p_desc,
     output wire [  `ORB_SEG_W*MAX_SOF-1:0] p_icv,
-    output wire [          `ORB_TOK_W-1:0] p_tok
+    output wire [          `ORB_TOK_W-1:0] p_tok,
+    output wire [         `ORB_CHAN_W-1:0] p_chan
 );
 
   localparam SEG_W = `ORB_SEG_W;
@@ -52,7 +54,8 @@ module orb_irx_front_buf #(
   localparam E_DESC = E_DPOS + EMPTY_W * NUM_SEG;
   localparam E_ICV = E_DESC + `ORB_DESC_W * MAX_SOF;
   localparam E_TOK = E_ICV + SEG_W * MAX_SOF;
-  localparam E_VALID = E_TOK + TOK_W;
+  localparam E_CHAN = E_TOK + TOK_W;
+  localparam E_VALID = E_CHAN + `ORB_CHAN_W;
   localparam ENTRY_W = E_VALID + 1;
 
   // Front enable copy and the parser output it produced
@@ -67,7 +70,18 @@ module orb_irx_front_buf #(
   reg [1:0] count_reg;
 
   wire [ENTRY_W-1:0] incoming = {
-    f_valid, f_tok, f_icv, f_desc, f_dlast_pos, f_dlast, f_err, f_empty, f_eop, f_sop, f_data
+    f_valid,
+    f_chan,
+    f_tok,
+    f_icv,
+    f_desc,
+    f_dlast_pos,
+    f_dlast,
+    f_err,
+    f_empty,
+    f_eop,
+    f_sop,
+    f_data
   };
 
   // A parser beat or token is new in the cycle after the front advanced
@@ -119,5 +133,6 @@ module orb_irx_front_buf #(
   assign p_desc = shown[E_DESC+:`ORB_DESC_W*MAX_SOF];
   assign p_icv = shown[E_ICV+:SEG_W*MAX_SOF];
   assign p_tok = shown_live ? shown[E_TOK+:TOK_W] : {TOK_W{1'b0}};
+  assign p_chan = shown[E_CHAN+:`ORB_CHAN_W];
 
 endmodule

@@ -6,11 +6,13 @@ module orb_irx_parser #(
     parameter NUM_SEG  = `ORB_L_NUM_SEG,
     parameter MAX_SOF  = `ORB_L_MAX_SOF,
     parameter NUM_SECY = `ORB_L_NUM_SECY,
-    parameter NUM_RXSC = `ORB_L_NUM_RXSC
+    parameter NUM_RXSC = `ORB_L_NUM_RXSC,
+    parameter NUM_CHAN = 1
 ) (
     input wire clk,
     input wire rst,
     input wire adv_next,
+    input wire chan_en,
 
     input wire                            i_valid,
     input wire [  `ORB_SEG_W*NUM_SEG-1:0] i_data,
@@ -24,6 +26,7 @@ module orb_irx_parser #(
     input wire [  `ORB_SEG_W*MAX_SOF-1:0] i_icv,
     input wire [             NUM_SEG-1:0] i_len_bad,
     input wire [          `ORB_TOK_W-1:0] i_tok,
+    input wire [         `ORB_CHAN_W-1:0] i_chan,
 
     output wire                            p_valid,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] p_data,
@@ -36,6 +39,7 @@ module orb_irx_parser #(
     output wire [ `ORB_DESC_W*MAX_SOF-1:0] p_desc,
     output wire [  `ORB_SEG_W*MAX_SOF-1:0] p_icv,
     output wire [          `ORB_TOK_W-1:0] p_tok,
+    output wire [         `ORB_CHAN_W-1:0] p_chan,
 
     output wire                         tok_ack_valid,
     output wire                         tok_ack_src,
@@ -49,6 +53,8 @@ module orb_irx_parser #(
   localparam SC_W = `ORB_SC_W;
   localparam SA_W = `ORB_SA_W;
   localparam SECY_W = `ORB_SECY_W;
+  localparam CHAN_W = `ORB_CHAN_W;
+  localparam PART_SECY_W = `ORB_PART_SECY_W;
   localparam NUM_SA = 4 * NUM_RXSC;
   localparam RANK_W = $clog2(NUM_SEG + 1);
   localparam SECY_IDX_W = $clog2(NUM_SECY);
@@ -64,7 +70,8 @@ module orb_irx_parser #(
   localparam B_DPOS = B_DLAST + NUM_SEG;
   localparam B_ICV = B_DPOS + 4 * NUM_SEG;
   localparam B_TOK = B_ICV + SEG_W * MAX_SOF;
-  localparam B_VALID = B_TOK + TOK_W;
+  localparam B_CHAN = B_TOK + TOK_W;
+  localparam B_VALID = B_CHAN + CHAN_W;
   localparam BUNDLE_W = B_VALID + 1;
 
   // Per-start fields carried beside the lookup
@@ -125,12 +132,13 @@ module orb_irx_parser #(
   reg [SECY_W-1:0] def_secy3_reg;
   reg [SECY_W-1:0] def_secy4_reg;
 
-  // Tables
-  reg [SECY_W-1:0] port_secy_reg;
-  reg [63:0] port_sci_reg;
+  // Tables, with the port settings and the open frame's tail per channel
+  reg [SECY_W*NUM_CHAN-1:0] port_secy_reg;
+  reg [64*NUM_CHAN-1:0] port_sci_reg;
   reg [POL_W*NUM_SECY-1:0] policy_reg;
   reg [NUM_SA-1:0] sa_in_use_reg;
-  reg open_keep_reg;
+  reg [NUM_CHAN-1:0] open_keep_reg;
+  reg open_keep_now_reg;
 
   // Outputs
   reg out_valid_reg;
@@ -144,6 +152,7 @@ module orb_irx_parser #(
   reg [`ORB_DESC_W*MAX_SOF-1:0] out_desc_reg;
   reg [SEG_W*MAX_SOF-1:0] out_icv_reg;
   reg [TOK_W-1:0] out_tok_reg;
+  reg [CHAN_W-1:0] out_chan_reg;
   reg ack_valid_reg;
   reg ack_src_reg;
   reg [MAX_SOF-1:0] sel_valid_reg;
@@ -164,9 +173,31 @@ module orb_irx_parser #(
   wire [`ORB_TOK_DATA_W-1:0] tok3_data = tok3[`ORB_T_DATA];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Apply a port token to the frames it rides with
-  wire [SECY_W-1:0] def_secy0 = tok0_port ? tok0_data[`ORB_PT_IRX_SECY] : port_secy_reg;
-  wire [63:0] implicit_sci0 = tok0_port ? tok0_data[`ORB_PT_IMPLICIT_SCI] : port_sci_reg;
+  // Channels of the input beat and of the port token, zero in the base mode
+  wire [CHAN_W-1:0] chan0 = chan_en ? i_chan : {CHAN_W{1'b0}};
+  wire [CHAN_W-1:0] tok0_chan = chan_en ? i_tok[`ORB_T_CHAN] : {CHAN_W{1'b0}};
+
+  // Read the port settings of the beat's channel
+  integer c;
+  reg [SECY_W-1:0] port_secy0;
+  reg [63:0] port_sci0;
+  always @* begin
+    port_secy0 = {SECY_W{1'b0}};
+    port_sci0  = 64'd0;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (chan0 == c[CHAN_W-1:0]) begin
+        port_secy0 = port_secy_reg[SECY_W*c+:SECY_W];
+        port_sci0  = port_sci_reg[64*c+:64];
+      end
+    end
+  end
+
+  // Apply a port token to the frames of its channel that it rides with, and
+  // take the default SecY modulo the channel's part
+  wire tok0_port_own = tok0_port && tok0_chan == chan0;
+  wire [SECY_W-1:0] port_secy_new = tok0_port_own ? tok0_data[`ORB_PT_IRX_SECY] : port_secy0;
+  wire [SECY_W-1:0] def_secy0 = chan_en ? {chan0, port_secy_new[PART_SECY_W-1:0]} : port_secy_new;
+  wire [63:0] implicit_sci0 = tok0_port_own ? tok0_data[`ORB_PT_IMPLICIT_SCI] : port_sci0;
 
   // Gather the SecTAG of each start
   integer k;
@@ -247,7 +278,7 @@ module orb_irx_parser #(
   end
 
   wire [BUNDLE_W-1:0] beat0 = {
-    i_valid, i_tok, i_icv, i_dlast_pos, i_dlast, i_err, i_empty, i_eop, i_sop, i_data
+    i_valid, chan0, i_tok, i_icv, i_dlast_pos, i_dlast, i_err, i_empty, i_eop, i_sop, i_data
   };
 
   // Advance the beat and its fields
@@ -273,6 +304,8 @@ module orb_irx_parser #(
       beat2_reg[B_VALID] <= 1'b0;
       beat3_reg[B_VALID] <= 1'b0;
       beat4_reg[B_VALID] <= 1'b0;
+      beat3_reg[B_CHAN+:CHAN_W] <= {CHAN_W{1'b0}};
+      beat4_reg[B_CHAN+:CHAN_W] <= {CHAN_W{1'b0}};
       beat1_reg[B_TOK+`ORB_T_VALID] <= 1'b0;
       beat2_reg[B_TOK+`ORB_T_VALID] <= 1'b0;
       beat3_reg[B_TOK+`ORB_T_VALID] <= 1'b0;
@@ -300,10 +333,12 @@ module orb_irx_parser #(
       .clk       (clk),
       .rst       (rst),
       .adv       (adv_cam),
+      .chan_en   (chan_en),
       .wr_valid  ((tok0_rxsc_on || tok0_rxsc_off) && tok0_index[8:SC_W] == {(9 - SC_W) {1'b0}}),
       .wr_index  (tok0_index[SC_W-1:0]),
       .wr_entry  (tok0_rxsc_on ? tok0_data[`ORB_RXSC_W-1:0] : {`ORB_RXSC_W{1'b0}}),
       .look_valid(look_valid),
+      .look_chan (beat1_reg[B_CHAN+:CHAN_W]),
       .look_sci  (look_sci),
       .hit       (cam_hit),
       .hit_sc    (cam_sc),
@@ -314,14 +349,16 @@ module orb_irx_parser #(
   integer x;
   always @(posedge clk) begin
     if (rst) begin
-      port_secy_reg <= {SECY_W{1'b0}};
-      port_sci_reg <= 64'd0;
+      port_secy_reg <= {SECY_W * NUM_CHAN{1'b0}};
+      port_sci_reg <= {64 * NUM_CHAN{1'b0}};
       policy_reg <= {POL_W * NUM_SECY{1'b0}};
       sa_in_use_reg <= {NUM_SA{1'b0}};
     end else if (adv_table) begin
-      if (tok0_port) begin
-        port_secy_reg <= tok0_data[`ORB_PT_IRX_SECY];
-        port_sci_reg  <= tok0_data[`ORB_PT_IMPLICIT_SCI];
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (tok0_port && tok0_chan == c[CHAN_W-1:0]) begin
+          port_secy_reg[SECY_W*c+:SECY_W] <= tok0_data[`ORB_PT_IRX_SECY];
+          port_sci_reg[64*c+:64] <= tok0_data[`ORB_PT_IMPLICIT_SCI];
+        end
       end
       if (tok3[`ORB_T_VALID]) begin
         for (x = 0; x < NUM_SECY; x = x + 1) begin
@@ -341,6 +378,14 @@ module orb_irx_parser #(
         end
       end
     end
+  end
+
+  // Take the SC's SecY modulo the channel's part
+  wire [CHAN_W-1:0] chan4 = beat4_reg[B_CHAN+:CHAN_W];
+  reg [SECY_W*MAX_SOF-1:0] sc_secy;
+  always @* begin
+    sc_secy = cam_secy;
+    if (chan_en) for (s = 0; s < MAX_SOF; s = s + 1) sc_secy[SECY_W*s+PART_SECY_W+:CHAN_W] = chan4;
   end
 
   // Decide each start
@@ -368,7 +413,7 @@ module orb_irx_parser #(
     for (s = 0; s < MAX_SOF; s = s + 1) begin
       f = field4_reg[FIELD_W*s+:FIELD_W];
       hit = cam_hit[s];
-      sc_pol = policy_reg[POL_W*cam_secy[SECY_W*s+:SECY_IDX_W]+:POL_W];
+      sc_pol = policy_reg[POL_W*sc_secy[SECY_W*s+:SECY_IDX_W]+:POL_W];
       sa = {cam_sc[SC_W*s+:SC_W], f[F_AN+:2]};
       sa_in_use = sa_in_use_reg[sa[SA_IDX_W-1:0]];
       gcm_en = 1'b0;
@@ -385,7 +430,7 @@ module orb_irx_parser #(
         if (def_pol[P_VALIDATE+:2] == `ORB_VAL_STRICT || f[F_C]) outcome = `ORB_IRX_NO_SCI;
         else outcome = `ORB_IRX_UNKNOWN_SCI;
       end else begin
-        secy = cam_secy[SECY_W*s+:SECY_W];
+        secy = sc_secy[SECY_W*s+:SECY_W];
         pol  = sc_pol;
         if (sa_in_use) begin
           outcome = `ORB_IRX_PENDING;
@@ -441,7 +486,7 @@ module orb_irx_parser #(
   always @* begin
     dlast_next = {NUM_SEG{1'b0}};
     icv_next = {SEG_W * MAX_SOF{1'b0}};
-    own_keep = open_keep_reg;
+    own_keep = open_keep_now_reg;
     seg_rank = {RANK_W{1'b0}};
     in_rank = {RANK_W{1'b0}};
     out_rank = {RANK_W{1'b0}};
@@ -472,16 +517,30 @@ module orb_irx_parser #(
   wire valid4 = beat4_reg[B_VALID];
   wire [NUM_SEG-1:0] mask4 = {NUM_SEG{valid4}};
 
+  // Select the open tail state of the next beat's channel a cycle early, and
+  // forward this beat's when both are of one channel
+  wire [CHAN_W-1:0] chan3 = beat3_reg[B_CHAN+:CHAN_W];
+  reg open_keep_ahead;
+  always @* begin
+    open_keep_ahead = 1'b0;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (chan3 == c[CHAN_W-1:0]) open_keep_ahead = open_keep_reg[c];
+    end
+    if (valid4 && chan4 == chan3) open_keep_ahead = open_keep_next;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-      out_sop_reg   <= {NUM_SEG{1'b0}};
-      out_eop_reg   <= {NUM_SEG{1'b0}};
+      out_sop_reg <= {NUM_SEG{1'b0}};
+      out_eop_reg <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
-      out_err_reg   <= {NUM_SEG{1'b0}};
-      out_tok_reg   <= {TOK_W{1'b0}};
-      ack_src_reg   <= 1'b0;
-      open_keep_reg <= 1'b0;
+      out_err_reg <= {NUM_SEG{1'b0}};
+      out_tok_reg <= {TOK_W{1'b0}};
+      out_chan_reg <= {CHAN_W{1'b0}};
+      ack_src_reg <= 1'b0;
+      open_keep_reg <= {NUM_CHAN{1'b0}};
+      open_keep_now_reg <= 1'b0;
       ack_valid_reg <= 1'b0;
       sel_valid_reg <= {MAX_SOF{1'b0}};
     end else begin
@@ -489,13 +548,17 @@ module orb_irx_parser #(
       sel_valid_reg <= (adv && valid4) ? sel_next : {MAX_SOF{1'b0}};
       if (adv) begin
         out_valid_reg <= valid4;
-        out_sop_reg   <= sop4 & mask4;
-        out_eop_reg   <= beat4_reg[B_EOP+:NUM_SEG] & mask4;
+        out_sop_reg <= sop4 & mask4;
+        out_eop_reg <= beat4_reg[B_EOP+:NUM_SEG] & mask4;
         out_dlast_reg <= dlast_next & mask4;
-        out_err_reg   <= beat4_reg[B_ERR+:NUM_SEG] & mask4;
-        out_tok_reg   <= tok4;
-        ack_src_reg   <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
-        if (valid4) open_keep_reg <= open_keep_next;
+        out_err_reg <= beat4_reg[B_ERR+:NUM_SEG] & mask4;
+        out_tok_reg <= tok4;
+        out_chan_reg <= chan4;
+        ack_src_reg <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
+        open_keep_now_reg <= open_keep_ahead;
+        for (c = 0; c < NUM_CHAN; c = c + 1) begin
+          if (valid4 && chan4 == c[CHAN_W-1:0]) open_keep_reg[c] <= open_keep_next;
+        end
       end
     end
   end
@@ -522,6 +585,7 @@ module orb_irx_parser #(
   assign p_desc = out_desc_reg;
   assign p_icv = out_icv_reg;
   assign p_tok = out_tok_reg;
+  assign p_chan = out_chan_reg;
   assign tok_ack_valid = ack_valid_reg;
   assign tok_ack_src = ack_src_reg;
   assign sel_valid = sel_valid_reg;

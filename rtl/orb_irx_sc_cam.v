@@ -9,6 +9,7 @@ module orb_irx_sc_cam #(
     input wire clk,
     input wire rst,
     input wire adv,
+    input wire chan_en,
 
     input wire                   wr_valid,
     input wire [  `ORB_SC_W-1:0] wr_index,
@@ -16,6 +17,7 @@ module orb_irx_sc_cam #(
 
     input wire [   MAX_SOF-1:0] look_valid,
     input wire [64*MAX_SOF-1:0] look_sci,
+    input wire [ `ORB_CHAN_W-1:0] look_chan,
 
     output wire [            MAX_SOF-1:0] hit,
     output wire [  `ORB_SC_W*MAX_SOF-1:0] hit_sc,
@@ -80,13 +82,20 @@ module orb_irx_sc_cam #(
     end
   end
 
+  // Keep only the SCs of the key's channel
+  reg [NUM_RXSC-1:0] part_hit;
+  always @* begin
+    for (e = 0; e < NUM_RXSC; e = e + 1)
+    part_hit[e] = !chan_en || look_chan == e[`ORB_PART_SC_W+:`ORB_CHAN_W];
+  end
+
   // Compare every entry with each key
   integer l;
   always @(posedge clk) begin
     if (adv) begin
       for (l = 0; l < MAX_SOF; l = l + 1)
       for (e = 0; e < NUM_RXSC; e = e + 1)
-      match_reg[NUM_RXSC*l+e] <= look_valid[l] && entry_valid_reg[e]
+      match_reg[NUM_RXSC*l+e] <= look_valid[l] && entry_valid_reg[e] && part_hit[e]
               && entry_sci_reg[64*e+:64] == look_sci[64*l+:64];
     end
   end

@@ -9,19 +9,25 @@ module orb_irx_parser_checker #(
     input logic clk,
     input logic rst,
     input logic adv,
+    input logic chan_en,
     input logic p_valid,
+    input logic [`ORB_CHAN_W-1:0] p_chan,
     input logic [NUM_SEG-1:0] p_sop,
     input logic [NUM_SEG-1:0] p_eop,
     input logic [NUM_SEG-1:0] p_dlast,
     input logic [`ORB_DESC_W*MAX_SOF-1:0] p_desc,
     input logic [287:0] p_tok,
     input logic tok_ack_valid,
-    input logic [MAX_SOF-1:0] sel_valid
+    input logic [MAX_SOF-1:0] sel_valid,
+    input logic [`ORB_SA_W*MAX_SOF-1:0] sel_sa
 );
 
-  logic open_reg;
-  logic need_reg;
-  logic seen_reg;
+  localparam int NUM_CTX = 1 << `ORB_CHAN_W;
+
+  // Frame state per channel
+  logic [NUM_CTX-1:0] open_reg;
+  logic [NUM_CTX-1:0] need_reg;
+  logic [NUM_CTX-1:0] seen_reg;
   logic open_after;
   logic need_after;
   logic seen_after;
@@ -29,7 +35,8 @@ module orb_irx_parser_checker #(
   logic dlast_ok;
   logic desc_ok;
   logic sel_ok;
-  int   starts;
+  logic part_ok;
+  int starts;
 
   // Walk the frames of the beat with the descriptor of each start
   always_comb begin
@@ -37,9 +44,9 @@ module orb_irx_parser_checker #(
     logic need;
     logic seen;
     logic [`ORB_DESC_W-1:0] desc;
-    open = open_reg;
-    need = need_reg;
-    seen = seen_reg;
+    open = open_reg[p_chan];
+    need = need_reg[p_chan];
+    seen = seen_reg[p_chan];
     order_ok = 1'b1;
     dlast_ok = 1'b1;
     starts = 0;
@@ -71,23 +78,37 @@ module orb_irx_parser_checker #(
     // One descriptor per start, and empty slots beyond the starts
     desc_ok = 1'b1;
     sel_ok = 1'b1;
+    part_ok = 1'b1;
     for (int s = 0; s < MAX_SOF; s++) begin
       desc = p_desc[`ORB_DESC_W*s+:`ORB_DESC_W];
       if (s >= starts && desc != '0) desc_ok = 1'b0;
       if (desc[`ORB_D_GCM_EN] && desc[`ORB_D_OUTCOME] != `ORB_IRX_PENDING) desc_ok = 1'b0;
       if (sel_valid[s] && !(s < starts && desc[`ORB_D_GCM_EN])) sel_ok = 1'b0;
+
+      // Every index of a start lies in its channel's part
+      if (chan_en && s < starts) begin
+        if (desc[`ORB_D_SECY] >> `ORB_PART_SECY_W != p_chan) part_ok = 1'b0;
+        if ((desc[`ORB_D_OUTCOME] == `ORB_IRX_PENDING ||
+             desc[`ORB_D_OUTCOME] == `ORB_IRX_NOT_USING_SA ||
+             desc[`ORB_D_OUTCOME] == `ORB_IRX_UNUSED_SA) &&
+            (desc[`ORB_D_SC] >> `ORB_PART_SC_W != p_chan ||
+             desc[`ORB_D_SA] >> (`ORB_PART_SC_W + 2) != p_chan))
+          part_ok = 1'b0;
+      end
+      if (chan_en && sel_valid[s] && sel_sa[`ORB_SA_W*s+:`ORB_SA_W] >> (`ORB_PART_SC_W + 2) != p_chan)
+        part_ok = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      open_reg <= 1'b0;
-      need_reg <= 1'b0;
-      seen_reg <= 1'b0;
+      open_reg <= '0;
+      need_reg <= '0;
+      seen_reg <= '0;
     end else if (adv && p_valid) begin
-      open_reg <= open_after;
-      need_reg <= need_after;
-      seen_reg <= seen_after;
+      open_reg[p_chan] <= open_after;
+      need_reg[p_chan] <= need_after;
+      seen_reg[p_chan] <= seen_after;
     end
   end
 
@@ -116,6 +137,14 @@ module orb_irx_parser_checker #(
   a_sel :
   assert property (@(posedge clk) disable iff (rst) sel_ok)
   else $error("%m: sel_valid without a GCM_EN start");
+
+  a_part :
+  assert property (@(posedge clk) disable iff (rst) p_valid |-> part_ok)
+  else $error("%m: SecY, SC or SA outside the beat's channel part");
+
+  a_base_chan :
+  assert property (@(posedge clk) disable iff (rst) !chan_en && p_valid |-> p_chan == '0)
+  else $error("%m: channel other than 0 in the base mode");
 
   a_ack :
   assert property (@(posedge clk) disable iff (rst) tok_ack_valid |-> p_tok[`ORB_T_VALID]

@@ -91,6 +91,7 @@ module tb_irx_front;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
+  wire [`ORB_CHAN_W-1:0] p_chan;
   wire tok_ack_valid;
   wire tok_ack_src;
   wire [MAX_SOF-1:0] sel_valid;
@@ -105,6 +106,7 @@ module tb_irx_front;
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
+      .chan_en      (1'b0),
       .i_valid      (i_valid),
       .i_data       (i_data),
       .i_next       (i_next),
@@ -117,6 +119,7 @@ module tb_irx_front;
       .i_icv        (i_icv),
       .i_len_bad    (i_len_bad),
       .i_tok        (i_tok),
+      .i_chan       (2'd0),
       .p_valid      (p_valid),
       .p_data       (p_data),
       .p_sop        (p_sop),
@@ -128,6 +131,7 @@ module tb_irx_front;
       .p_desc       (p_desc),
       .p_icv        (p_icv),
       .p_tok        (p_tok),
+      .p_chan       (p_chan),
       .tok_ack_valid(tok_ack_valid),
       .tok_ack_src  (tok_ack_src),
       .sel_valid    (sel_valid),

@@ -29,6 +29,7 @@ module tb_irx_front_buf;
   logic [DESC_W*MAX_SOF-1:0] f_desc;
   logic [128*MAX_SOF-1:0] f_icv;
   logic [TOK_W-1:0] f_tok;
+  logic [`ORB_CHAN_W-1:0] f_chan;
 
   wire p_valid;
   wire [128*NUM_SEG-1:0] p_data;
@@ -41,6 +42,7 @@ module tb_irx_front_buf;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
+  wire [`ORB_CHAN_W-1:0] p_chan;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
@@ -61,6 +63,7 @@ module tb_irx_front_buf;
       .f_desc        (f_desc),
       .f_icv         (f_icv),
       .f_tok         (f_tok),
+      .f_chan        (f_chan),
       .p_valid       (p_valid),
       .p_data        (p_data),
       .p_sop         (p_sop),
@@ -71,7 +74,8 @@ module tb_irx_front_buf;
       .p_dlast_pos   (p_dlast_pos),
       .p_desc        (p_desc),
       .p_icv         (p_icv),
-      .p_tok         (p_tok)
+      .p_tok         (p_tok),
+      .p_chan        (p_chan)
   );
 
   // Front stand-in: output registers that change only when the front advances
@@ -86,6 +90,8 @@ module tb_irx_front_buf;
   int run_cycles = 200000;
   longint unsigned sent_q[$];
   bit sent_tok_q[$];
+  bit [`ORB_CHAN_W-1:0] sent_chan_q[$];
+  int chan_seen[4] = '{default: 0};
 
   function automatic void fail(string msg);
     errors++;
@@ -106,6 +112,7 @@ module tb_irx_front_buf;
       kind = int'($urandom % 4);
       f_data <= {$urandom, $urandom, $urandom, $urandom};
       f_valid <= kind != 0;
+      f_chan <= `ORB_CHAN_W'($urandom);
       f_sop <= (kind != 0) ? NUM_SEG'(1) : '0;
       f_tok <= '0;
       if (kind == 3 || (kind == 0 && $urandom % 2 == 1)) f_tok[`ORB_T_VALID] <= 1'b1;
@@ -127,6 +134,7 @@ module tb_irx_front_buf;
     if (!rst && fresh && (f_valid || f_tok[`ORB_T_VALID])) begin
       sent_q.push_back(longint'(f_desc[63:0]));
       sent_tok_q.push_back(f_tok[`ORB_T_VALID]);
+      sent_chan_q.push_back(f_chan);
       produced++;
     end
   end
@@ -139,8 +147,12 @@ module tb_irx_front_buf;
         if (longint'(p_desc[63:0]) != sent_q[0])
           fail($sformatf("beat %0d shown, expected %0d", p_desc[63:0], sent_q[0]));
         if (p_tok[`ORB_T_VALID] != sent_tok_q[0]) fail("token mark changed");
+        if (p_valid && p_chan != sent_chan_q[0])
+          fail($sformatf("beat of channel %0d shown as channel %0d", sent_chan_q[0], p_chan));
+        if (p_valid) chan_seen[p_chan]++;
         void'(sent_q.pop_front());
         void'(sent_tok_q.pop_front());
+        void'(sent_chan_q.pop_front());
       end
       consumed++;
     end
@@ -168,6 +180,9 @@ module tb_irx_front_buf;
     $display("%0d beats and tokens made, %0d taken, %0d left, front held %0d cycles", produced,
              consumed, sent_q.size(), front_holds);
     if (produced - consumed > 2) fail("more than two entries never taken");
+    $display("beats taken per channel: %0d %0d %0d %0d", chan_seen[0], chan_seen[1], chan_seen[2],
+             chan_seen[3]);
+    for (int c = 0; c < 4; c++) if (chan_seen[c] < 1000) fail("too few beats of a channel");
     if (errors == 0 && consumed > 1000) begin
       $display("PASS");
       $finish;
