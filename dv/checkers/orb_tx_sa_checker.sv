@@ -16,7 +16,10 @@ module orb_tx_sa_checker #(
     input logic [           8:0] tok_sa,
     input logic [           8:0] rd_addr,
     input logic                  rd_exhausted,
-    input logic [          63:0] rd_next_pn
+    input logic [          63:0] rd_next_pn,
+    input logic [           1:0] chan,
+    input logic [   MAX_SOF-1:0] fw_alloc,
+    input logic [ MAX_SOF*9-1:0] fw_sa
 );
 
   localparam int NUM_SA = 4 * NUM_SECY;
@@ -27,6 +30,20 @@ module orb_tx_sa_checker #(
   logic [MAX_SOF-1:0] pn_ok;
   logic               rd_seen_reg;
   logic [       63:0] rd_last_reg;
+  logic [        1:0] fw_chan_reg;
+  logic [MAX_SOF-1:0] fw_hit;
+
+  // A write of the beat ahead reaches only an SA of the same channel
+  always_comb begin
+    for (int s = 0; s < MAX_SOF; s++) begin
+      fw_hit[s] = 1'b0;
+      for (int p = 0; p < MAX_SOF; p++) if (fw_alloc[p] && fw_sa[9*p+:9] == sa[9*s+:9]) fw_hit[s] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) fw_chan_reg <= chan;
+  end
 
   always_comb begin
     for (int s = 0; s < MAX_SOF; s++) begin
@@ -64,6 +81,12 @@ module orb_tx_sa_checker #(
         pn[64*s+32+:32] == 32'd0)
     else $error("SA %0d allocated a PN past 2^32-1", sa[9*s+:9]);
 
+    a_forward_same_channel :
+    assert property (@(posedge clk) disable iff (rst) (adv && alloc[s] && fw_hit[s]) |->
+        fw_chan_reg == chan)
+    else $error("SA %0d takes the state written by a beat of channel %0d into channel %0d",
+                sa[9*s+:9], fw_chan_reg, chan);
+
     a_sel_only_on_advance :
     assert property (@(posedge clk) disable iff (rst) sel_valid[s] |-> (adv && alloc[s]))
     else $error("selection without an allocation");
@@ -93,5 +116,8 @@ bind orb_tx_sa orb_tx_sa_checker #(
     .tok_sa      (al_tok_sa),
     .rd_addr     (sa_rd_addr),
     .rd_exhausted(sa_rd_exhausted),
-    .rd_next_pn  (sa_rd_next_pn)
+    .rd_next_pn  (sa_rd_next_pn),
+    .chan        (al_chan_reg),
+    .fw_alloc    (fw_alloc_reg),
+    .fw_sa       (fw_sa_reg)
 );

@@ -9,12 +9,15 @@ module tb_etx_classifier;
   parameter int NUM_RULE = 64;
 
   localparam int DW = 128 * NUM_SEG;
+  localparam int NUM_CHAN = NUM_RULE / 16;
 
   typedef struct packed {
     logic [MAX_SOF-1:0] start;
     logic [MAX_SOF-1:0] eapol;
     logic [MAX_SOF*2-1:0] action;
     logic [MAX_SOF*`ORB_SECY_W-1:0] secy;
+    logic [`ORB_CHAN_W-1:0] chan;
+    logic [MAX_SOF*7-1:0] sof_len;
   } result_t;
 
   logic clk = 1'b0;
@@ -40,15 +43,22 @@ module tb_etx_classifier;
   logic [MAX_SOF-1:0] out_eapol;
   logic [MAX_SOF*2-1:0] out_action;
   logic [MAX_SOF*`ORB_SECY_W-1:0] out_secy;
+  logic chan_en;
+  logic [`ORB_CHAN_W-1:0] in_chan;
+  logic [MAX_SOF*7-1:0] in_sof_len;
+  logic [`ORB_CHAN_W-1:0] out_chan;
+  logic [MAX_SOF*7-1:0] out_sof_len;
 
   orb_etx_classifier #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk       (clk),
       .rst       (rst),
       .adv       (adv),
+      .chan_en   (chan_en),
       .in_valid  (in_valid),
       .in_data   (in_data),
       .in_sop    (in_sop),
@@ -57,6 +67,8 @@ module tb_etx_classifier;
       .in_err    (in_err),
       .in_live   (in_live),
       .in_tok    (in_tok),
+      .in_chan   (in_chan),
+      .in_sof_len(in_sof_len),
       .out_valid (out_valid),
       .out_data  (out_data),
       .out_sop   (out_sop),
@@ -68,7 +80,9 @@ module tb_etx_classifier;
       .out_start (out_start),
       .out_eapol (out_eapol),
       .out_action(out_action),
-      .out_secy  (out_secy)
+      .out_secy  (out_secy),
+      .out_chan  (out_chan),
+      .out_sof_len(out_sof_len)
   );
 
   always #5 clk = ~clk;
@@ -83,8 +97,25 @@ module tb_etx_classifier;
   bit [11:0] m_vid[NUM_RULE], m_vid_mask[NUM_RULE];
   bit [2:0] m_pcp[NUM_RULE], m_pcp_mask[NUM_RULE];
   bit m_tag[NUM_RULE], m_tag_mask[NUM_RULE];
-  bit [1:0] m_default_action = `ORB_ACT_PROTECT;
-  bit [5:0] m_default_secy = 6'd0;
+  bit [1:0] m_default_action[4] = '{default: `ORB_ACT_PROTECT};
+  bit [5:0] m_default_secy[4] = '{default: 6'd0};
+
+  // Channelized mode, chosen by a seed name that starts with chan_
+  bit chan_mode = 1'b0;
+  string schedule = "";
+  bit open_frame[4] = '{default: 1'b0};
+  int chan_now = 0;
+  int run_left = 0;
+  int stopped = -1;
+  int stop_left = 0;
+  int beats_driven = 0;
+  int chan_beats[4] = '{default: 0};
+  int open_passed = 0;
+  int mirror_hits = 0;
+  int outside_hits = 0;
+  int port_commits[4] = '{default: 0};
+  int switches = 0;
+  bit [`ORB_TOK_W-1:0] tok_pending[$];
 
   result_t expected[$];
   string seed_name;
@@ -96,7 +127,7 @@ module tb_etx_classifier;
   int eapol_hits = 0;
   int default_hits = 0;
   int reset_default_hits = 0;
-  bit port_seen = 1'b0;
+  bit port_seen[4] = '{default: 1'b0};
   longint cycle = 0;
 
   bit [47:0] da_pool[4] = '{48'h0180C2000003, 48'h001122334455, 48'hFFFFFFFFFFFF, 48'h3C0000000001};
@@ -146,10 +177,36 @@ module tb_etx_classifier;
 
   function automatic bit [`ORB_TOK_W-1:0] make_port_token();
     bit [`ORB_TOK_W-1:0] t = '0;
+    int c = chan_mode ? int'($urandom % NUM_CHAN) : 0;
     t[`ORB_T_VALID] = 1'b1;
     t[`ORB_T_OP] = `ORB_TOK_PORT;
     t[16+:2] = 2'($urandom % 3);
     t[16+2+:6] = 6'($urandom);
+    if (chan_mode) begin
+      t[`ORB_T_INDEX] = 9'(c);
+      t[`ORB_T_CHAN]  = 2'(c);
+    end
+    return t;
+  endfunction
+
+  // Rule token of a channel's part, sometimes with the same match fields
+  // queued for the same rule of every other part
+  function automatic bit [`ORB_TOK_W-1:0] make_part_rule_token(int index);
+    bit [`ORB_TOK_W-1:0] t = make_rule_token(index);
+    bit [`ORB_TOK_W-1:0] copy;
+    t[`ORB_T_CHAN] = 2'(index / 16);
+    if ($urandom % 5 < 2) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (c == index / 16) continue;
+        copy = t;
+        copy[`ORB_T_INDEX] = 9'(16 * c + index % 16);
+        copy[`ORB_T_CHAN] = 2'(c);
+        copy[16+`ORB_R_VALID] = 1'b1;
+        copy[16+1+:2] = 2'($urandom % 3);
+        copy[16+3+:6] = 6'($urandom);
+        tok_pending.push_back(copy);
+      end
+    end
     return t;
   endfunction
 
@@ -159,9 +216,11 @@ module tb_etx_classifier;
     int index;
     if (!t[`ORB_T_VALID]) return;
     if (t[`ORB_T_OP] == `ORB_TOK_PORT) begin
-      port_seen = 1'b1;
-      m_default_action = t[16+:2];
-      m_default_secy   = t[18+:6];
+      int c = chan_mode ? int'(t[`ORB_T_CHAN]) : 0;
+      port_seen[c] = 1'b1;
+      port_commits[c]++;
+      m_default_action[c] = t[16+:2];
+      m_default_secy[c] = t[18+:6];
     end else if (t[`ORB_T_OP] == `ORB_TOK_RULE) begin
       index = int'(t[`ORB_T_INDEX]);
       if (index >= NUM_RULE) return;
@@ -184,9 +243,26 @@ module tb_etx_classifier;
     end
   endfunction
 
-  // Classify one header the slow way
-  function automatic void model_classify(bit [127:0] seg, output bit eapol, output bit [1:0] action,
-                                         output bit [5:0] secy);
+  // Same match fields as the rule at the same place of another part
+  function automatic bit mirrored(int r);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int q = 16 * c + r % 16;
+      if (q == r || !m_valid[q]) continue;
+      if (m_da[q] == m_da[r] && m_da_mask[q] == m_da_mask[r] && m_sa[q] == m_sa[r] &&
+          m_sa_mask[q] == m_sa_mask[r] && m_etype[q] == m_etype[r] &&
+          m_etype_mask[q] == m_etype_mask[r] && m_vid[q] == m_vid[r] &&
+          m_vid_mask[q] == m_vid_mask[r] && m_pcp[q] == m_pcp[r] &&
+          m_pcp_mask[q] == m_pcp_mask[r] && m_tag[q] == m_tag[r] && m_tag_mask[q] == m_tag_mask[r])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Classify one header of a channel the slow way
+  function automatic void model_classify(bit [127:0] seg, int chan, output bit eapol,
+                                         output bit [1:0] action, output bit [5:0] secy);
+    int first_rule = chan_mode ? 16 * chan : 0;
+    int end_rule = chan_mode ? 16 * chan + 16 : NUM_RULE;
     bit [47:0] da;
     bit [47:0] sa;
     bit [15:0] etype;
@@ -202,11 +278,11 @@ module tb_etx_classifier;
     eapol = etype == 16'h888E;
     if (eapol) begin
       action = `ORB_ACT_BYPASS;
-      secy   = 6'd0;
+      secy   = chan_mode ? 6'(16 * chan) : 6'd0;
       eapol_hits++;
       return;
     end
-    for (int r = 0; r < NUM_RULE; r++) begin
+    for (int r = first_rule; r < end_rule; r++) begin
       if (!m_valid[r]) continue;
       if ((da & m_da_mask[r]) != (m_da[r] & m_da_mask[r])) continue;
       if ((sa & m_sa_mask[r]) != (m_sa[r] & m_sa_mask[r])) continue;
@@ -216,13 +292,52 @@ module tb_etx_classifier;
       if (outer && (tci[15:13] & m_pcp_mask[r]) != (m_pcp[r] & m_pcp_mask[r])) continue;
       action = m_action[r];
       secy   = m_secy[r];
+      if (chan_mode) begin
+        if (int'(secy[5:4]) != chan) outside_hits++;
+        if (mirrored(r)) mirror_hits++;
+        secy = {2'(chan), secy[3:0]};
+      end
       rule_hits++;
       return;
     end
-    action = m_default_action;
-    secy   = m_default_secy;
+    action = m_default_action[chan];
+    secy   = m_default_secy[chan];
+    if (chan_mode) begin
+      if (int'(secy[5:4]) != chan) outside_hits++;
+      secy = {2'(chan), secy[3:0]};
+    end
     default_hits++;
-    if (!port_seen) reset_default_hits++;
+    if (!port_seen[chan]) reset_default_hits++;
+  endfunction
+
+  // Channel of the next beat: round robin, random or in runs of 1 to 8, with
+  // one channel stopped now and then
+  function automatic int next_chan();
+    int c;
+    if (stop_left > 0) stop_left--;
+    else if (stopped >= 0) stopped = -1;
+    else if (beats_driven % 1500 == 700) begin
+      stopped   = int'($urandom % NUM_CHAN);
+      stop_left = 100 + int'($urandom % 300);
+    end
+    for (int tries = 0; tries < 16; tries++) begin
+      if (schedule == "round_robin") c = (chan_now + 1) % NUM_CHAN;
+      else if (schedule == "runs") begin
+        if (run_left > 0) begin
+          c = chan_now;
+          run_left--;
+        end else begin
+          c = int'($urandom % NUM_CHAN);
+          run_left = int'($urandom % 8);
+        end
+      end else c = int'($urandom % NUM_CHAN);
+      if (c != stopped) break;
+      chan_now = c;
+      run_left = 0;
+    end
+    if (c != chan_now) switches++;
+    chan_now = c;
+    return c;
   endfunction
 
   function automatic bit [127:0] make_header();
@@ -253,9 +368,12 @@ module tb_etx_classifier;
     int slot;
     bit valid;
     bit [`ORB_TOK_W-1:0] t;
+    int c;
     t = '0;
-    if ($urandom % 4 == 0)
-      t = ($urandom % 6 == 0) ? make_port_token() : make_rule_token($urandom % NUM_RULE);
+    if (chan_mode && tok_pending.size() != 0 && $urandom % 2 == 0) t = tok_pending.pop_front();
+    else if ($urandom % 4 == 0)
+      t = ($urandom % 6 == 0) ? make_port_token() :
+          chan_mode ? make_part_rule_token($urandom % NUM_RULE) : make_rule_token($urandom % NUM_RULE);
     valid = ($urandom % 8 != 0) || t[`ORB_T_VALID];
     in_tok   <= t;
     in_valid <= valid;
@@ -265,6 +383,12 @@ module tb_etx_classifier;
     res  = '0;
     slot = 0;
     model_token(t);
+    if (chan_mode) begin
+      drive_chan_beat(valid);
+      return;
+    end
+    in_chan <= '0;
+    in_sof_len <= '0;
     for (int k = 0; k < NUM_SEG; k++) begin
       seg = make_header();
       in_data[128*k+:128] <= seg;
@@ -272,7 +396,7 @@ module tb_etx_classifier;
         in_sop[k]  <= 1'b1;
         in_eop[k]  <= 1'b1;
         in_live[k] <= 1'b1;
-        model_classify(seg, e, a, s);
+        model_classify(seg, 0, e, a, s);
         res.start[slot] = 1'b1;
         res.eapol[slot] = e;
         res.action[2*slot+:2] = a;
@@ -281,6 +405,60 @@ module tb_etx_classifier;
       end
     end
     if (valid) expected.push_back(res);
+  endtask
+
+  // One beat of a channel, continuing the frame that the channel left open
+  task automatic drive_chan_beat(bit valid);
+    result_t res;
+    bit [127:0] seg;
+    bit e;
+    bit [1:0] a;
+    bit [5:0] s;
+    int slot;
+    int c;
+    bit [MAX_SOF*7-1:0] sof_len;
+    bit passed;
+    res = '0;
+    slot = 0;
+    c = next_chan();
+    if (!valid) c = int'($urandom % NUM_CHAN);
+    sof_len = '0;
+    for (int i = 0; i < MAX_SOF; i++) sof_len[7*i+:7] = 7'($urandom % 65);
+    in_chan <= 2'(c);
+    in_sof_len <= sof_len;
+    passed = 1'b0;
+    for (int o = 0; o < NUM_CHAN; o++) if (o != c && open_frame[o]) passed = 1'b1;
+    for (int k = 0; k < NUM_SEG; k++) begin
+      seg = make_header();
+      in_data[128*k+:128] <= seg;
+      if (!valid) continue;
+      if (open_frame[c]) begin
+        in_live[k] <= 1'b1;
+        if ($urandom % 6 == 0) begin
+          in_eop[k] <= 1'b1;
+          open_frame[c] = 1'b0;
+        end
+      end else if (slot < MAX_SOF && $urandom % 3 == 0) begin
+        in_sop[k]  <= 1'b1;
+        in_live[k] <= 1'b1;
+        if ($urandom % 2 == 0) in_eop[k] <= 1'b1;
+        else open_frame[c] = 1'b1;
+        model_classify(seg, c, e, a, s);
+        res.start[slot] = 1'b1;
+        res.eapol[slot] = e;
+        res.action[2*slot+:2] = a;
+        res.secy[6*slot+:6] = s;
+        slot++;
+      end
+    end
+    if (valid) begin
+      res.chan = 2'(c);
+      res.sof_len = sof_len;
+      expected.push_back(res);
+      beats_driven++;
+      chan_beats[c]++;
+      if (passed) open_passed++;
+    end
   endtask
 
   task automatic fail(string msg);
@@ -320,6 +498,8 @@ module tb_etx_classifier;
       got.eapol  = out_eapol;
       got.action = out_action;
       got.secy   = out_secy;
+      got.chan   = out_chan;
+      got.sof_len = out_sof_len;
       beats_out++;
       if (expected.size() == 0) begin
         fail("output beat with none expected");
@@ -342,6 +522,14 @@ module tb_etx_classifier;
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "classifier_default";
     void'($urandom(hash_name(seed_name)));
+    if (seed_name.substr(0, 4) == "chan_") begin
+      chan_mode = 1'b1;
+      schedule  = seed_name.substr(5, seed_name.len() - 1);
+      if (NUM_CHAN < 2) $fatal(1, "channelized mode needs the large build");
+    end
+    chan_en = chan_mode;
+    in_chan = '0;
+    in_sof_len = '0;
     $display("etx classifier: NUM_SEG=%0d MAX_SOF=%0d NUM_RULE=%0d seed %s", NUM_SEG, MAX_SOF,
              NUM_RULE, seed_name);
     adv = 1'b0;
@@ -369,6 +557,19 @@ module tb_etx_classifier;
              reset_default_hits);
     if (rule_hits < 1000 || default_hits < 1000 || eapol_hits < 100 || reset_default_hits < 1)
       fail("too few hits of some kind");
+    if (chan_mode) begin
+      $display("etx classifier: %s order, beats per channel %0d %0d %0d %0d, %0d channel switches",
+               schedule, chan_beats[0], chan_beats[1], chan_beats[2], chan_beats[3], switches);
+      $display("etx classifier: %0d beats passed an open frame of another channel", open_passed);
+      $display("etx classifier: %0d hits of rules mirrored in another part, %0d SecYs outside the part",
+               mirror_hits, outside_hits);
+      $display("etx classifier: port commits per channel %0d %0d %0d %0d", port_commits[0],
+               port_commits[1], port_commits[2], port_commits[3]);
+      if (mirror_hits < 200 || outside_hits < 500 || open_passed < 1000 || switches < 1000)
+        fail("too few channelized cases of some kind");
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (port_commits[c] < 10 || chan_beats[c] < 1000) fail("a channel saw too little");
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;

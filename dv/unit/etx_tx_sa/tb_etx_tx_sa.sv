@@ -11,6 +11,7 @@ module tb_etx_tx_sa;
   localparam int DW = 128 * NUM_SEG;
   localparam int NUM_SA = 4 * NUM_SECY;
   localparam int DESC_W = `ORB_DESC_W;
+  localparam int NUM_CHAN = NUM_SECY / 16;
   localparam bit [31:0] THR32 = 32'hFFFF_FFF4;
   localparam bit [63:0] THR64 = 64'hFFFF_FFFF_FFFF_FFF4;
 
@@ -29,6 +30,10 @@ module tb_etx_tx_sa;
   logic [MAX_SOF-1:0] in_eapol;
   logic [MAX_SOF*2-1:0] in_action;
   logic [MAX_SOF*6-1:0] in_secy;
+  logic [`ORB_CHAN_W-1:0] in_chan;
+  logic [MAX_SOF*7-1:0] in_sof_len;
+  logic [`ORB_CHAN_W-1:0] out_chan;
+  logic [MAX_SOF*7-1:0] out_sof_len;
   logic out_valid;
   logic [DW-1:0] out_data;
   logic [NUM_SEG-1:0] out_sop;
@@ -69,6 +74,8 @@ module tb_etx_tx_sa;
       .in_eapol     (in_eapol),
       .in_action    (in_action),
       .in_secy      (in_secy),
+      .in_chan      (in_chan),
+      .in_sof_len   (in_sof_len),
       .out_valid    (out_valid),
       .out_data     (out_data),
       .out_sop      (out_sop),
@@ -77,6 +84,8 @@ module tb_etx_tx_sa;
       .out_err      (out_err),
       .out_live     (out_live),
       .out_desc     (out_desc),
+      .out_chan     (out_chan),
+      .out_sof_len  (out_sof_len),
       .sel_valid    (sel_valid),
       .sel_sa       (sel_sa),
       .tok_ack_valid(tok_ack_valid),
@@ -110,6 +119,20 @@ module tb_etx_tx_sa;
 
   bit     [ DESC_W-1:0] exp_desc       [       $];
   bit     [MAX_SOF-1:0] exp_start      [       $];
+  bit     [        1:0] exp_chan       [       $];
+  bit [MAX_SOF*7-1:0]   exp_sof_len    [       $];
+
+  // Channelized mode, chosen by a seed name that starts with chan_
+  bit                   chan_mode = 1'b0;
+  string                schedule = "";
+  int                   chan_now = 0;
+  int                   run_left = 0;
+  int                   switches = 0;
+  int                   chan_beats     [4] = '{default: 0};
+  int                   n_cross_pairs = 0;
+  int                   prev_chan = -1;
+  int                   prev_same = 0;
+  int                   prev_low[$];
   int                   exp_sel        [       $];
   int                   exp_evt        [       $];
   int                   exp_ack        [       $];
@@ -139,6 +162,27 @@ module tb_etx_tx_sa;
   // A SecY pool of four makes slots of one SA in one beat common
   function automatic int pick_secy();
     return ($urandom % 8 == 0) ? int'($urandom % NUM_SECY) : int'($urandom % 4);
+  endfunction
+
+  // A SecY of the channel's part, as the classifier forms it
+  function automatic int pick_part_secy(int chan);
+    return 16 * chan + (($urandom % 8 == 0) ? int'($urandom % 16) : int'($urandom % 4));
+  endfunction
+
+  // Channel of the next beat: round robin, random or in runs of 1 to 8
+  function automatic int next_chan();
+    int c;
+    if (schedule == "round_robin") c = (chan_now + 1) % NUM_CHAN;
+    else if (schedule == "runs" && run_left > 0) begin
+      c = chan_now;
+      run_left--;
+    end else begin
+      c = int'($urandom % NUM_CHAN);
+      if (schedule == "runs") run_left = int'($urandom % 8);
+    end
+    if (c != chan_now) switches++;
+    chan_now = c;
+    return c;
   endfunction
 
   function automatic bit [`ORB_TOK_W-1:0] make_token();
@@ -290,9 +334,15 @@ module tb_etx_tx_sa;
     bit [MAX_SOF-1:0] eapol = '0;
     bit [MAX_SOF*2-1:0] action = '0;
     bit [MAX_SOF*6-1:0] secy = '0;
-    int same = pick_secy();
+    int chan = chan_mode ? next_chan() : 0;
+    int same = chan_mode ? pick_part_secy(chan) : pick_secy();
+    bit [MAX_SOF*7-1:0] sof_len = '0;
+    int low[$];
     bit [DESC_W-1:0] full;
     bit [DESC_W-1:0] first = '0;
+    // Often repeat the previous beat's SecY index within the part
+    if (chan_mode && $urandom % 2 == 0) same = 16 * chan + prev_same % 16;
+    prev_same = same;
     // Leave stale fields in the token word of a beat without a token
     t = make_token();
     if ($urandom % 3 != 0) t[`ORB_T_VALID] = 1'b0;
@@ -300,7 +350,7 @@ module tb_etx_tx_sa;
     model_token(t);
     for (int s = 0; s < MAX_SOF && valid; s++) begin
       if ($urandom % 5 != 0) begin
-        int sy = ($urandom % 2) ? same : pick_secy();
+        int sy = ($urandom % 2) ? same : chan_mode ? pick_part_secy(chan) : pick_secy();
         start[s] = 1'b1;
         eapol[s] = ($urandom % 20) == 0;
         action[2*s+:2] = ($urandom % 10 < 8) ? `ORB_ACT_PROTECT : 2'($urandom % 3);
@@ -309,6 +359,7 @@ module tb_etx_tx_sa;
             action[2*s+:2] == `ORB_ACT_PROTECT)
           n_same_sa++;
         full = model_frame(eapol[s], action[2*s+:2], sy);
+        if (full[`ORB_D_GCM_EN]) low.push_back(4 * (sy % 16) + int'(m_an[sy]));
         if (s == 0) first = full;
         else if (first[`ORB_D_GCM_EN] && full[`ORB_D_OUTCOME] == `ORB_ETX_DROP_EXHAUSTED &&
                  first[`ORB_D_SECY] == full[`ORB_D_SECY] &&
@@ -317,7 +368,20 @@ module tb_etx_tx_sa;
         exp_desc.push_back(visible(full));
       end
     end
-    if (valid) exp_start.push_back(start);
+    if (chan_mode) for (int s = 0; s < MAX_SOF; s++) sof_len[7*s+:7] = 7'($urandom % 65);
+    if (valid) begin
+      exp_start.push_back(start);
+      exp_chan.push_back(2'(chan));
+      exp_sof_len.push_back(sof_len);
+      chan_beats[chan]++;
+      // Count beats after a beat of another channel that used an SA with the same index in its part
+      if (chan_mode && prev_chan >= 0 && prev_chan != chan)
+        foreach (low[i]) if (low[i] inside {prev_low}) n_cross_pairs++;
+      prev_chan = chan;
+      prev_low = low;
+    end
+    in_chan <= 2'(chan);
+    in_sof_len <= sof_len;
     in_valid <= valid;
     in_tok <= t;
     in_start <= start;
@@ -343,6 +407,10 @@ module tb_etx_tx_sa;
       exp_desc.push_back(visible(model_frame(1'b0, `ORB_ACT_PROTECT, dir_secy)));
     end
     exp_start.push_back(start);
+    exp_chan.push_back(chan_mode ? 2'(dir_secy / 16) : 2'd0);
+    exp_sof_len.push_back('0);
+    in_chan <= chan_mode ? 2'(dir_secy / 16) : 2'd0;
+    in_sof_len <= '0;
     in_valid <= 1'b1;
     in_tok <= dir_tok;
     in_start <= start;
@@ -379,6 +447,11 @@ module tb_etx_tx_sa;
         if (exp_start.size() == 0) fail("output beat with none expected");
         else begin
           st = exp_start.pop_front();
+          if (out_chan !== exp_chan[0] || out_sof_len !== exp_sof_len[0])
+            fail($sformatf("beat channel %0d lookahead %h, expected %0d %h", out_chan, out_sof_len,
+                           exp_chan[0], exp_sof_len[0]));
+          void'(exp_chan.pop_front());
+          void'(exp_sof_len.pop_front());
           for (int s = 0; s < MAX_SOF; s++) begin
             if (st[s]) begin
               bit [DESC_W-1:0] e;
@@ -493,6 +566,13 @@ module tb_etx_tx_sa;
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "tx_sa_default";
     void'($urandom(hash_name(seed_name)));
+    if (seed_name.substr(0, 4) == "chan_") begin
+      chan_mode = 1'b1;
+      schedule  = seed_name.substr(5, seed_name.len() - 1);
+      if (NUM_CHAN < 2) $fatal(1, "channelized mode needs the large build");
+    end
+    in_chan = '0;
+    in_sof_len = '0;
     $display("etx tx_sa: NUM_SEG=%0d MAX_SOF=%0d NUM_SECY=%0d seed %s", NUM_SEG, MAX_SOF, NUM_SECY,
              seed_name);
     adv = 1'b0;
@@ -554,6 +634,13 @@ module tb_etx_tx_sa;
     $display("etx tx_sa: %0d SAs read back exhausted after the random run", n_exh_read);
     if (n_alloc < 1000 || (MAX_SOF > 1 && (n_same_sa < 100 || n_exh_pair < 5)) || n_exh < 20 || n_thr < 20)
       fail("too few cases of some kind");
+    if (chan_mode) begin
+      $display("etx tx_sa: %s order, beats per channel %0d %0d %0d %0d, %0d channel switches",
+               schedule, chan_beats[0], chan_beats[1], chan_beats[2], chan_beats[3], switches);
+      $display("etx tx_sa: %0d allocations behind a beat of another channel with the same SA in its part",
+               n_cross_pairs);
+      if (n_cross_pairs < (schedule == "runs" ? 30 : 300) || switches < 1000) fail("too few channelized cases of some kind");
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
