@@ -256,6 +256,40 @@ exhausted bit and leaves ``nextPN`` at that PN. ``SA_VALID`` clears the bit
 and loads ``nextPN``. ``sa_rd_exhausted`` and ``sa_rd_next_pn`` read these two
 fields.
 
+Channels at the egress front
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the channelized mode each beat carries its channel and the egress length
+lookahead from the input stage. The classifier and ``orb_tx_sa`` pass both on
+unchanged, with the latency of the beat's ``valid``.
+
+==================== ============== ==========================================
+Port                 Width          Meaning
+==================== ============== ==========================================
+``in_chan``          2              Channel of the input beat.
+``in_sof_len``       ``MAX_SOF*7``  Length of each start in bytes, saturated
+                                    at 64.
+``out_chan``         2              Channel of the output beat.
+``out_sof_len``      ``MAX_SOF*7``  ``in_sof_len`` of that beat.
+``chan_en``          1              Channelized mode (classifier only).
+==================== ============== ==========================================
+
+The classifier compares a start of channel ``c`` only with rules ``16c`` to
+``16c+15``, so the lowest matching rule of that part wins. It keeps a default
+action and SecY per channel, and a ``PORT`` token writes the set named by its
+``ORB_T_CHAN`` field. Every SecY it gives, from a rule, a default or EAPOL, has
+bits ``[5:4]`` replaced by ``c``, so a rule or default that names a SecY of
+another part is taken modulo the part. ``NUM_CHAN`` (1 by default) sizes the
+default sets, and ``orb_etx`` sets it to ``NUM_SECY/16``.
+
+Neither unit keeps state of a frame across beats, because the header of a
+start is in its first segment and transmit SA state is per SA. ``orb_tx_sa``
+takes the SecY as the classifier formed it, so every SA index it reads or
+writes lies in the channel's part. Its allocation stage compares the whole
+SA index when it forwards the writes of the beat ahead, so a beat of another
+channel never takes them. With ``chan_en`` low every rule is compared, one
+default set is used, and the SecY passes as the rule or default names it.
+
 GCM core
 --------
 
@@ -414,6 +448,29 @@ on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
 held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
 
+Channels at the ingress front
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the channelized mode the parser takes ``i_chan`` with the ``i_*`` bundle
+and gives ``p_chan`` with ``p_valid``, with the latency of the rest of the
+beat. It takes ``chan_en`` and passes it, with the channel of the start being
+looked up, to the SC CAM (``chan_en`` and ``look_chan``).
+
+The SC CAM matches a key of channel ``c`` only against SCs ``32c`` to
+``32c+31``, so the SC and the SA formed from it lie in the channel's part.
+The parser takes the SecY of a matched SC and the default ingress SecY as
+``{c, secy[3:0]}``. It keeps the default ingress SecY and the implicit SCI per
+channel. A ``PORT`` token writes the set named by its ``ORB_T_CHAN`` field and
+applies to the frames of that channel from the beat it rides with, while
+frames of other channels on that beat keep their own settings.
+
+The parser keeps, per channel, whether the open frame's tail is kept, because
+that frame's ``dlast`` may arrive in a later beat of its channel. The output
+stage selects the state of the next beat's channel one cycle early, from the
+beat in the stage before it, and forwards the state it has just computed when
+both beats are of one channel. ``NUM_CHAN`` (1 by default) sizes the port
+settings and this state, and ``orb_irx`` sets it to ``NUM_RXSC/32``.
+
 Ingress replay stages
 ---------------------
 
@@ -484,7 +541,8 @@ between the parser and the validator with two entries. It shows the
 validator its oldest entry, or the parser's new beat directly when it holds
 none, and the validator takes what is shown in every cycle in which ``adv``
 is high. A parser beat or token is new in the cycle after the front advanced.
-Bubbles of the parser are not stored.
+Bubbles of the parser are not stored. Each entry holds the beat's channel,
+which leaves on ``p_chan`` with the beat.
 
 The buffer drives ``front_adv_next`` from its fill count, its own copy of the
 front enable and ``adv``, all registers. The front advances in the next cycle
