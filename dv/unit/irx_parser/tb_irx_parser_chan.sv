@@ -227,8 +227,10 @@ module tb_irx_parser_chan;
     logic [DESC_W-1:0] d = '0;
     logic [DESC_W-1:0] mk = '0;
 
-    if (tci[5]) sci = {at(f, 20), at(f, 21), at(f, 22), at(f, 23), at(f, 24), at(f, 25), at(f, 26),
-                       at(f, 27)};
+    if (tci[5])
+      sci = {
+        at(f, 20), at(f, 21), at(f, 22), at(f, 23), at(f, 24), at(f, 25), at(f, 26), at(f, 27)
+      };
     else if (tci[6]) sci = {at(f, 6), at(f, 7), at(f, 8), at(f, 9), at(f, 10), at(f, 11), 16'h0001};
     else sci = m_port_sci[c];
 
@@ -256,8 +258,7 @@ module tb_irx_parser_chan;
         if (m_sa_in_use[4*sc_index+tci[1:0]]) begin
           outcome = `ORB_IRX_PENDING;
           gcm_en  = tci[2] || m_validate[secy] != `ORB_VAL_DISABLED;
-        end else if (m_validate[secy] == `ORB_VAL_STRICT || tci[2])
-          outcome = `ORB_IRX_NOT_USING_SA;
+        end else if (m_validate[secy] == `ORB_VAL_STRICT || tci[2]) outcome = `ORB_IRX_NOT_USING_SA;
         else outcome = `ORB_IRX_UNUSED_SA;
       end
     end
@@ -362,7 +363,9 @@ module tb_irx_parser_chan;
       f.bytes[12] = 8'h88;
       f.bytes[13] = 8'hE5;
       // SCI of the pool, of the channel's implicit SCI or unknown
-      case (rnd(0, 9))
+      case (rnd(
+          0, 9
+      ))
         0: sci = {$urandom, $urandom};
         1, 2: sci = m_port_sci[c];
         default: sci = sci_pool[rnd(0, 31)];
@@ -378,7 +381,9 @@ module tb_irx_parser_chan;
       put_bytes(f, 16, 64'($urandom | 1), 4);
       if (chance(4)) put_bytes(f, 16, 64'd0, 4);
       if (chance(8)) begin
-        case (rnd(0, 3))
+        case (rnd(
+            0, 3
+        ))
           0: f.bytes[14][7] = 1'b1;
           1: f.bytes[14][5:4] = 2'b11;
           2: f.bytes[15] = 8'(rnd(48, 255));
@@ -407,7 +412,7 @@ module tb_irx_parser_chan;
     bit [127:0] icv;
   } seg_t;
 
-  seg_t seg_q[4][$];
+  seg_t   seg_q[4][$];
   frame_t sop_q[4][$];
 
   function automatic void queue_frame(frame_t f);
@@ -561,7 +566,9 @@ module tb_irx_parser_chan;
 
   function automatic logic [TOK_W-1:0] random_token();
     int index;
-    case (rnd(0, 9))
+    case (rnd(
+        0, 9
+    ))
       0, 1: begin
         index = rnd(0, NUM_CHAN - 1);
         return make_token(`ORB_TOK_PORT, index, index, port_data());
@@ -596,13 +603,15 @@ module tb_irx_parser_chan;
       sci_pool[j] = {$urandom, $urandom};
       if (j % 3 == 0) sci_pool[j][15:0] = 16'h0001;
     end
-    for (int c = 0; c < NUM_CHAN; c++) tok_q.push_back(make_token(`ORB_TOK_PORT, c, c, port_data()));
+    for (int c = 0; c < NUM_CHAN; c++)
+    tok_q.push_back(make_token(`ORB_TOK_PORT, c, c, port_data()));
     for (int i = 0; i < NUM_SECY; i++)
     tok_q.push_back(make_token(`ORB_TOK_SECY, i, i / 16, random_policy()));
     for (int i = 0; i < NUM_RXSC; i++)
     tok_q.push_back(make_token(`ORB_TOK_RXSC, i, i / 32, rxsc_data(i % 32)));
     for (int i = 0; i < NUM_SA; i++)
-    if (chance(75)) tok_q.push_back(make_token(`ORB_TOK_SA_VALID, i, i / 128, {$urandom, $urandom}));
+    if (chance(75))
+      tok_q.push_back(make_token(`ORB_TOK_SA_VALID, i, i / 128, {$urandom, $urandom}));
   endfunction
 
   // Build one beat of channel c and its expected output
@@ -726,7 +735,8 @@ module tb_irx_parser_chan;
       if (tok_q.size() != 0 && chance(60)) t = tok_q.pop_front();
       else if (tok_q.size() == 0 && driving && chance(pct_tok)) t = random_token();
       valid = driving && tok_q.size() == 0 && !chance(pct_bubble);
-      if (valid || t[`ORB_T_VALID]) drive_beat(valid, valid ? next_chan() : rnd(0, NUM_CHAN - 1), t);
+      if (valid || t[`ORB_T_VALID])
+        drive_beat(valid, valid ? next_chan() : rnd(0, NUM_CHAN - 1), t);
       else begin
         i_valid <= 1'b0;
         i_tok   <= '0;
@@ -778,8 +788,16 @@ module tb_irx_parser_chan;
   task automatic check_beat(beat_t b);
     if (p_chan !== 2'(b.chan)) fail($sformatf("beat of channel %0d out as %0d", b.chan, p_chan));
     if (p_sop !== b.sop || p_eop !== b.eop || p_err !== b.err)
-      fail($sformatf("channel %0d marks sop %b eop %b err %b, expected %b %b %b", b.chan, p_sop, p_eop,
-                     p_err, b.sop, b.eop, b.err));
+      fail($sformatf(
+           "channel %0d marks sop %b eop %b err %b, expected %b %b %b",
+           b.chan,
+           p_sop,
+           p_eop,
+           p_err,
+           b.sop,
+           b.eop,
+           b.err
+           ));
     if (p_dlast !== b.dlast)
       fail($sformatf("channel %0d dlast %b, expected %b", b.chan, p_dlast, b.dlast));
     for (int k = 0; k < NUM_SEG; k++) begin
@@ -794,8 +812,14 @@ module tb_irx_parser_chan;
       if (s < b.starts) begin
         starts_checked++;
         if ((p_desc[DESC_W*s+:DESC_W] & b.mask[s]) !== (b.desc[s] & b.mask[s]))
-          fail($sformatf("channel %0d frame %0d descriptor %h, expected %h under mask %h", b.chan,
-                         b.frame_id[s], p_desc[DESC_W*s+:DESC_W], b.desc[s], b.mask[s]));
+          fail($sformatf(
+               "channel %0d frame %0d descriptor %h, expected %h under mask %h",
+               b.chan,
+               b.frame_id[s],
+               p_desc[DESC_W*s+:DESC_W],
+               b.desc[s],
+               b.mask[s]
+               ));
       end else if (p_desc[DESC_W*s+:DESC_W] !== '0) fail("descriptor without a start");
     end
   endtask
@@ -806,15 +830,15 @@ module tb_irx_parser_chan;
     if (seed_name.substr(0, 4) == "chan_") schedule = seed_name.substr(5, seed_name.len() - 1);
     if (schedule == "long") begin
       schedule = "random";
-      max_len  = 2000;
+      max_len = 2000;
       beats_wanted = 20000;
     end
     $display("tb_irx_parser_chan NUM_SEG=%0d MAX_SOF=%0d NUM_CHAN=%0d seed %s, %s order", NUM_SEG,
              MAX_SOF, NUM_CHAN, seed_name, schedule);
     if (NUM_CHAN < 2) $fatal(1, "channelized mode needs the large build");
     i_valid = 0;
-    i_tok = '0;
-    i_chan = '0;
+    i_tok   = '0;
+    i_chan  = '0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     queue_setup();
@@ -844,9 +868,10 @@ module tb_irx_parser_chan;
              n_switches);
     $display("%0d SC hits, %0d with the same SCI in another part, %0d SC SecYs outside the part",
              n_hit, n_twin, n_sc_outside);
-    $display("%0d frames on a default SecY outside the part, %0d on the implicit SCI", n_def_outside,
-             n_implicit);
-    $display("port commits per channel %0d %0d %0d %0d", n_port[0], n_port[1], n_port[2], n_port[3]);
+    $display("%0d frames on a default SecY outside the part, %0d on the implicit SCI",
+             n_def_outside, n_implicit);
+    $display("port commits per channel %0d %0d %0d %0d", n_port[0], n_port[1], n_port[2],
+             n_port[3]);
     $display("%0d beats passed an open frame of another channel, %0d stops in mid-frame",
              n_passed_open, n_stopped_open);
     $display("%0d tails kept in a later beat than the frame start", n_kept_later);
