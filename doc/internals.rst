@@ -216,13 +216,13 @@ belong to this cycle) and the token it carries.
 
 ``orb_etx_input`` takes every beat and token into a register that has no
 enable, marks the live segments and the starts that cut an open frame, numbers
-the sub-beats of each beat and writes the result into an 8-entry queue.
-``s_etx_ready`` and ``tok_ready`` come from one registered credit, which is
-high while the queue and the stages ahead of it can still take two entries. A
-beat accepted in cycle ``t`` is on the stage output in cycle ``t + 5`` when
-``front_adv`` stays high.
+the sub-beats of each beat and writes the result into a pool of nine entries,
+which in the base mode acts as a queue. ``s_etx_ready`` and ``tok_ready`` come
+from one registered credit, which is high while the pool and the stages ahead
+of it can still take two entries. A beat accepted in cycle ``t`` is on the
+stage output in cycle ``t + 5`` when ``front_adv`` stays high.
 
-A queue entry leaves as one or more sub-beats, each with at most ``MAX_SOF``
+A pool entry leaves as one or more sub-beats, each with at most ``MAX_SOF``
 starts and ``MAX_SOF`` ends. A sub-beat ends before a start only, so no frame
 is split inside a beat. A token rides on the first sub-beat of the first
 entry after it, or alone on a bubble (``out_valid`` with no live segment), so
@@ -235,6 +235,60 @@ frame's first byte. It then starts the new frame in the next sub-beat. The
 cut frame therefore ends in the segment position right after its last
 segment, as the framer's SL window expects. ``cut_evt`` pulses in the cycle
 after that sub-beat advances.
+
+The channelized mode adds these ports to the stage. ``chan_en`` low keeps
+every one of them at 0 and the stage cycle for cycle as in the base mode.
+
+================ ====== ===============================================
+Port             Width  Meaning
+================ ====== ===============================================
+``chan_en``      1      Channelized mode, static after reset.
+``s_etx_chan``   2      Channel of the arriving beat.
+``out_chan``     2      Channel of the beat on the output.
+``out_sof_len``  14     Per start slot, the frame's length in bytes,
+                        saturated at 64.
+================ ====== ===============================================
+
+Start slot ``s`` is the ``s``-th segment of the output sub-beat with ``sop``
+set. Its length counts the bytes the frame has on the output, so a cut frame
+counts its one closing byte. ``orb_etx`` connects the ports to ``in_chan``
+and ``in_sof_len``.
+
+In the channelized mode the open and cut state is kept per channel. The
+state of the arriving channel is picked in the capture cycle, and a beat of
+the same channel directly ahead forwards its own result. Each pool entry
+keeps its channel and its age against the other entries. A beat is
+releasable once every frame that starts in it has its first 64 bytes in the
+beat or ends in it. Otherwise it waits for the next beat of its channel,
+whose bytes up to that frame's end complete the length. Among the releasable
+beats the oldest leaves first, one per cycle. Only the newest beat of a
+channel can wait, so the oldest releasable beat is always the oldest of its
+channel, and each channel keeps its order. The lookahead covers 64 bytes
+only if a beat has at least four segments, which the large build has.
+
+Tokens do not enter the pool in this mode. Each channel (``tok[ORB_T_CHAN]``)
+has a queue of four tokens, and each token is marked with the number of
+beats of its channel accepted up to and including its own cycle. A token is
+due once that many beats of its channel have left the pool. One due token
+leaves per cycle, on the beat that starts in that cycle or on a bubble. The
+token of the starting beat's own channel goes first, because it must be
+applied ahead of that beat. The other due tokens go in turn. While two
+tokens of a channel are due, that channel's next beat waits, so that it
+leaves behind both.
+
+``s_etx_ready`` comes from the beat count alone and ``tok_ready`` from the
+token counts alone, each from the previous cycle, never from the arriving
+channel. The beat credit is high while at most eight beats are in the stage,
+and the token credit while every token queue has a free place. A stopped channel therefore holds only its own beats and tokens,
+and its full token queue stops ``tok_ready`` without stopping beats.
+
+Because only one beat per channel can wait, at most five beats sit in the
+pool while ``front_adv`` stays high, and the three stages ahead of it and the
+credit bring that to nine. ``s_etx_ready`` therefore falls only while
+``front_adv`` is low, while an entry leaves as several sub-beats, and in the
+cycles after a beat has waited behind a second due token of its channel.
+The latency from the cycle in which a beat becomes releasable to the output
+is 5 cycles at least and 14 at most under these conditions.
 
 ``orb_etx_classifier`` has a header, a match and a pick stage. A ``RULE`` or
 ``PORT`` token is written into the table as it enters the header stage, so

@@ -1,3 +1,4 @@
+rtl/orb_etx_tok_queue.v
 rtl/orb_etx_input.v
 rtl/orb_etx_classifier.v
 rtl/orb_tx_sa.v

@@ -133,15 +133,18 @@ module orb_etx #(
   assign m_etx_chan = {`ORB_CHAN_W{1'b0}};
 
   orb_etx_input #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN((MAX_SOF > 1) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
   ) u_input (
       .clk        (clk),
       .rst        (rst),
       .init_busy  (init_busy),
+      .chan_en    (chan_en),
       .adv        (front_adv),
       .s_etx_valid(s_etx_valid),
       .s_etx_ready(s_etx_ready),
+      .s_etx_chan (s_etx_chan),
       .s_etx_data (s_etx_data),
       .s_etx_sop  (s_etx_sop),
       .s_etx_eop  (s_etx_eop),
@@ -151,6 +154,7 @@ module orb_etx #(
       .tok_ready  (tok_ready),
       .tok        (tok),
       .out_valid  (in_valid),
+      .out_chan   (in_chan),
       .out_data   (in_data),
       .out_sop    (in_sop),
       .out_eop    (in_eop),
@@ -158,6 +162,7 @@ module orb_etx #(
       .out_err    (in_err),
       .out_live   (in_live),
       .out_tok    (in_tok),
+      .out_sof_len(in_sof_len),
       .cut_evt    (cut_evt)
   );
 

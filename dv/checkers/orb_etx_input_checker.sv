@@ -1,0 +1,162 @@
+// Egress input stage rules
+
+module orb_etx_input_checker #(
+    parameter int NUM_SEG = 8,
+    parameter int NUM_CHAN = 1,
+    parameter int DEPTH = 9,
+    parameter int TOK_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst,
+    input logic chan_on,
+    input logic adv,
+    input logic accept,
+    input logic [1:0] s_etx_chan,
+    input logic [128*NUM_SEG-1:0] s_etx_data,
+    input logic [NUM_SEG-1:0] s_etx_sop,
+    input logic [NUM_SEG-1:0] s_etx_eop,
+    input logic tok_take,
+    input logic [287:0] tok,
+    input logic split_valid,
+    input logic [DEPTH-1:0] pool_valid,
+    input logic [4:0] occ,
+    input logic pop,
+    input logic lead_valid,
+    input logic [1:0] head_chan,
+    input logic [128*NUM_SEG-1:0] head_data,
+    input logic [NUM_SEG-1:0] head_sop,
+    input logic [NUM_SEG-1:0] head_eop,
+    input logic tok_send,
+    input logic [1:0] tok_out_chan
+);
+
+  typedef logic [63:0] sign_t;
+
+  sign_t beats[NUM_CHAN][$];
+  int marks[NUM_CHAN][$];
+  int taken[NUM_CHAN];
+  int left[NUM_CHAN];
+
+  logic order_ok;
+  logic tok_after_ok;
+  logic beat_after_ok;
+  logic tok_room_ok;
+
+  function automatic sign_t sign(input logic [128*NUM_SEG-1:0] data, input logic [NUM_SEG-1:0] sop,
+                                 input logic [NUM_SEG-1:0] eop);
+    sign_t s;
+    s = {sop, eop, {(64 - 2 * NUM_SEG) {1'b0}}};
+    for (int k = 0; k < 2 * NUM_SEG; k++) s ^= data[64*k+:64] ^ (64'(k) << 56);
+    return s;
+  endfunction
+
+  // Compare a leaving beat and token with the channel's history
+  always_comb begin
+    order_ok = 1'b1;
+    tok_after_ok = 1'b1;
+    beat_after_ok = 1'b1;
+    tok_room_ok = 1'b1;
+    if (chan_on && pop) begin
+      if (beats[head_chan].size() == 0) order_ok = 1'b0;
+      else if (beats[head_chan][0] != sign(head_data, head_sop, head_eop)) order_ok = 1'b0;
+    end
+    if (chan_on && adv && tok_send) begin
+      if (marks[tok_out_chan].size() == 0) tok_after_ok = 1'b0;
+      else if (left[tok_out_chan] < marks[tok_out_chan][0]) tok_after_ok = 1'b0;
+    end
+    // A beat may start beside one due token of its channel, never behind a second
+    if (chan_on && adv && lead_valid) begin
+      for (int t = 0; t < marks[head_chan].size(); t++) begin
+        if (marks[head_chan][t] <= left[head_chan] &&
+            !(t == 0 && tok_send && tok_out_chan == head_chan)) begin
+          beat_after_ok = 1'b0;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (marks[c].size() > TOK_DEPTH) tok_room_ok = 1'b0;
+    end
+  end
+
+  // Keep each channel's beats and token marks
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        beats[c].delete();
+        marks[c].delete();
+        taken[c] <= 0;
+        left[c]  <= 0;
+      end
+    end else if (chan_on) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (accept && s_etx_chan == 2'(c)) begin
+          beats[c].push_back(sign(s_etx_data, s_etx_sop, s_etx_eop));
+          taken[c] <= taken[c] + 1;
+        end
+        if (pop && head_chan == 2'(c)) begin
+          void'(beats[c].pop_front());
+          left[c] <= left[c] + 1;
+        end
+        if (adv && tok_send && tok_out_chan == 2'(c)) void'(marks[c].pop_front());
+        if (tok_take && tok[287:286] == 2'(c)) begin
+          marks[c].push_back(taken[c] + int'(accept && s_etx_chan == 2'(c)));
+        end
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (rst) chan_on && pop |-> order_ok)
+  else $error("%m: beat leaves out of its channel's order");
+
+  a_token_after :
+  assert property (@(posedge clk) disable iff (rst) chan_on && adv && tok_send |-> tok_after_ok)
+  else $error("%m: token passes an earlier beat of its channel");
+
+  a_beat_after :
+  assert property (@(posedge clk) disable iff (rst) chan_on && adv && lead_valid |-> beat_after_ok)
+  else $error("%m: beat passes an earlier token of its channel");
+
+  a_pool_room :
+  assert property (@(posedge clk) disable iff (rst) split_valid |-> !(&pool_valid))
+  else $error("%m: beat pool overflow");
+
+  a_occ :
+  assert property (@(posedge clk) disable iff (rst) occ <= 5'(DEPTH))
+  else $error("%m: beat count past the pool");
+
+  a_token_room :
+  assert property (@(posedge clk) disable iff (rst) tok_room_ok)
+  else $error("%m: token queue overflow");
+
+endmodule
+
+bind orb_etx_input orb_etx_input_checker #(
+    .NUM_SEG (NUM_SEG),
+    .NUM_CHAN(NUM_CHAN),
+    .DEPTH   (DEPTH),
+    .TOK_DEPTH(TOK_DEPTH)
+) u_etx_input_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .chan_on     (chan_on),
+    .adv         (adv),
+    .accept      (accept),
+    .s_etx_chan  (s_etx_chan),
+    .s_etx_data  (s_etx_data),
+    .s_etx_sop   (s_etx_sop),
+    .s_etx_eop   (s_etx_eop),
+    .tok_take    (tok_take),
+    .tok         (tok),
+    .split_valid (split_valid_reg),
+    .pool_valid  (pool_valid_reg),
+    .occ         (occ_reg),
+    .pop         (pop),
+    .lead_valid  (lead_valid),
+    .head_chan   (head_chan),
+    .head_data   (head_data),
+    .head_sop    (head_sop),
+    .head_eop    (head_eop),
+    .tok_send    (tok_send),
+    .tok_out_chan(tok_out_chan)
+);
