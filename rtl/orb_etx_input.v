@@ -509,28 +509,38 @@ module orb_etx_input #(
     end
   end
 
-  // Tokens of the channelized mode
-  orb_etx_tok_queue #(
-      .NUM_CHAN(NUM_CHAN),
-      .DEPTH   (TOK_DEPTH),
-      .MARK_W  (MARK_W)
-  ) u_tok_queue (
-      .clk            (clk),
-      .rst            (rst),
-      .tok_take       (tok_take && chan_on),
-      .tok            (tok),
-      .beat_take      (accept && chan_on),
-      .beat_take_chan (s_etx_chan),
-      .beat_leave     (pop && chan_on),
-      .beat_leave_chan(head_chan),
-      .lead_valid     (lead_valid),
-      .lead_chan      (head_chan),
-      .adv            (adv && chan_on),
-      .credit         (tok_credit),
-      .hold           (tok_hold),
-      .out_valid      (tok_out_valid),
-      .out_tok        (tok_out),
-      .out_chan       (tok_out_chan)
-  );
+  // Tokens of the channelized mode, absent from a build without channels
+  generate
+    if (NUM_CHAN > 1) begin : g_tokens
+      orb_etx_tok_queue #(
+          .NUM_CHAN(NUM_CHAN),
+          .DEPTH   (TOK_DEPTH),
+          .MARK_W  (MARK_W)
+      ) u_tok_queue (
+          .clk            (clk),
+          .rst            (rst),
+          .tok_take       (tok_take && chan_on),
+          .tok            (tok),
+          .beat_take      (accept && chan_on),
+          .beat_take_chan (s_etx_chan),
+          .beat_leave     (pop && chan_on),
+          .beat_leave_chan(head_chan),
+          .lead_valid     (lead_valid),
+          .lead_chan      (head_chan),
+          .adv            (adv && chan_on),
+          .credit         (tok_credit),
+          .hold           (tok_hold),
+          .out_valid      (tok_out_valid),
+          .out_tok        (tok_out),
+          .out_chan       (tok_out_chan)
+      );
+    end else begin : g_no_tokens
+      assign tok_credit    = 1'b0;
+      assign tok_hold      = {NUM_CHAN{1'b0}};
+      assign tok_out_valid = 1'b0;
+      assign tok_out       = {`ORB_TOK_W{1'b0}};
+      assign tok_out_chan  = {CHAN_W{1'b0}};
+    end
+  endgenerate
 
 endmodule
