@@ -245,8 +245,8 @@ Port             Width  Meaning
 ``chan_en``      1      Channelized mode, static after reset.
 ``s_etx_chan``   2      Channel of the arriving beat.
 ``out_chan``     2      Channel of the beat on the output.
-``out_sof_len``  14     Per start slot, the frame's length in bytes,
-                        saturated at 64.
+``out_sof_len``  14     Per start slot, 7 bits each, the frame's
+                        length in bytes, saturated at 64.
 ================ ====== ===============================================
 
 Start slot ``s`` is the ``s``-th segment of the output sub-beat with ``sop``
@@ -279,16 +279,18 @@ leaves behind both.
 ``s_etx_ready`` comes from the beat count alone and ``tok_ready`` from the
 token counts alone, each from the previous cycle, never from the arriving
 channel. The beat credit is high while at most eight beats are in the stage,
-and the token credit while every token queue has a free place. A stopped channel therefore holds only its own beats and tokens,
-and its full token queue stops ``tok_ready`` without stopping beats.
+and the token credit while every token queue has a free place. A stopped
+channel therefore holds only its own beats and tokens. Once its token queue
+is full, ``tok_ready`` falls for every channel until it moves again, but
+beats of every channel are still taken.
 
 Because only one beat per channel can wait, at most five beats sit in the
 pool while ``front_adv`` stays high, and the three stages ahead of it and the
 credit bring that to nine. ``s_etx_ready`` therefore falls only while
 ``front_adv`` is low, while an entry leaves as several sub-beats, and in the
 cycles after a beat has waited behind a second due token of its channel.
-The latency from the cycle in which a beat becomes releasable to the output
-is 5 cycles at least and 14 at most under these conditions.
+Under these conditions a beat is on the output 5 to 14 cycles after the
+cycle in which it becomes releasable, which the unit testbench checks.
 
 ``orb_etx_classifier`` has a header, a match and a pick stage. A ``RULE`` or
 ``PORT`` token is written into the table as it enters the header stage, so
