@@ -675,6 +675,7 @@ module tb_etx_input;
         check_lat = 1'b1;
         tok_pct = 0;
         late_pct = 100;
+        late_min = NUM_SEG - 1;
         gap_pct = 0;
         len_min = 1;
         len_max = 48;
