@@ -129,9 +129,6 @@ module orb_etx #(
   wire [        MAX_SOF*128-1:0] gcm_tag;
   wire [        `ORB_CHAN_W-1:0] gcm_chan;
 
-  // Channel of the output beat, until the tail drives it
-  assign m_etx_chan = {`ORB_CHAN_W{1'b0}};
-
   orb_etx_input #(
       .NUM_SEG(NUM_SEG),
       .MAX_SOF(MAX_SOF)
@@ -235,11 +232,13 @@ module orb_etx #(
   );
 
   orb_etx_framer #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN((NUM_SEG > 2) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
   ) u_framer (
       .clk           (clk),
       .rst           (rst),
+      .chan_en       (chan_en),
       .front_adv     (front_adv),
       /* verilator lint_off PINCONNECTEMPTY */
       .front_adv_next(),
@@ -252,8 +251,11 @@ module orb_etx #(
       .in_err        (sa_err),
       .in_live       (sa_live),
       .in_desc       (sa_desc),
+      .in_chan       (sa_chan),
+      .in_sof_len    (sa_sof_len),
       .back_adv      (back_adv),
       .out_valid     (fr_valid),
+      .out_chan      (fr_chan),
       .out_data      (fr_data),
       .out_sop       (fr_sop),
       .out_eop       (fr_eop),
@@ -298,14 +300,17 @@ module orb_etx #(
   );
 
   orb_etx_tail #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN((NUM_SEG > 2) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
   ) u_tail (
       .clk         (clk),
       .rst         (rst),
+      .chan_en     (chan_en),
       .adv         (back_adv),
       .adv_next    (back_adv_next),
       .in_valid    (gcm_valid),
+      .in_chan     (gcm_chan),
       .in_data     (gcm_data),
       .in_sop      (gcm_user[0+:NUM_SEG]),
       .in_eop      (gcm_user[NUM_SEG+:NUM_SEG]),
@@ -317,6 +322,7 @@ module orb_etx #(
       .in_ret      (gcm_user[11*NUM_SEG+:MAX_SOF]),
       .in_tag      (gcm_tag),
       .m_etx_valid (m_etx_valid),
+      .m_etx_chan  (m_etx_chan),
       .m_etx_ready (m_etx_ready),
       .m_etx_data  (m_etx_data),
       .m_etx_sop   (m_etx_sop),

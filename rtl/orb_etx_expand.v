@@ -5,19 +5,24 @@
 module orb_etx_expand #(
     parameter integer NUM_SEG = 8,
     parameter integer MAX_SOF = 2,
+    parameter integer NUM_CHAN = 1,
     parameter integer SUB_N   = 3 * NUM_SEG,
     parameter integer OFF_W   = 6,
     parameter integer SLOT_W  = 1,
     parameter integer SUB_W   = 128 + 12 + 2 * SLOT_W,
     parameter integer RUN_W   = 4,
     parameter integer RING    = 32,
-    parameter integer LEVEL_W = 6
+    parameter integer LEVEL_W = 6,
+    parameter integer TOTAL   = 32
 ) (
     input  wire                            clk,
     input  wire                            rst,
     output wire                            mid_adv_next,
-    input  wire [             LEVEL_W-1:0] ring_level_next,
+    input  wire [    NUM_CHAN*LEVEL_W-1:0] ring_level_next,
+    input  wire [             LEVEL_W+1:0] ring_sum_next,
+    input  wire [         `ORB_CHAN_W-1:0] head_chan,
     input  wire                            a_valid,
+    input  wire [         `ORB_CHAN_W-1:0] a_chan,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] a_data,
     input  wire [             NUM_SEG-1:0] a_sop,
     input  wire [             NUM_SEG-1:0] a_eop,
@@ -38,6 +43,7 @@ module orb_etx_expand #(
     input  wire [       NUM_SEG*OFF_W-1:0] a_pre,
     input  wire [               OFF_W-1:0] a_total,
     output reg                             xa_push,
+    output reg  [         `ORB_CHAN_W-1:0] xa_chan,
     output reg  [               OFF_W-1:0] xa_total,
     output reg  [               SUB_N-1:0] xa_sub_on,
     output reg  [         SUB_N*OFF_W-1:0] xa_sub_off,
@@ -53,12 +59,19 @@ module orb_etx_expand #(
   localparam integer COPIES = NUM_SEG + 1;
   localparam integer SUM_W = LEVEL_W + 2;
   localparam [SUM_W-1:0] RING_SIZE = RING[SUM_W-1:0];
+  localparam [LEVEL_W+1:0] TOTAL_SIZE = TOTAL[LEVEL_W+1:0];
 
   // Middle advance, one copy per lane
   wire [COPIES-1:0] mid_adv_copy;
   reg xa_valid_reg;
 
-  // Open frame context
+  // Open frame context of each channel
+  reg [NUM_CHAN*`ORB_REC_W-1:0] chan_rec_reg;
+  reg [NUM_CHAN-1:0] chan_ret_reg;
+  reg [NUM_CHAN*NSEG_W-1:0] chan_nseg_reg;
+  reg [NUM_CHAN*64-1:0] chan_carry_reg;
+
+  // Context of the scanned beat's channel, selected as the beat was scanned
   reg [`ORB_REC_W-1:0] ctx_rec_reg;
   reg ctx_ret_reg;
   reg [NSEG_W-1:0] ctx_nseg_reg;
@@ -103,11 +116,31 @@ module orb_etx_expand #(
   wire [SUM_W-1:0] held_total = xa_valid_reg ? {{(SUM_W - OFF_W) {1'b0}}, xa_total} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] scanned_total = a_valid ? {{(SUM_W - OFF_W) {1'b0}}, a_total} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] coming = mid_adv ? scanned_total : held_total;
-  wire [SUM_W-1:0] ring_need = {{(SUM_W - LEVEL_W) {1'b0}}, ring_level_next} + coming;
+  wire [`ORB_CHAN_W-1:0] coming_chan = mid_adv ? a_chan : xa_chan;
   wire xa_valid_next = mid_adv ? a_valid : xa_valid_reg;
+  reg [NUM_CHAN-1:0] ring_fit;
+  reg coming_fit;
+  wire [LEVEL_W+1:0] sum_need = ring_sum_next + coming[LEVEL_W+1:0];
 
-  // Advance when the ring has room for the beat that the next cycle writes
-  assign mid_adv_next = ring_need <= RING_SIZE;
+  // Advance when the ring of its channel has room for the beat that the next cycle writes
+  // Each channel's room is compared first and the coming beat's channel picks one bit, to keep
+  // the channel select off the adders.
+  always @(*) begin : room
+    integer c;
+    reg [SUM_W-1:0] need;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      need = {{(SUM_W - LEVEL_W) {1'b0}}, ring_level_next[c*LEVEL_W+:LEVEL_W]} + coming;
+      ring_fit[c] = need <= RING_SIZE;
+    end
+    coming_fit = ring_fit[0];
+    for (c = 1; c < NUM_CHAN; c = c + 1) begin
+      if (coming_chan == c[`ORB_CHAN_W-1:0]) coming_fit = ring_fit[c];
+    end
+  end
+
+  // Bound the segments held in all rings together, which bounds the wait of a full beat while
+  // the rings take turns. Above 3*NUM_SEG+4 segments one ring always holds a full beat.
+  assign mid_adv_next = coming_fit && (NUM_CHAN == 1 || sum_need <= TOTAL_SIZE);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -273,21 +306,53 @@ module orb_etx_expand #(
     next_carry = carry;
   end
 
-  // Carry the open frame into the next beat
-  always @(posedge clk) begin
+  // Carry the open frame into the next beat of its channel
+  // The context of the beat that is scanned now is selected here, and taken from this beat's
+  // result when both beats belong to one channel.
+  always @(posedge clk) begin : chan_context
+    integer c;
     if (rst) begin
-      ctx_ret_reg  <= 1'b0;
-      ctx_nseg_reg <= {NSEG_W{1'b0}};
-    end else if (mid_adv && a_valid) begin
-      ctx_ret_reg  <= next_ret;
-      ctx_nseg_reg <= next_nseg;
+      chan_ret_reg  <= {NUM_CHAN{1'b0}};
+      chan_nseg_reg <= {NUM_CHAN * NSEG_W{1'b0}};
+      ctx_ret_reg   <= 1'b0;
+      ctx_nseg_reg  <= {NSEG_W{1'b0}};
+    end else if (mid_adv) begin
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (a_valid && a_chan == c[`ORB_CHAN_W-1:0]) begin
+          chan_ret_reg[c] <= next_ret;
+          chan_nseg_reg[c*NSEG_W+:NSEG_W] <= next_nseg;
+        end
+        if (head_chan == c[`ORB_CHAN_W-1:0]) begin
+          if (a_valid && a_chan == head_chan) begin
+            ctx_ret_reg  <= next_ret;
+            ctx_nseg_reg <= next_nseg;
+          end else begin
+            ctx_ret_reg  <= chan_ret_reg[c];
+            ctx_nseg_reg <= chan_nseg_reg[c*NSEG_W+:NSEG_W];
+          end
+        end
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (mid_adv && a_valid) begin
-      ctx_rec_reg   <= next_rec;
-      ctx_carry_reg <= next_carry;
+  always @(posedge clk) begin : chan_context_data
+    integer c;
+    if (mid_adv) begin
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (a_valid && a_chan == c[`ORB_CHAN_W-1:0]) begin
+          chan_rec_reg[c*`ORB_REC_W+:`ORB_REC_W] <= next_rec;
+          chan_carry_reg[c*64+:64] <= next_carry;
+        end
+        if (head_chan == c[`ORB_CHAN_W-1:0]) begin
+          if (a_valid && a_chan == head_chan) begin
+            ctx_rec_reg   <= next_rec;
+            ctx_carry_reg <= next_carry;
+          end else begin
+            ctx_rec_reg   <= chan_rec_reg[c*`ORB_REC_W+:`ORB_REC_W];
+            ctx_carry_reg <= chan_carry_reg[c*64+:64];
+          end
+        end
+      end
     end
   end
 
@@ -305,6 +370,7 @@ module orb_etx_expand #(
 
   always @(posedge clk) begin
     if (mid_adv) begin
+      xa_chan  <= a_chan;
       xa_total <= a_total;
       xa_desc  <= a_desc;
       xa_rec   <= end_rec;

@@ -3,11 +3,13 @@
 `include "orb_macsec_defs.vh"
 
 module orb_etx_framer #(
-    parameter integer NUM_SEG = 8,
-    parameter integer MAX_SOF = 2
+    parameter integer NUM_SEG  = 8,
+    parameter integer MAX_SOF  = 2,
+    parameter integer NUM_CHAN = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
+    input  wire                            chan_en,
     output wire                            front_adv,
     output wire                            front_adv_next,
     input  wire                            in_valid,
@@ -18,8 +20,11 @@ module orb_etx_framer #(
     input  wire [             NUM_SEG-1:0] in_err,
     input  wire [             NUM_SEG-1:0] in_live,
     input  wire [ MAX_SOF*`ORB_DESC_W-1:0] in_desc,
+    input  wire [         `ORB_CHAN_W-1:0] in_chan,
+    input  wire [           MAX_SOF*7-1:0] in_sof_len,
     input  wire                            back_adv,
     output wire                            out_valid,
+    output wire [         `ORB_CHAN_W-1:0] out_chan,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] out_data,
     output wire [             NUM_SEG-1:0] out_sop,
     output wire [             NUM_SEG-1:0] out_eop,
@@ -40,13 +45,17 @@ module orb_etx_framer #(
   localparam integer RUN_W = $clog2(NUM_SEG + 1);
   localparam integer RING = (NUM_SEG > 2) ? 32 : 8;
   localparam integer LEVEL_W = $clog2(RING) + 1;
+  localparam integer TOTAL = (NUM_CHAN > 1) ? 7 * NUM_SEG : RING;
   localparam integer OFF_W = ($clog2(SUB_N + 1) > $clog2(RING)) ? $clog2(SUB_N + 1) : $clog2(RING);
 
   wire                            mid_adv_next;
-  wire [             LEVEL_W-1:0] ring_level_next;
+  wire [    NUM_CHAN*LEVEL_W-1:0] ring_level_next;
+  wire [             LEVEL_W+1:0] ring_sum_next;
+  wire [         `ORB_CHAN_W-1:0] head_chan;
 
   // Scanned beat
   wire                            a_valid;
+  wire [         `ORB_CHAN_W-1:0] a_chan;
   wire [  `ORB_SEG_W*NUM_SEG-1:0] a_data;
   wire [             NUM_SEG-1:0] a_sop;
   wire [             NUM_SEG-1:0] a_eop;
@@ -69,6 +78,7 @@ module orb_etx_framer #(
 
   // Expanded beat
   wire                            xa_push;
+  wire [         `ORB_CHAN_W-1:0] xa_chan;
   wire [               OFF_W-1:0] xa_total;
   wire [               SUB_N-1:0] xa_sub_on;
   wire [         SUB_N*OFF_W-1:0] xa_sub_off;
@@ -78,14 +88,16 @@ module orb_etx_framer #(
   wire [             MAX_SOF-1:0] xa_ret;
 
   orb_etx_scan #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
-      .OFF_W  (OFF_W),
-      .SLOT_W (SLOT_W),
-      .RUN_W  (RUN_W)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN),
+      .OFF_W   (OFF_W),
+      .SLOT_W  (SLOT_W),
+      .RUN_W   (RUN_W)
   ) u_scan (
       .clk           (clk),
       .rst           (rst),
+      .chan_en       (chan_en),
       .front_adv     (front_adv),
       .front_adv_next(front_adv_next),
       .in_valid      (in_valid),
@@ -96,8 +108,12 @@ module orb_etx_framer #(
       .in_err        (in_err),
       .in_live       (in_live),
       .in_desc       (in_desc),
+      .in_chan       (in_chan),
+      .in_sof_len    (in_sof_len),
       .mid_adv_next  (mid_adv_next),
+      .head_chan     (head_chan),
       .a_valid       (a_valid),
+      .a_chan        (a_chan),
       .a_data        (a_data),
       .a_sop         (a_sop),
       .a_eop         (a_eop),
@@ -120,21 +136,26 @@ module orb_etx_framer #(
   );
 
   orb_etx_expand #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN),
       .SUB_N  (SUB_N),
       .OFF_W  (OFF_W),
       .SLOT_W (SLOT_W),
       .SUB_W  (SUB_W),
       .RUN_W  (RUN_W),
       .RING   (RING),
-      .LEVEL_W(LEVEL_W)
+      .LEVEL_W(LEVEL_W),
+      .TOTAL  (TOTAL)
   ) u_expand (
       .clk            (clk),
       .rst            (rst),
       .mid_adv_next   (mid_adv_next),
       .ring_level_next(ring_level_next),
+      .ring_sum_next  (ring_sum_next),
+      .head_chan      (head_chan),
       .a_valid        (a_valid),
+      .a_chan         (a_chan),
       .a_data         (a_data),
       .a_sop          (a_sop),
       .a_eop          (a_eop),
@@ -155,6 +176,7 @@ module orb_etx_framer #(
       .a_pre          (a_pre),
       .a_total        (a_total),
       .xa_push        (xa_push),
+      .xa_chan        (xa_chan),
       .xa_total       (xa_total),
       .xa_sub_on      (xa_sub_on),
       .xa_sub_off     (xa_sub_off),
@@ -167,8 +189,9 @@ module orb_etx_framer #(
   );
 
   orb_etx_pack #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN),
       .SUB_N  (SUB_N),
       .OFF_W  (OFF_W),
       .SLOT_W (SLOT_W),
@@ -178,7 +201,9 @@ module orb_etx_framer #(
   ) u_pack (
       .clk            (clk),
       .rst            (rst),
+      .chan_en        (chan_en),
       .xa_push        (xa_push),
+      .xa_chan        (xa_chan),
       .xa_total       (xa_total),
       .xa_sub_on      (xa_sub_on),
       .xa_sub_off     (xa_sub_off),
@@ -187,8 +212,10 @@ module orb_etx_framer #(
       .xa_rec         (xa_rec),
       .xa_ret         (xa_ret),
       .ring_level_next(ring_level_next),
+      .ring_sum_next  (ring_sum_next),
       .adv            (back_adv),
       .out_valid      (out_valid),
+      .out_chan       (out_chan),
       .out_data       (out_data),
       .out_sop        (out_sop),
       .out_eop        (out_eop),

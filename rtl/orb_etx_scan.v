@@ -3,14 +3,16 @@
 `include "orb_macsec_defs.vh"
 
 module orb_etx_scan #(
-    parameter integer NUM_SEG = 8,
-    parameter integer MAX_SOF = 2,
-    parameter integer OFF_W   = 6,
+    parameter integer NUM_SEG  = 8,
+    parameter integer MAX_SOF  = 2,
+    parameter integer NUM_CHAN = 1,
+    parameter integer OFF_W    = 6,
     parameter integer SLOT_W  = 1,
     parameter integer RUN_W   = 4
 ) (
     input  wire                            clk,
     input  wire                            rst,
+    input  wire                            chan_en,
     output wire                            front_adv,
     output wire                            front_adv_next,
     input  wire                            in_valid,
@@ -21,8 +23,12 @@ module orb_etx_scan #(
     input  wire [             NUM_SEG-1:0] in_err,
     input  wire [             NUM_SEG-1:0] in_live,
     input  wire [ MAX_SOF*`ORB_DESC_W-1:0] in_desc,
+    input  wire [         `ORB_CHAN_W-1:0] in_chan,
+    input  wire [           MAX_SOF*7-1:0] in_sof_len,
     input  wire                            mid_adv_next,
+    output reg  [         `ORB_CHAN_W-1:0] head_chan,
     output reg                             a_valid,
+    output reg  [         `ORB_CHAN_W-1:0] a_chan,
     output reg  [  `ORB_SEG_W*NUM_SEG-1:0] a_data,
     output reg  [             NUM_SEG-1:0] a_sop,
     output reg  [             NUM_SEG-1:0] a_eop,
@@ -52,7 +58,9 @@ module orb_etx_scan #(
   localparam integer FLAT = (LOOK + 1) * NUM_SEG;
   localparam integer LANE_W = `ORB_SEG_W + 4 + `ORB_EMPTY_W;
   localparam integer DESC_ALL_W = MAX_SOF * `ORB_DESC_W;
-  localparam integer ENTRY_W = NUM_SEG * LANE_W + DESC_ALL_W;
+  localparam integer LEN_ALL_W = MAX_SOF * 7;
+  localparam integer SIDE_W = DESC_ALL_W + LEN_ALL_W + `ORB_CHAN_W;
+  localparam integer ENTRY_W = NUM_SEG * LANE_W + SIDE_W;
   localparam integer COPIES = NUM_SEG + 1;
 
   // Input buffer, one load enable per entry and lane
@@ -66,10 +74,14 @@ module orb_etx_scan #(
   // Middle advance, one copy per lane
   wire [COPIES-1:0] mid_adv_copy;
 
-  // Frame kind of the open frame after the last scanned beat
-  reg scan_sec_reg;
-  reg scan_long_reg;
-  reg scan_drop_reg;
+  // Frame kind of the open frame of each channel, and of the head beat's
+  // channel one cycle ahead
+  reg [NUM_CHAN-1:0] scan_sec_reg;
+  reg [NUM_CHAN-1:0] scan_long_reg;
+  reg [NUM_CHAN-1:0] scan_drop_reg;
+  reg head_sec_reg;
+  reg head_long_reg;
+  reg head_drop_reg;
 
   reg [ENTRY_W-1:0] in_entry;
   reg [ENTRY_W-1:0] look_entry[0:LOOK];
@@ -83,6 +95,9 @@ module orb_etx_scan #(
   reg [NUM_SEG-1:0] head_err;
   reg [NUM_SEG-1:0] head_live;
   reg [DESC_ALL_W-1:0] head_desc;
+  reg [LEN_ALL_W-1:0] head_len;
+  reg [`ORB_CHAN_W-1:0] in_chan_own;
+  reg [`ORB_CHAN_W-1:0] next_head_chan;
 
   reg [DESC_ALL_W-1:0] desc_sl;
   reg [MAX_SOF*128-1:0] slot_tag;
@@ -201,7 +216,8 @@ module orb_etx_scan #(
         in_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W]
       };
     end
-    in_entry[NUM_SEG*LANE_W+:DESC_ALL_W] = in_desc;
+    in_chan_own = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+    in_entry[NUM_SEG*LANE_W+:SIDE_W] = {in_chan_own, in_sof_len, in_desc};
   end
 
   always @(posedge clk) begin : buffer_write
@@ -214,7 +230,7 @@ module orb_etx_scan #(
         end
       end
       if (load_copy[e*COPIES+NUM_SEG]) begin
-        buf_reg[e*ENTRY_W+NUM_SEG*LANE_W+:DESC_ALL_W] <= in_desc;
+        buf_reg[e*ENTRY_W+NUM_SEG*LANE_W+:SIDE_W] <= in_entry[NUM_SEG*LANE_W+:SIDE_W];
       end
     end
   end
@@ -228,7 +244,8 @@ module orb_etx_scan #(
       index = ptr_add(buf_rd_reg, k[PTR_W-1:0]);
       look_entry[k] = buf_reg[index*ENTRY_W+:ENTRY_W];
     end
-    head_desc = look_entry[0][NUM_SEG*LANE_W+:DESC_ALL_W];
+    {head_chan, head_len, head_desc} = look_entry[0][NUM_SEG*LANE_W+:SIDE_W];
+    if (!chan_en) head_chan = {`ORB_CHAN_W{1'b0}};
     for (i = 0; i < NUM_SEG; i = i + 1) begin
       {head_data[`ORB_SEG_W*i+:`ORB_SEG_W], head_sop[i], head_eop[i], head_err[i], head_live[i],
        head_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W]} = look_entry[0][i*LANE_W+:LANE_W];
@@ -277,6 +294,12 @@ module orb_etx_scan #(
             end
           end
         end
+        // Take the length from the input stage in the channelized mode
+        if (chan_en) begin
+          found  = head_len[sslot*7+:7] < 7'd64;
+          known  = 1'b1;
+          seclen = head_len[sslot*7+:7] - 7'd12;
+        end
         sl = (found && seclen < 7'd48) ? seclen[5:0] : 6'd0;
         if (sd[`ORB_D_GCM_EN] && !known) sl_stall = 1'b1;
         if (!sd[`ORB_D_GCM_EN]) sl = 6'd0;
@@ -318,9 +341,9 @@ module orb_etx_scan #(
     run = {RUN_W{1'b0}};
     pre = {OFF_W{1'b0}};
     started = 1'b0;
-    f_sec = scan_sec_reg;
-    f_long = scan_long_reg;
-    f_drop = scan_drop_reg;
+    f_sec = head_sec_reg;
+    f_long = head_long_reg;
+    f_drop = head_drop_reg;
     kd = {`ORB_DESC_W{1'b0}};
     cnt = 2'd0;
     seg_start = {NUM_SEG{1'b0}};
@@ -381,15 +404,45 @@ module orb_etx_scan #(
     next_drop = f_drop;
   end
 
-  always @(posedge clk) begin
+  // Find the channel of the next cycle's head beat
+  // The context of that channel is selected here, a cycle early, so that the plan of a beat
+  // starts from a register. A head beat of the channel just scanned takes the new context.
+  always @(*) begin : next_head
+    reg [PTR_W-1:0] index;
+    index = fire ? ptr_add(buf_rd_reg, 1) : buf_rd_reg;
+    next_head_chan = buf_reg[index*ENTRY_W+ENTRY_W-`ORB_CHAN_W+:`ORB_CHAN_W];
+    if (front_adv_reg && buf_wr_reg == index) next_head_chan = in_chan_own;
+    if (!chan_en) next_head_chan = {`ORB_CHAN_W{1'b0}};
+  end
+
+  always @(posedge clk) begin : scan_context
+    integer c;
     if (rst) begin
-      scan_sec_reg  <= 1'b0;
-      scan_long_reg <= 1'b0;
-      scan_drop_reg <= 1'b0;
-    end else if (fire) begin
-      scan_sec_reg  <= next_sec;
-      scan_long_reg <= next_long;
-      scan_drop_reg <= next_drop;
+      scan_sec_reg  <= {NUM_CHAN{1'b0}};
+      scan_long_reg <= {NUM_CHAN{1'b0}};
+      scan_drop_reg <= {NUM_CHAN{1'b0}};
+      head_sec_reg  <= 1'b0;
+      head_long_reg <= 1'b0;
+      head_drop_reg <= 1'b0;
+    end else begin
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (fire && head_chan == c[`ORB_CHAN_W-1:0]) begin
+          scan_sec_reg[c]  <= next_sec;
+          scan_long_reg[c] <= next_long;
+          scan_drop_reg[c] <= next_drop;
+        end
+        if (next_head_chan == c[`ORB_CHAN_W-1:0]) begin
+          if (fire && head_chan == c[`ORB_CHAN_W-1:0]) begin
+            head_sec_reg  <= next_sec;
+            head_long_reg <= next_long;
+            head_drop_reg <= next_drop;
+          end else begin
+            head_sec_reg  <= scan_sec_reg[c];
+            head_long_reg <= scan_long_reg[c];
+            head_drop_reg <= scan_drop_reg[c];
+          end
+        end
+      end
     end
   end
 
@@ -442,6 +495,7 @@ module orb_etx_scan #(
 
   always @(posedge clk) begin
     if (mid_adv_copy[NUM_SEG]) begin
+      a_chan  <= head_chan;
       a_desc  <= desc_sl;
       a_tag   <= slot_tag;
       a_total <= total;

@@ -3,14 +3,17 @@
 `include "orb_macsec_defs.vh"
 
 module orb_etx_tail #(
-    parameter integer NUM_SEG = 8,
-    parameter integer MAX_SOF = 2
+    parameter integer NUM_SEG  = 8,
+    parameter integer MAX_SOF  = 2,
+    parameter integer NUM_CHAN = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
+    input  wire                            chan_en,
     output wire                            adv,
     output wire                            adv_next,
     input  wire                            in_valid,
+    input  wire [         `ORB_CHAN_W-1:0] in_chan,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] in_data,
     input  wire [             NUM_SEG-1:0] in_sop,
     input  wire [             NUM_SEG-1:0] in_eop,
@@ -22,6 +25,7 @@ module orb_etx_tail #(
     input  wire [             MAX_SOF-1:0] in_ret,
     input  wire [         MAX_SOF*128-1:0] in_tag,
     output wire                            m_etx_valid,
+    output wire [         `ORB_CHAN_W-1:0] m_etx_chan,
     input  wire                            m_etx_ready,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] m_etx_data,
     output wire [             NUM_SEG-1:0] m_etx_sop,
@@ -38,7 +42,7 @@ module orb_etx_tail #(
   localparam integer SKID_W = 2;
   localparam integer CNT_W = $clog2(NUM_SEG + 1);
   localparam [SKID_W:0] SKID_SIZE = SKID[SKID_W:0];
-  localparam integer BEAT_W = `ORB_SEG_W * NUM_SEG + NUM_SEG * (3 + `ORB_EMPTY_W);
+  localparam integer BEAT_W = `ORB_CHAN_W + `ORB_SEG_W * NUM_SEG + NUM_SEG * (3 + `ORB_EMPTY_W);
   localparam integer COPIES = NUM_SEG + 1;
 
   // Back advance, one copy per lane beside the one that leaves
@@ -46,6 +50,7 @@ module orb_etx_tail #(
 
   // Insert stage
   reg ins_valid_reg;
+  reg [`ORB_CHAN_W-1:0] ins_chan_reg;
   reg [`ORB_SEG_W*NUM_SEG-1:0] ins_data_reg;
   reg [NUM_SEG-1:0] ins_sop_reg;
   reg [NUM_SEG-1:0] ins_eop_reg;
@@ -53,10 +58,10 @@ module orb_etx_tail #(
   reg [`ORB_EMPTY_W*NUM_SEG-1:0] eop_empty_mask;
   reg [NUM_SEG-1:0] ins_err_reg;
 
-  // Tag bytes left over for the next beat
-  reg carry_valid_reg;
-  reg [3:0] carry_pos_reg;
-  reg [127:0] carry_tag_reg;
+  // Tag bytes left over for the next beat of each channel
+  reg [NUM_CHAN-1:0] carry_valid_reg;
+  reg [NUM_CHAN*4-1:0] carry_pos_reg;
+  reg [NUM_CHAN*128-1:0] carry_tag_reg;
 
   // Output skid buffer
   reg [SKID*BEAT_W-1:0] skid_reg;
@@ -72,6 +77,7 @@ module orb_etx_tail #(
   reg [3:0] cur_pos;
   reg [4:0] index;
   reg [CNT_W-1:0] end_count;
+  reg [`ORB_CHAN_W-1:0] chan;
 
   wire adv_own = adv_copy[NUM_SEG];
   wire push = adv_own && ins_valid_reg;
@@ -84,9 +90,17 @@ module orb_etx_tail #(
     integer b;
     integer t;
     ins_data = in_data;
-    prev_on = carry_valid_reg;
-    prev_pos = carry_pos_reg;
-    prev_tag = carry_tag_reg;
+    chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+    prev_on = carry_valid_reg[0];
+    prev_pos = carry_pos_reg[0+:4];
+    prev_tag = carry_tag_reg[0+:128];
+    for (k = 1; k < NUM_CHAN; k = k + 1) begin
+      if (chan == k[`ORB_CHAN_W-1:0]) begin
+        prev_on  = carry_valid_reg[k];
+        prev_pos = carry_pos_reg[4*k+:4];
+        prev_tag = carry_tag_reg[128*k+:128];
+      end
+    end
     cur_tag = 128'd0;
     cur_pos = 4'd0;
     index = 5'd0;
@@ -110,26 +124,36 @@ module orb_etx_tail #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : carry_flags
+    integer c;
     if (rst) begin
-      carry_valid_reg <= 1'b0;
+      carry_valid_reg <= {NUM_CHAN{1'b0}};
     end else if (adv_own && in_valid) begin
-      carry_valid_reg <= prev_on;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (chan == c[`ORB_CHAN_W-1:0]) carry_valid_reg[c] <= prev_on;
+      end
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : carry_data
+    integer c;
     if (adv_own && in_valid) begin
-      carry_pos_reg <= prev_pos;
-      carry_tag_reg <= prev_tag;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (chan == c[`ORB_CHAN_W-1:0]) begin
+          carry_pos_reg[4*c+:4] <= prev_pos;
+          carry_tag_reg[128*c+:128] <= prev_tag;
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       ins_valid_reg <= 1'b0;
+      ins_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv_own) begin
       ins_valid_reg <= in_valid;
+      ins_chan_reg  <= chan;
     end
   end
 
@@ -218,7 +242,7 @@ module orb_etx_tail #(
   always @(posedge clk) begin
     if (push) begin
       skid_reg[skid_wr_reg*BEAT_W+:BEAT_W] <= {
-        ins_data_reg, ins_sop_reg, ins_eop_reg, ins_empty_reg, ins_err_reg
+        ins_chan_reg, ins_data_reg, ins_sop_reg, ins_eop_reg, ins_empty_reg, ins_err_reg
       };
     end
   end
@@ -228,9 +252,11 @@ module orb_etx_tail #(
   wire [NUM_SEG-1:0] head_sop;
   wire [NUM_SEG-1:0] head_eop;
   wire [NUM_SEG-1:0] head_err;
+  wire [`ORB_CHAN_W-1:0] head_chan;
   assign m_etx_valid = skid_count_reg != {(SKID_W + 1) {1'b0}};
-  assign {m_etx_data, head_sop, head_eop, m_etx_empty, head_err} =
+  assign {head_chan, m_etx_data, head_sop, head_eop, m_etx_empty, head_err} =
       skid_reg[skid_rd_reg*BEAT_W+:BEAT_W];
+  assign m_etx_chan = head_chan & {`ORB_CHAN_W{m_etx_valid}};
   assign m_etx_sop = head_sop & {NUM_SEG{m_etx_valid}};
   assign m_etx_eop = head_eop & {NUM_SEG{m_etx_valid}};
   assign m_etx_err = head_err & {NUM_SEG{m_etx_valid}};

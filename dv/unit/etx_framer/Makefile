@@ -5,6 +5,7 @@ ROOT := $(abspath ../../..)
 BUILD ?= large
 TEST ?= random_mix
 SEED ?= framer_default
+PLUSARGS ?=
 OUT := $(ROOT)/build/etx/framer_$(BUILD)
 
 ifeq ($(BUILD),small)
@@ -26,8 +27,8 @@ RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_framer $(RANDOM_INIT) +test=$(TEST) +seed=$(SEED) | tee $(OUT)/$(TEST).log
-	grep -q '^PASS' $(OUT)/$(TEST).log
+	$(OUT)/Vtb_etx_framer $(RANDOM_INIT) +test=$(TEST) +seed=$(SEED) $(PLUSARGS) | tee $(OUT)/$(TEST)$(LOG_TAG).log
+	grep -q '^PASS' $(OUT)/$(TEST)$(LOG_TAG).log
 
 build: $(OUT)/Vtb_etx_framer
 

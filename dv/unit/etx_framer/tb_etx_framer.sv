@@ -6,20 +6,32 @@ module tb_etx_framer;
 
   parameter int NUM_SEG = 8;
   parameter int MAX_SOF = 2;
+  parameter int NUM_CHAN = (NUM_SEG > 2) ? 4 : 1;
 
   localparam int DW = 128 * NUM_SEG;
   localparam int DESC_W = `ORB_DESC_W;
   localparam int REC_W = `ORB_REC_W;
 
+  // Bounds of the channelized mode, in cycles from the framer input
+  localparam int FIRST_BOUND = 32;
+  localparam int REST_BOUND = 48;
+
   // Frame as the model sees it
   class frame_t;
     int id;
+    int chan;
+    int start_at;
     int len;
     byte unsigned data[];
     bit [DESC_W-1:0] desc;
     bit err;
     bit gap_before;
     int gap_segs;
+    int start_beat;
+    int end_beat;
+    longint in_cycle;
+    longint first_out;
+    longint last_out;
   endclass
 
   class beat_t;
@@ -31,10 +43,16 @@ module tb_etx_framer;
     bit [NUM_SEG-1:0] err;
     bit [NUM_SEG-1:0] live;
     bit [MAX_SOF*DESC_W-1:0] desc;
+    bit [1:0] chan;
+    bit [MAX_SOF*7-1:0] sof_len;
   endclass
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic chan_en = 1'b0;
+  logic [1:0] in_chan;
+  logic [MAX_SOF*7-1:0] in_sof_len;
+  logic [1:0] out_chan;
   logic front_adv;
   logic front_adv_next;
   logic in_valid;
@@ -61,11 +79,13 @@ module tb_etx_framer;
   logic [MAX_SOF*REC_W-1:0] drop_rec;
 
   orb_etx_framer #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk          (clk),
       .rst          (rst),
+      .chan_en      (chan_en),
       .front_adv    (front_adv),
       .front_adv_next(front_adv_next),
       .in_valid     (in_valid),
@@ -76,8 +96,11 @@ module tb_etx_framer;
       .in_err       (in_err),
       .in_live      (in_live),
       .in_desc      (in_desc),
+      .in_chan      (in_chan),
+      .in_sof_len   (in_sof_len),
       .back_adv     (back_adv),
       .out_valid    (out_valid),
+      .out_chan     (out_chan),
       .out_data     (out_data),
       .out_sop      (out_sop),
       .out_eop      (out_eop),
@@ -102,11 +125,18 @@ module tb_etx_framer;
   int stall_pct;
   bit measure;
   int errors = 0;
+  string order;
+  int stop_chan;
+  int stop_after;
+  int stop_slots;
+  int lat_bound;
 
   frame_t frames[$];
-  frame_t expect_out[$];
+  frame_t expect_out[NUM_CHAN][$];
   frame_t expect_drop[$];
   beat_t beats[$];
+  int chan_frames[NUM_CHAN][$];
+  beat_t chan_beats[NUM_CHAN][$];
 
   function automatic int unsigned hash_name(string name);
     int unsigned h = 32'h811C9DC5;
@@ -164,28 +194,35 @@ module tb_etx_framer;
     f.desc = make_desc(kind, force_long);
     f.err = ($urandom % 16) == 0;
     f.gap_segs = gap;
+    f.chan = 0;
+    f.start_at = -1;
     return f;
   endfunction
 
-  // Pack frames into input beats with at most MAX_SOF starts and ends each
-  task automatic build_beats();
+
+  // Pack one channel's frames into input beats with at most MAX_SOF starts and ends each
+  task automatic build_beats(int c);
     beat_t b = null;
     int seg = NUM_SEG;
     int starts = 0;
     int ends = 0;
-    foreach (frames[n]) begin
-      frame_t f = frames[n];
+    foreach (chan_frames[c][n]) begin
+      frame_t f = frames[chan_frames[c][n]];
       int nseg = (f.len + 15) / 16;
       bit ends_here;
       // Leave idle segments before the frame when asked
       seg = seg + f.gap_segs;
+      // Move the start to a given segment when asked
+      if (f.start_at >= 0) seg = (seg <= f.start_at) ? f.start_at : NUM_SEG;
       ends_here = (seg < NUM_SEG) && (seg + nseg <= NUM_SEG);
       if (seg >= NUM_SEG || starts + 1 > MAX_SOF || (ends_here && ends + 1 > MAX_SOF)) begin
-        if (seg >= NUM_SEG && f.gap_segs > 0) seg = (seg - NUM_SEG) % NUM_SEG;
+        if (f.start_at >= 0) seg = f.start_at;
+        else if (seg >= NUM_SEG && f.gap_segs > 0) seg = (seg - NUM_SEG) % NUM_SEG;
         else seg = 0;
         b = new;
         b.valid = 1'b1;
-        beats.push_back(b);
+        b.chan = 2'(c);
+        chan_beats[c].push_back(b);
         starts = 0;
         ends   = 0;
       end
@@ -193,7 +230,8 @@ module tb_etx_framer;
         if (seg >= NUM_SEG) begin
           b = new;
           b.valid = 1'b1;
-          beats.push_back(b);
+          b.chan = 2'(c);
+          chan_beats[c].push_back(b);
           seg = 0;
           starts = 0;
           ends = 0;
@@ -206,16 +244,73 @@ module tb_etx_framer;
         if (k == 0) begin
           b.sop[seg] = 1'b1;
           b.desc[starts*DESC_W+:DESC_W] = f.desc;
+          b.sof_len[starts*7+:7] = 7'(f.len > 64 ? 64 : f.len);
+          f.start_beat = chan_beats[c].size() - 1;
           starts++;
         end
         if (k == nseg - 1) begin
           b.eop[seg] = 1'b1;
           b.empty[4*seg+:4] = 4'(16 * nseg - f.len);
           b.err[seg] = f.err;
+          f.end_beat = chan_beats[c].size() - 1;
           ends++;
         end
         seg++;
       end
+    end
+  endtask
+
+  // Interleave the channels' beats in round robin, random order or runs
+  // One channel can be held back for a number of other channels' beats after one of its own.
+  task automatic interleave();
+    int next[NUM_CHAN];
+    int last = NUM_CHAN - 1;
+    int run_left = 0;
+    int held = 0;
+    int c;
+    int pick;
+    int ready[$];
+    foreach (next[i]) next[i] = 0;
+    forever begin
+      ready.delete();
+      for (int i = 0; i < NUM_CHAN; i++) begin
+        bit stopped;
+        stopped = i == stop_chan && next[i] == stop_after && held < stop_slots;
+        if (next[i] < chan_beats[i].size() && !stopped) ready.push_back(i);
+      end
+      if (ready.size() == 0) begin
+        if (stop_chan >= 0 && held < stop_slots && next[stop_chan] < chan_beats[stop_chan].size()) begin
+          held = stop_slots;
+          continue;
+        end
+        break;
+      end
+      pick = ready[0];
+      case (order)
+        "rr": begin
+          for (int k = 1; k <= NUM_CHAN; k++) begin
+            c = (last + k) % NUM_CHAN;
+            if (c inside {ready}) begin
+              pick = c;
+              break;
+            end
+          end
+        end
+        "runs": begin
+          if (run_left > 0 && last inside {ready}) begin
+            pick = last;
+          end else begin
+            pick = ready[$urandom % ready.size()];
+            run_left = urange(1, 8);
+          end
+          run_left--;
+        end
+        default: pick = ready[$urandom % ready.size()];
+      endcase
+      if (stop_chan >= 0 && pick != stop_chan && next[stop_chan] == stop_after) held++;
+      beats.push_back(chan_beats[pick][next[pick]]);
+      next[pick]++;
+      last = pick;
     end
   endtask
 
@@ -259,48 +354,63 @@ module tb_etx_framer;
     return o;
   endfunction
 
+
   // Drive the input beats, holding each until the buffer takes it
   int beat_index = 0;
   int in_count = 0;
-  int in_starts = 0;
-  realtime accept_times[$];
+  int start_ptr[NUM_CHAN];
+  int end_ptr[NUM_CHAN];
+  int accept_ids[NUM_CHAN][$];
+  longint beat_cycle[$];
   bit drive_on = 1'b0;
+  longint cycle = 0;
 
   task automatic present_next();
     beat_t b;
     if (beat_index < beats.size() && ($urandom % 100) >= bubble_pct) begin
       b = beats[beat_index];
       beat_index++;
-      in_valid <= 1'b1;
-      in_data  <= b.data;
-      in_sop   <= b.sop;
-      in_eop   <= b.eop;
-      in_empty <= b.empty;
-      in_err   <= b.err;
-      in_live  <= b.live;
-      in_desc  <= b.desc;
+      in_valid   <= 1'b1;
+      in_data    <= b.data;
+      in_sop     <= b.sop;
+      in_eop     <= b.eop;
+      in_empty   <= b.empty;
+      in_err     <= b.err;
+      in_live    <= b.live;
+      in_desc    <= b.desc;
+      in_chan    <= chan_en ? b.chan : 2'd0;
+      in_sof_len <= chan_en ? b.sof_len : '0;
     end else begin
       in_valid <= 1'b0;
       in_live  <= '0;
       in_sop   <= '0;
       in_eop   <= '0;
+      in_chan  <= 2'($urandom) & {2{chan_en}};
     end
   endtask
 
   always @(posedge clk) begin
     if (rst || !drive_on) begin
-      in_valid <= 1'b0;
-      in_live  <= '0;
-      in_sop   <= '0;
-      in_eop   <= '0;
+      in_valid   <= 1'b0;
+      in_live    <= '0;
+      in_sop     <= '0;
+      in_eop     <= '0;
+      in_chan    <= '0;
+      in_sof_len <= '0;
     end else if (front_adv || !in_valid) begin
       if (in_valid && front_adv) begin
+        int c;
+        c = int'(in_chan);
         in_count++;
+        beat_cycle.push_back(cycle);
         // Note when every start that leaves the framer was accepted
         for (int k = 0; k < NUM_SEG; k++) begin
           if (in_sop[k] && in_live[k]) begin
-            if (!is_drop(frames[in_starts].desc)) accept_times.push_back($realtime);
-            in_starts++;
+            frame_t f;
+            f = frames[chan_frames[c][start_ptr[c]]];
+            f.in_cycle = cycle;
+            if (!is_drop(f.desc)) accept_ids[c].push_back(f.id);
+            start_ptr[c]++;
           end
         end
       end
@@ -312,12 +422,11 @@ module tb_etx_framer;
     back_adv <= rst ? 1'b0 : (($urandom % 100) >= stall_pct);
   end
 
-  // Output monitor and scoreboard
-  frame_t cur = null;
-  int cur_dlast = -1;
+  // Output monitor and scoreboard, one open frame per channel
+  frame_t cur[NUM_CHAN];
+  int cur_dlast[NUM_CHAN];
   int got_frames = 0;
   int got_drops = 0;
-  longint cycle = 0;
   int lat_min = 1 << 30;
   int lat_max = 0;
   longint meas_cycles = 0;
@@ -325,39 +434,44 @@ module tb_etx_framer;
   longint meas_beats_partial = 0;
   int first_meas_frame;
   int last_meas_frame;
+  int total_out;
 
   task automatic fail(string msg);
     errors++;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
 
-  task automatic finish_frame(bit [REC_W-1:0] rec, bit ret);
+  task automatic finish_frame(int c, bit [REC_W-1:0] rec, bit ret);
     frame_t e;
+    frame_t o;
     int icv_lo;
-    if (expect_out.size() == 0) begin
-      fail("output frame with none expected");
+    o = cur[c];
+    if (expect_out[c].size() == 0) begin
+      fail($sformatf("output frame on channel %0d with none expected", c));
       return;
     end
-    e = expect_out.pop_front();
-    if (cur.len != e.len) begin
-      fail($sformatf("frame %0d length %0d, expected %0d", e.id, cur.len, e.len));
+    e = expect_out[c].pop_front();
+    frames[e.id].last_out = cycle;
+    if (o.len != e.len) begin
+      fail($sformatf("channel %0d frame %0d length %0d, expected %0d", c, e.id, o.len, e.len));
     end else begin
       icv_lo = e.desc[`ORB_D_GCM_EN] ? e.len - 16 : e.len;
       for (int i = 0; i < icv_lo; i++) begin
-        if (cur.data[i] !== e.data[i]) begin
+        if (o.data[i] !== e.data[i]) begin
           fail($sformatf(
-               "frame %0d byte %0d is %02x, expected %02x", e.id, i, cur.data[i], e.data[i]));
+               "channel %0d frame %0d byte %0d is %02x, expected %02x", c, e.id, i, o.data[i],
+               e.data[i]));
           break;
         end
       end
     end
-    if (cur.desc !== e.desc)
-      fail($sformatf("frame %0d descriptor %h, expected %h", e.id, cur.desc, e.desc));
-    if (cur.err !== e.err) fail($sformatf("frame %0d err %0d, expected %0d", e.id, cur.err, e.err));
+    if (o.desc !== e.desc)
+      fail($sformatf("frame %0d descriptor %h, expected %h", e.id, o.desc, e.desc));
+    if (o.err !== e.err) fail($sformatf("frame %0d err %0d, expected %0d", e.id, o.err, e.err));
     if (e.desc[`ORB_D_GCM_EN]) begin
-      if (cur_dlast != e.len - 17)
-        fail($sformatf("frame %0d dlast at %0d, expected %0d", e.id, cur_dlast, e.len - 17));
-    end else if (cur_dlast != -1) begin
+      if (cur_dlast[c] != e.len - 17)
+        fail($sformatf("frame %0d dlast at %0d, expected %0d", e.id, cur_dlast[c], e.len - 17));
+    end else if (cur_dlast[c] != -1) begin
       fail($sformatf("frame %0d has dlast without GCM", e.id));
     end
     if (rec[`ORB_REC_OUTCOME] !== e.desc[`ORB_D_OUTCOME] || rec[`ORB_REC_SECY] !== e.desc[`ORB_D_SECY] ||
@@ -394,50 +508,64 @@ module tb_etx_framer;
       int ends;
       int lasts;
       int used;
+      int c;
       starts = 0;
       ends   = 0;
       lasts  = 0;
       used   = 0;
+      c      = int'(out_chan);
       if (measure && got_frames >= first_meas_frame && got_frames < last_meas_frame) begin
         meas_cycles++;
+      end
+      if (out_valid && !chan_en && out_chan != 0) fail("channel set in the base mode");
+      if (out_valid && c >= NUM_CHAN) begin
+        fail($sformatf("output channel %0d", c));
+        c = 0;
       end
       if (out_valid) begin
         for (int k = 0; k < NUM_SEG; k++) begin
           if (out_sop[k]) begin
-            if (cur != null) fail("start inside an open frame");
-            if (accept_times.size() != 0) begin
+            if (cur[c] != null) fail($sformatf("start inside an open frame of channel %0d", c));
+            if (accept_ids[c].size() != 0) begin
               int lat;
-              lat = int'(($realtime - accept_times.pop_front()) / 10.0);
+              frame_t f;
+              f = frames[accept_ids[c].pop_front()];
+              f.first_out = cycle;
+              lat = int'(cycle - f.in_cycle);
               if (lat < lat_min) lat_min = lat;
               if (lat > lat_max) lat_max = lat;
+              if (lat_bound > 0 && lat > lat_bound) begin
+                fail($sformatf("channel %0d frame %0d first segment after %0d cycles", c, f.id,
+                               lat));
+              end
             end
-            cur = new;
-            cur.len = 0;
-            cur.data = new[0];
-            cur.desc = starts < MAX_SOF ? out_desc[starts*DESC_W+:DESC_W] : '0;
-            cur.err = 1'b0;
-            cur_dlast = -1;
+            cur[c] = new;
+            cur[c].len = 0;
+            cur[c].data = new[0];
+            cur[c].desc = starts < MAX_SOF ? out_desc[starts*DESC_W+:DESC_W] : '0;
+            cur[c].err = 1'b0;
+            cur_dlast[c] = -1;
             starts++;
           end
-          if (cur != null) begin
+          if (cur[c] != null) begin
             int base;
-            base = cur.len;
+            base = cur[c].len;
             used++;
-            cur.data = new[base + 16] (cur.data);
-            for (int i = 0; i < 16; i++) cur.data[base+i] = out_data[128*k+8*i+:8];
-            cur.len = base + 16;
+            cur[c].data = new[base + 16] (cur[c].data);
+            for (int i = 0; i < 16; i++) cur[c].data[base+i] = out_data[128*k+8*i+:8];
+            cur[c].len = base + 16;
             if (out_dlast[k]) begin
-              if (cur_dlast != -1) fail("second dlast in a frame");
-              cur_dlast = base + int'(out_dlast_pos[4*k+:4]);
+              if (cur_dlast[c] != -1) fail("second dlast in a frame");
+              cur_dlast[c] = base + int'(out_dlast_pos[4*k+:4]);
               lasts++;
             end
             if (out_eop[k]) begin
-              cur.len = base + 16 - int'(out_empty[4*k+:4]);
-              cur.err = out_err[k];
-              finish_frame(ends < MAX_SOF ? out_rec[ends*REC_W+:REC_W] : '0,
+              cur[c].len = base + 16 - int'(out_empty[4*k+:4]);
+              cur[c].err = out_err[k];
+              finish_frame(c, ends < MAX_SOF ? out_rec[ends*REC_W+:REC_W] : '0,
                            ends < MAX_SOF ? out_ret[ends] : 1'b0);
               ends++;
-              cur = null;
+              cur[c] = null;
             end
           end else if (out_eop[k] || out_dlast[k] || out_err[k]) begin
             fail("flags on an idle segment");
@@ -459,14 +587,28 @@ module tb_etx_framer;
     int kind;
     int len;
     int gap;
+    int start_at;
+    string base;
+    base = chan_en ? test_name.substr(5, test_name.len() - 1) : test_name;
     for (int n = 0; n < num_frames; n++) begin
+      frame_t f;
       gap  = 0;
+      start_at = -1;
       kind = urange(0, 9) < 6 ? 0 : (urange(0, 1) == 0 ? 1 : 2);
-      case (test_name)
+      case (base)
         "sl_every_start": begin
           len  = urange(14, 66);
           gap  = urange(0, NUM_SEG - 1);
           kind = urange(0, 9) < 8 ? 0 : 1;
+        end
+        "sl_next": begin
+          len  = urange(14, 66);
+          start_at = urange(NUM_SEG - 3, NUM_SEG - 1);
+          kind = urange(0, 9) < 8 ? 0 : 1;
+        end
+        "last_seg": begin
+          len  = urange(0, 1) == 0 ? urange(14, 100) : urange(100, 400);
+          start_at = NUM_SEG - 1;
         end
         "runt_burst": len = urange(14, 48);
         "fixed_65": begin
@@ -497,13 +639,76 @@ module tb_etx_framer;
           len  = urange(0, 3) == 0 ? urange(1000, 9216) : urange(64, 600);
           kind = 0;
         end
+        "stop": begin
+          len  = urange(0, 3) == 0 ? urange(300, 1600) : urange(60, 200);
+          kind = urange(0, 9) < 8 ? 0 : 1;
+        end
         default: begin
           len = urange(0, 9) == 0 ? urange(600, 2000) : urange(14, 300);
           gap = urange(0, 7) == 0 ? urange(1, NUM_SEG) : 0;
         end
       endcase
-      frames.push_back(make_frame(len, kind, -1, gap));
+      f = make_frame(len, kind, -1, gap);
+      f.start_at = start_at;
+      f.chan = chan_en ? n % NUM_CHAN : 0;
+      frames.push_back(f);
+      chan_frames[f.chan].push_back(f.id);
     end
+  endtask
+
+  // Choose the beat after which the stopped channel holds, one that ends inside a frame that
+  // starts in it, so that its carry holds a frame's first segment
+  function automatic int stop_point(int c);
+    for (int i = 8; i < chan_beats[c].size(); i++) begin
+      beat_t b;
+      b = chan_beats[c][i];
+      if (b.live[NUM_SEG-1] && !b.eop[NUM_SEG-1] && b.sop != '0) return i + 1;
+    end
+    return chan_beats[c].size() / 2;
+  endfunction
+
+  // Check that the stopped channel's carry left within its waits
+  task automatic check_stop();
+    longint stop_cycle;
+    int stop_beat;
+    int checked;
+    checked = 0;
+    stop_beat = -1;
+    for (int i = 0, seen = 0; i < beats.size(); i++) begin
+      if (beats[i].chan == stop_chan) begin
+        seen++;
+        if (seen == stop_after) stop_beat = i;
+      end
+    end
+    if (stop_beat < 0 || stop_beat >= beat_cycle.size()) begin
+      fail("stop beat never accepted");
+      return;
+    end
+    stop_cycle = beat_cycle[stop_beat];
+    foreach (chan_frames[stop_chan][n]) begin
+      frame_t f;
+      f = frames[chan_frames[stop_chan][n]];
+      if (is_drop(f.desc)) continue;
+      if (f.end_beat < stop_after && f.last_out > stop_cycle + REST_BOUND) begin
+        fail($sformatf("stopped channel's frame %0d ended %0d cycles after the stop", f.id,
+                       f.last_out - stop_cycle));
+      end
+      if (f.start_beat < stop_after && f.end_beat >= stop_after) begin
+        checked++;
+        $display("etx framer: open frame %0d of the stopped channel out %0d cycles after the stop",
+                 f.id, f.first_out - stop_cycle);
+        if (f.first_out > stop_cycle + FIRST_BOUND) begin
+          fail($sformatf("stopped channel's open frame %0d started %0d cycles after the stop",
+                         f.id, f.first_out - stop_cycle));
+        end
+      end
+      if (f.end_beat == stop_after - 1) begin
+        checked++;
+        $display("etx framer: last ended frame %0d of the stopped channel out %0d cycles after the stop",
+                 f.id, f.last_out - stop_cycle);
+      end
+    end
+    if (checked < 2) fail("stop point without a closed and an open frame");
   endtask
 
   initial begin
@@ -511,41 +716,75 @@ module tb_etx_framer;
     longint limit;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_mix";
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "framer_default";
+    if (!$value$plusargs("order=%s", order)) order = "rr";
     void'($urandom(hash_name(seed_name)));
+    chan_en = NUM_CHAN > 1 && test_name.substr(0, 4) == "chan_";
     $display("etx framer: build NUM_SEG=%0d MAX_SOF=%0d test %s seed %s", NUM_SEG, MAX_SOF,
              test_name, seed_name);
-    measure = test_name.substr(0, 3) == "sat_";
+    if (chan_en) $display("etx framer: channelized, %0d channels in %s order", NUM_CHAN, order);
+    measure = test_name.substr(chan_en ? 5 : 0, chan_en ? 8 : 3) == "sat_";
     num_frames = 3000;
     bubble_pct = 10;
     stall_pct = 20;
+    stop_chan = -1;
+    stop_after = 0;
+    stop_slots = 0;
+    lat_bound = 0;
     if (measure || test_name.substr(0, 5) == "fixed_") begin
       bubble_pct = 0;
       stall_pct  = 0;
     end
-    if (test_name == "sat_9216") num_frames = 120;
+    if (chan_en && (measure || test_name inside {"chan_last_seg", "chan_sl_next", "chan_stop"})) begin
+      bubble_pct = 0;
+      stall_pct  = 0;
+      lat_bound  = FIRST_BOUND;
+    end
+    if (test_name == "sat_9216" || test_name == "chan_sat_9216") num_frames = 120;
+    else if (test_name == "chan_sat_1518") num_frames = 1200;
     else if (test_name == "sat_1518" || test_name == "fixed_1518") num_frames = 600;
-    else if (test_name == "sat_mix") num_frames = 600;
+    else if (test_name == "sat_mix" || test_name == "chan_sat_mix") num_frames = 600;
     generate_frames();
-    build_beats();
+    for (int c = 0; c < NUM_CHAN; c++) build_beats(c);
+    if (test_name == "chan_stop") begin
+      stop_chan  = 0;
+      stop_after = stop_point(0);
+      stop_slots = 2000;
+    end
+    interleave();
+
+    // Expected outputs per channel, and drops in the order their ends arrive
     foreach (frames[n]) begin
       e = secure(frames[n]);
-      if (is_drop(frames[n].desc)) begin
-        e.len = frames[n].len;
-        expect_drop.push_back(e);
-      end else begin
-        expect_out.push_back(e);
+      if (!is_drop(frames[n].desc)) expect_out[frames[n].chan].push_back(e);
+    end
+    foreach (beats[i]) begin
+      int c;
+      c = beats[i].chan;
+      for (int k = 0; k < NUM_SEG; k++) begin
+        if (beats[i].live[k] && beats[i].eop[k]) begin
+          frame_t f;
+          f = frames[chan_frames[c][end_ptr[c]]];
+          end_ptr[c]++;
+          if (is_drop(f.desc)) begin
+            e = secure(f);
+            e.len = f.len;
+            expect_drop.push_back(e);
+          end
+        end
       end
     end
-    first_meas_frame = expect_out.size() / 10;
-    last_meas_frame  = expect_out.size() - expect_out.size() / 10;
+    total_out = 0;
+    foreach (expect_out[c]) total_out += expect_out[c].size();
+    first_meas_frame = total_out / 10;
+    last_meas_frame  = total_out - total_out / 10;
     $display("etx framer: %0d frames in %0d input beats, %0d to leave, %0d to drop", frames.size(),
-             beats.size(), expect_out.size(), expect_drop.size());
+             beats.size(), total_out, expect_drop.size());
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
     drive_on <= 1'b1;
     limit = 64 * beats.size() + 20000;
-    while (cycle < limit && (expect_out.size() != 0 || expect_drop.size() != 0) && errors < 10) begin
+    while (cycle < limit && (got_frames < total_out || expect_drop.size() != 0) && errors < 10) begin
       @(posedge clk);
       if (cycle % 20000 == 0) begin
         $display("etx framer: cycle %0d, %0d frames out, %0d dropped", cycle, got_frames,
@@ -553,14 +792,18 @@ module tb_etx_framer;
       end
     end
     repeat (20) @(posedge clk);
-    if (expect_out.size() != 0 || expect_drop.size() != 0) begin
+    if (got_frames < total_out || expect_drop.size() != 0) begin
       fail($sformatf(
            "watchdog: %0d frames and %0d drops still expected after %0d cycles",
-           expect_out.size(),
+           total_out - got_frames,
            expect_drop.size(),
            cycle
            ));
     end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (cur[c] != null) fail($sformatf("channel %0d has a frame open at the end", c));
+    end
+    if (stop_chan >= 0) check_stop();
     $display("etx framer: %0d frames out, %0d dropped, %0d input beats taken", got_frames,
              got_drops, in_count);
     $display("etx framer: first-segment latency %0d to %0d cycles", lat_min, lat_max);
