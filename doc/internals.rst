@@ -330,18 +330,93 @@ Dropped frames leave no segment and give their record on ``drop_valid``.
 The framer has three stages in a row:
 
 * ``orb_etx_scan`` holds the input beats (four in the large build, five in
-  the small one), decides SL from a window of four segments from each start,
-  and plans how many output segments every input segment gives.
+  the small one), decides SL from a window of four segments from each start
+  (from ``in_sof_len`` in the channelized mode), and plans how many output
+  segments every input segment gives.
 * ``orb_etx_expand`` moves the data into up to three output segments per
   input segment, with the half-segment shift of the 8-byte SecTAG, and builds
   the records.
-* ``orb_etx_pack`` writes those segments into a ring (32 entries in the large
-  build, 8 in the small one) and reads the longest prefix that ends at a beat
-  or frame end within the limits.
+* ``orb_etx_pack`` writes those segments into a ring per channel (32 entries
+  each in the large build, one ring of 8 in the small one) and reads the
+  longest prefix that ends at a beat or frame end within the limits.
 
 With the ring empty, the first segment of a frame is valid at the framer
 output five cycles after the cycle in which it was accepted. A start whose
 four-segment window reaches into the next beat also waits for that beat.
+
+Channelized mode
+~~~~~~~~~~~~~~~~
+
+With ``chan_en`` high every input beat carries its channel on ``in_chan``, and
+the framer keeps the state of an open frame once per channel: the frame kind
+in the scan, the realignment carry, record and segment count in the expander,
+and the ring in the packer. The scan and the expander select the context of a
+beat one cycle ahead, from the channel of the beat at the head of the buffer,
+and take the new context directly when two beats of one channel follow each
+other. SL comes from ``in_sof_len``, so a start never waits for a later beat
+of its channel. With ``chan_en`` low the channel inputs are ignored, only
+channel 0 is used and the framer behaves cycle for cycle as in the base mode.
+
+An output beat holds segments of one channel, which ``out_chan`` gives. The
+packer picks the channel of the next cycle one cycle ahead, in round-robin
+order among the channels whose ring is ready. A ring is ready when it holds a
+full beat. What is left in a ring after a full beat is the channel's carry,
+and it waits for the channel's next beat, but only as long as the table
+below allows.
+
+===================================== ========= =================================
+Carry                                 Wait      Then sent as
+===================================== ========= =================================
+Holds a frame start                   12 cycles The whole carry. An open frame
+                                                is placed at the top of the beat
+                                                with idle segments before it.
+Holds frame ends but no start         32 cycles The carry up to its last end.
+Holds only the middle of a frame      none      Nothing until the channel's next
+                                                beat arrives.
+===================================== ========= =================================
+
+A wait counts from the channel's last full output beat, or from the cycle its
+ring became non-empty. The rings of all channels together hold at most 56
+segments in the large build, to bound the time a full beat waits while the
+rings take turns. A beat with more than ``MAX_SOF`` starts, ends or ``dlast``
+segments is never built, as in the base mode.
+
+``orb_etx_tail`` keeps the tag bytes that run into the next beat once per
+channel, selected by ``in_chan`` (``gcm_chan``), and gives the channel of each
+output beat on ``m_etx_chan``.
+
+============== ============== ============== ======================================
+Port           Unit           Width          Meaning
+============== ============== ============== ======================================
+``chan_en``    framer, tail   1              Channelized mode, static after reset.
+``in_chan``    framer         2              Channel of the input beat.
+``in_sof_len`` framer         ``7*MAX_SOF``  Length of each starting frame in bytes,
+                                             saturated at 64, by start slot.
+``out_chan``   framer         2              Channel of the output beat.
+``in_chan``    tail           2              Channel of the GCM core's beat.
+``m_etx_chan`` tail           2              Channel of the output beat, 0 while
+                                             ``m_etx_valid`` is low.
+============== ============== ============== ======================================
+
+Both units take ``NUM_CHAN`` (4 in the large build, 1 in the small one). The
+framer testbench measured these figures with four saturated channels, in
+round-robin order, random order and runs of 1 to 8 beats. Latency is counted
+at the framer, from the cycle the beat with the frame's start is accepted to
+the cycle the frame's first segment leaves, with the output never held.
+
+============ ============================= =======================================
+Frame size   Output segment use (lowest)   First-segment latency (highest)
+============ ============================= =======================================
+64 bytes     99.45% (runs)                 20 cycles
+65 bytes     98.19% (runs)                 27 cycles
+1,518 bytes  99.89% (runs)                 24 cycles
+9,216 bytes  99.98% (runs)                 13 cycles
+Mix          99.84% (runs)                 22 cycles
+============ ============================= =======================================
+
+In the base mode the same runs give 100% and at most 12 cycles. The channel
+testbench checks a limit of 32 cycles for a first segment, and of 48 cycles
+for the last segment of a frame that was whole in a stopped channel's carry.
 
 Hold domains
 ~~~~~~~~~~~~

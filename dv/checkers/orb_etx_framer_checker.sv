@@ -6,27 +6,27 @@ module orb_etx_framer_checker #(
     parameter int NUM_CHAN = 1,
     parameter int LEVEL_W  = 6
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic               chan_en,
-    input logic               front_adv,
-    input logic               front_adv_next,
-    input logic               in_valid,
-    input logic [NUM_SEG-1:0] in_live,
-    input logic [NUM_SEG-1:0] in_sop,
-    input logic [NUM_SEG-1:0] in_eop,
-    input logic [        2:0] buf_count,
-    input logic               buf_fire,
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        chan_en,
+    input logic                        front_adv,
+    input logic                        front_adv_next,
+    input logic                        in_valid,
+    input logic [         NUM_SEG-1:0] in_live,
+    input logic [         NUM_SEG-1:0] in_sop,
+    input logic [         NUM_SEG-1:0] in_eop,
+    input logic [                 2:0] buf_count,
+    input logic                        buf_fire,
     input logic [NUM_CHAN*LEVEL_W-1:0] ring_level,
-    input logic               ring_push,
-    input logic [        1:0] ring_chan,
-    input logic [        5:0] ring_total,
-    input logic               back_adv,
-    input logic               out_valid,
-    input logic [        1:0] out_chan,
-    input logic [NUM_SEG-1:0] out_sop,
-    input logic [NUM_SEG-1:0] out_eop,
-    input logic [NUM_SEG-1:0] out_dlast
+    input logic                        ring_push,
+    input logic [                 1:0] ring_chan,
+    input logic [                 5:0] ring_total,
+    input logic                        back_adv,
+    input logic                        out_valid,
+    input logic [                 1:0] out_chan,
+    input logic [         NUM_SEG-1:0] out_sop,
+    input logic [         NUM_SEG-1:0] out_eop,
+    input logic [         NUM_SEG-1:0] out_dlast
 );
 
   localparam int BUF_DEPTH = (NUM_SEG > 2) ? 4 : 5;
@@ -103,7 +103,11 @@ module orb_etx_framer_checker #(
 
   // Registered advance follows its announced value
   a_front_adv_next :
-  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> front_adv == $past(front_adv_next))
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) |-> front_adv == $past(
+      front_adv_next
+  ))
   else $error("front advance differs from its next-cycle value");
 
   // Limits per input and output beat
@@ -133,25 +137,25 @@ bind orb_etx_framer orb_etx_framer_checker #(
     .NUM_CHAN(NUM_CHAN),
     .LEVEL_W (LEVEL_W)
 ) u_framer_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .chan_en   (chan_en),
-    .front_adv (front_adv),
+    .clk           (clk),
+    .rst           (rst),
+    .chan_en       (chan_en),
+    .front_adv     (front_adv),
     .front_adv_next(front_adv_next),
-    .in_valid  (in_valid),
-    .in_live   (in_live),
-    .in_sop    (in_sop),
-    .in_eop    (in_eop),
-    .buf_count (u_scan.buf_count_reg),
-    .buf_fire  (u_scan.fire),
-    .ring_level(u_pack.level_reg),
-    .ring_push (u_pack.xa_push),
-    .ring_chan (u_pack.xa_chan),
-    .ring_total({{(6 - $bits(u_pack.xa_total)) {1'b0}}, u_pack.xa_total}),
-    .back_adv  (back_adv),
-    .out_valid (out_valid),
-    .out_chan  (out_chan),
-    .out_sop   (out_sop),
-    .out_eop   (out_eop),
-    .out_dlast (out_dlast)
+    .in_valid      (in_valid),
+    .in_live       (in_live),
+    .in_sop        (in_sop),
+    .in_eop        (in_eop),
+    .buf_count     (u_scan.buf_count_reg),
+    .buf_fire      (u_scan.fire),
+    .ring_level    (u_pack.level_reg),
+    .ring_push     (u_pack.xa_push),
+    .ring_chan     (u_pack.xa_chan),
+    .ring_total    ({{(6 - $bits(u_pack.xa_total)) {1'b0}}, u_pack.xa_total}),
+    .back_adv      (back_adv),
+    .out_valid     (out_valid),
+    .out_chan      (out_chan),
+    .out_sop       (out_sop),
+    .out_eop       (out_eop),
+    .out_dlast     (out_dlast)
 );

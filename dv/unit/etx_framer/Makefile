@@ -1,11 +1,13 @@
 # Egress framer unit test
-# make run BUILD=large|small TEST=<name> SEED=<name>
+# make run BUILD=large|small TEST=<name> SEED=<name> [PLUSARGS=+order=rr|random|runs] [TAIL=1]
 
 ROOT := $(abspath ../../..)
 BUILD ?= large
 TEST ?= random_mix
 SEED ?= framer_default
 PLUSARGS ?=
+TAIL ?= 0
+RUN_ARGS := $(PLUSARGS) $(if $(filter 1,$(TAIL)),+tail,)
 OUT := $(ROOT)/build/etx/framer_$(BUILD)
 
 ifeq ($(BUILD),small)
@@ -14,7 +16,8 @@ else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2
 endif
 
-RTL := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx_expand.v $(ROOT)/rtl/orb_etx_pack.v $(ROOT)/rtl/orb_etx_framer.v
+RTL := $(ROOT)/rtl/orb_copy_reg.v $(ROOT)/rtl/orb_etx_scan.v $(ROOT)/rtl/orb_etx_expand.v $(ROOT)/rtl/orb_etx_pack.v $(ROOT)/rtl/orb_etx_framer.v \
+	$(ROOT)/rtl/orb_etx_tail.v
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_framer_checker.sv
 
 # Width warnings are left on for the RTL through the lint target, not here.
@@ -27,7 +30,7 @@ RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build
 run: build
-	$(OUT)/Vtb_etx_framer $(RANDOM_INIT) +test=$(TEST) +seed=$(SEED) $(PLUSARGS) | tee $(OUT)/$(TEST)$(LOG_TAG).log
+	$(OUT)/Vtb_etx_framer $(RANDOM_INIT) +test=$(TEST) +seed=$(SEED) $(RUN_ARGS) | tee $(OUT)/$(TEST)$(LOG_TAG).log
 	grep -q '^PASS' $(OUT)/$(TEST)$(LOG_TAG).log
 
 build: $(OUT)/Vtb_etx_framer

@@ -64,6 +64,22 @@ module tb_etx_framer;
   logic [NUM_SEG-1:0] in_live;
   logic [MAX_SOF*DESC_W-1:0] in_desc;
   logic back_adv;
+  logic stall_adv;
+  logic tail_on = 1'b0;
+  logic tail_adv;
+  logic [MAX_SOF*128-1:0] tail_tag;
+  logic m_valid;
+  logic m_ready;
+  logic [1:0] m_chan;
+  logic [DW-1:0] m_data;
+  logic [NUM_SEG-1:0] m_sop;
+  logic [NUM_SEG-1:0] m_eop;
+  logic [4*NUM_SEG-1:0] m_empty;
+  logic [NUM_SEG-1:0] m_err;
+  logic [MAX_SOF-1:0] m_rec_valid;
+  logic [MAX_SOF*REC_W-1:0] m_rec;
+  logic [MAX_SOF-1:0] m_ret_valid;
+  logic [MAX_SOF*`ORB_SA_W-1:0] m_ret_sa;
   logic out_valid;
   logic [DW-1:0] out_data;
   logic [NUM_SEG-1:0] out_sop;
@@ -83,37 +99,78 @@ module tb_etx_framer;
       .MAX_SOF (MAX_SOF),
       .NUM_CHAN(NUM_CHAN)
   ) dut (
-      .clk          (clk),
-      .rst          (rst),
-      .chan_en      (chan_en),
-      .front_adv    (front_adv),
+      .clk           (clk),
+      .rst           (rst),
+      .chan_en       (chan_en),
+      .front_adv     (front_adv),
       .front_adv_next(front_adv_next),
-      .in_valid     (in_valid),
-      .in_data      (in_data),
-      .in_sop       (in_sop),
-      .in_eop       (in_eop),
-      .in_empty     (in_empty),
-      .in_err       (in_err),
-      .in_live      (in_live),
-      .in_desc      (in_desc),
-      .in_chan      (in_chan),
-      .in_sof_len   (in_sof_len),
-      .back_adv     (back_adv),
-      .out_valid    (out_valid),
-      .out_chan     (out_chan),
-      .out_data     (out_data),
-      .out_sop      (out_sop),
-      .out_eop      (out_eop),
-      .out_empty    (out_empty),
-      .out_err      (out_err),
-      .out_dlast    (out_dlast),
-      .out_dlast_pos(out_dlast_pos),
-      .out_desc     (out_desc),
-      .out_rec      (out_rec),
-      .out_ret      (out_ret),
-      .drop_valid   (drop_valid),
-      .drop_rec     (drop_rec)
+      .in_valid      (in_valid),
+      .in_data       (in_data),
+      .in_sop        (in_sop),
+      .in_eop        (in_eop),
+      .in_empty      (in_empty),
+      .in_err        (in_err),
+      .in_live       (in_live),
+      .in_desc       (in_desc),
+      .in_chan       (in_chan),
+      .in_sof_len    (in_sof_len),
+      .back_adv      (back_adv),
+      .out_valid     (out_valid),
+      .out_chan      (out_chan),
+      .out_data      (out_data),
+      .out_sop       (out_sop),
+      .out_eop       (out_eop),
+      .out_empty     (out_empty),
+      .out_err       (out_err),
+      .out_dlast     (out_dlast),
+      .out_dlast_pos (out_dlast_pos),
+      .out_desc      (out_desc),
+      .out_rec       (out_rec),
+      .out_ret       (out_ret),
+      .drop_valid    (drop_valid),
+      .drop_rec      (drop_rec)
   );
+
+  // ICV tail behind the framer, with model tags in place of the GCM core
+  orb_etx_tail #(
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
+  ) tail (
+      .clk         (clk),
+      .rst         (rst),
+      .chan_en     (chan_en),
+      .adv         (tail_adv),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .adv_next    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_valid    (out_valid),
+      .in_chan     (out_chan),
+      .in_data     (out_data),
+      .in_sop      (out_sop),
+      .in_eop      (out_eop),
+      .in_empty    (out_empty),
+      .in_err      (out_err),
+      .in_dlast    (out_dlast),
+      .in_dlast_pos(out_dlast_pos),
+      .in_rec      (out_rec),
+      .in_ret      (out_ret),
+      .in_tag      (tail_tag),
+      .m_etx_valid (m_valid),
+      .m_etx_chan  (m_chan),
+      .m_etx_ready (m_ready),
+      .m_etx_data  (m_data),
+      .m_etx_sop   (m_sop),
+      .m_etx_eop   (m_eop),
+      .m_etx_empty (m_empty),
+      .m_etx_err   (m_err),
+      .rec_valid   (m_rec_valid),
+      .rec         (m_rec),
+      .ret_valid   (m_ret_valid),
+      .ret_sa      (m_ret_sa)
+  );
+
+  assign back_adv = tail_on ? tail_adv : stall_adv;
 
   always #5 clk = ~clk;
 
@@ -129,6 +186,7 @@ module tb_etx_framer;
   int stop_chan;
   int stop_after;
   int stop_slots;
+  bit stop_rest;
   int lat_bound;
 
   frame_t frames[$];
@@ -300,12 +358,12 @@ module tb_etx_framer;
           if (run_left > 0 && last inside {ready}) begin
             pick = last;
           end else begin
-            pick = ready[$urandom % ready.size()];
+            pick = ready[$urandom%ready.size()];
             run_left = urange(1, 8);
           end
           run_left--;
         end
-        default: pick = ready[$urandom % ready.size()];
+        default: pick = ready[$urandom%ready.size()];
       endcase
       if (stop_chan >= 0 && pick != stop_chan && next[stop_chan] == stop_after) held++;
       beats.push_back(chan_beats[pick][next[pick]]);
@@ -419,7 +477,119 @@ module tb_etx_framer;
   end
 
   always @(posedge clk) begin
-    back_adv <= rst ? 1'b0 : (($urandom % 100) >= stall_pct);
+    stall_adv <= rst ? 1'b0 : (($urandom % 100) >= stall_pct);
+    m_ready   <= ($urandom % 100) >= stall_pct;
+  end
+
+  // Model tag of a frame, from its descriptor
+  function automatic bit [127:0] model_tag(bit [DESC_W-1:0] d);
+    bit [63:0] pn;
+    bit [63:0] sci;
+    pn  = 64'(d[`ORB_D_PN]);
+    sci = 64'(d[`ORB_D_SCI]);
+    return {pn ^ 64'hA5C3_0F96_5A3C_F069, sci ^ 64'h3C5A_96F0_C3A5_690F};
+  endfunction
+
+  // Tags of the framer's output beat by end slot, for the tail
+  logic [DESC_W-1:0] open_desc[NUM_CHAN];
+
+  always @(*) begin : model_tags
+    int c;
+    int s;
+    int t;
+    logic [DESC_W-1:0] d;
+    c = int'(out_chan) % NUM_CHAN;
+    d = open_desc[c];
+    s = 0;
+    t = 0;
+    tail_tag = '0;
+    for (int k = 0; k < NUM_SEG; k++) begin
+      if (out_sop[k]) begin
+        d = (s < MAX_SOF) ? out_desc[s*DESC_W+:DESC_W] : '0;
+        s++;
+      end
+      if (out_dlast[k] && t < MAX_SOF) begin
+        tail_tag[128*t+:128] = model_tag(d);
+        t++;
+      end
+    end
+  end
+
+  // Tail output monitor, one open frame per channel, checking the inserted ICV
+  frame_t mcur[NUM_CHAN];
+  frame_t expect_tail[NUM_CHAN][$];
+  int tail_frames = 0;
+  int tail_recs = 0;
+  int tail_rets = 0;
+  int expect_rets = 0;
+
+  always @(posedge clk) begin
+    if (!rst && tail_on) begin
+      tail_recs += $countones(m_rec_valid);
+      tail_rets += $countones(m_ret_valid);
+      if (m_valid && m_ready) begin
+        int c;
+        c = int'(m_chan);
+        if (!chan_en && c != 0) fail("m_etx channel set in the base mode");
+        if (c >= NUM_CHAN) begin
+          fail($sformatf("m_etx channel %0d", c));
+          c = 0;
+        end
+        for (int k = 0; k < NUM_SEG; k++) begin
+          if (m_sop[k]) begin
+            if (mcur[c] != null)
+              fail($sformatf("m_etx start inside an open frame of channel %0d", c));
+            mcur[c] = new;
+            mcur[c].len = 0;
+            mcur[c].data = new[0];
+          end
+          if (mcur[c] != null) begin
+            int base;
+            base = mcur[c].len;
+            mcur[c].data = new[base + 16] (mcur[c].data);
+            for (int i = 0; i < 16; i++) mcur[c].data[base+i] = m_data[128*k+8*i+:8];
+            mcur[c].len = base + 16;
+            if (m_eop[k]) begin
+              frame_t e;
+              mcur[c].len = base + 16 - int'(m_empty[4*k+:4]);
+              if (expect_tail[c].size() == 0) begin
+                fail($sformatf("m_etx frame on channel %0d with none expected", c));
+              end else begin
+                e = expect_tail[c].pop_front();
+                if (mcur[c].len != e.len) begin
+                  fail($sformatf(
+                       "m_etx channel %0d frame %0d length %0d, expected %0d",
+                       c,
+                       e.id,
+                       mcur[c].len,
+                       e.len
+                       ));
+                end else begin
+                  for (int i = 0; i < e.len; i++) begin
+                    if (mcur[c].data[i] !== e.data[i]) begin
+                      fail($sformatf(
+                           "m_etx channel %0d frame %0d byte %0d is %02x, expected %02x",
+                           c,
+                           e.id,
+                           i,
+                           mcur[c].data[i],
+                           e.data[i]
+                           ));
+                      break;
+                    end
+                  end
+                end
+                if (m_err[k] !== e.err) fail($sformatf("m_etx frame %0d err %0d", e.id, m_err[k]));
+              end
+              tail_frames++;
+              mcur[c] = null;
+            end
+          end else if (m_eop[k] || m_err[k]) begin
+            fail("m_etx flags on an idle segment");
+          end
+        end
+      end
+    end
   end
 
   // Output monitor and scoreboard, one open frame per channel
@@ -459,8 +629,13 @@ module tb_etx_framer;
       for (int i = 0; i < icv_lo; i++) begin
         if (o.data[i] !== e.data[i]) begin
           fail($sformatf(
-               "channel %0d frame %0d byte %0d is %02x, expected %02x", c, e.id, i, o.data[i],
-               e.data[i]));
+               "channel %0d frame %0d byte %0d is %02x, expected %02x",
+               c,
+               e.id,
+               i,
+               o.data[i],
+               e.data[i]
+               ));
           break;
         end
       end
@@ -535,15 +710,16 @@ module tb_etx_framer;
               if (lat < lat_min) lat_min = lat;
               if (lat > lat_max) lat_max = lat;
               if (lat_bound > 0 && lat > lat_bound) begin
-                fail($sformatf("channel %0d frame %0d first segment after %0d cycles", c, f.id,
-                               lat));
+                fail($sformatf("channel %0d frame %0d first segment after %0d cycles", c, f.id, lat
+                     ));
               end
             end
             cur[c] = new;
             cur[c].len = 0;
             cur[c].data = new[0];
             cur[c].desc = starts < MAX_SOF ? out_desc[starts*DESC_W+:DESC_W] : '0;
-            cur[c].err = 1'b0;
+            open_desc[c] <= cur[c].desc;
+            cur[c].err   = 1'b0;
             cur_dlast[c] = -1;
             starts++;
           end
@@ -592,7 +768,7 @@ module tb_etx_framer;
     base = chan_en ? test_name.substr(5, test_name.len() - 1) : test_name;
     for (int n = 0; n < num_frames; n++) begin
       frame_t f;
-      gap  = 0;
+      gap = 0;
       start_at = -1;
       kind = urange(0, 9) < 6 ? 0 : (urange(0, 1) == 0 ? 1 : 2);
       case (base)
@@ -602,12 +778,12 @@ module tb_etx_framer;
           kind = urange(0, 9) < 8 ? 0 : 1;
         end
         "sl_next": begin
-          len  = urange(14, 66);
+          len = urange(14, 66);
           start_at = urange(NUM_SEG - 3, NUM_SEG - 1);
           kind = urange(0, 9) < 8 ? 0 : 1;
         end
         "last_seg": begin
-          len  = urange(0, 1) == 0 ? urange(14, 100) : urange(100, 400);
+          len = urange(0, 1) == 0 ? urange(14, 100) : urange(100, 400);
           start_at = NUM_SEG - 1;
         end
         "runt_burst": len = urange(14, 48);
@@ -639,7 +815,7 @@ module tb_etx_framer;
           len  = urange(0, 3) == 0 ? urange(1000, 9216) : urange(64, 600);
           kind = 0;
         end
-        "stop": begin
+        "stop", "stop_rest": begin
           len  = urange(0, 3) == 0 ? urange(300, 1600) : urange(60, 200);
           kind = urange(0, 9) < 8 ? 0 : 1;
         end
@@ -656,13 +832,16 @@ module tb_etx_framer;
     end
   endtask
 
-  // Choose the beat after which the stopped channel holds, one that ends inside a frame that
-  // starts in it, so that its carry holds a frame's first segment
-  function automatic int stop_point(int c);
+  // Choose the beat after which the stopped channel holds
+  // By default the beat ends inside a frame that starts in it, so that the carry holds a frame's
+  // first segment. With rest set the beat holds only the end of a frame and no start, so that
+  // the carry holds only the rest of a frame.
+  function automatic int stop_point(int c, bit rest);
     for (int i = 8; i < chan_beats[c].size(); i++) begin
       beat_t b;
       b = chan_beats[c][i];
-      if (b.live[NUM_SEG-1] && !b.eop[NUM_SEG-1] && b.sop != '0) return i + 1;
+      if (!rest && b.live[NUM_SEG-1] && !b.eop[NUM_SEG-1] && b.sop != '0) return i + 1;
+      if (rest && b.sop == '0 && b.eop != '0) return i + 1;
     end
     return chan_beats[c].size() / 2;
   endfunction
@@ -672,7 +851,7 @@ module tb_etx_framer;
     longint stop_cycle;
     int stop_beat;
     int checked;
-    checked = 0;
+    checked   = 0;
     stop_beat = -1;
     for (int i = 0, seen = 0; i < beats.size(); i++) begin
       if (beats[i].chan == stop_chan) begin
@@ -690,25 +869,32 @@ module tb_etx_framer;
       f = frames[chan_frames[stop_chan][n]];
       if (is_drop(f.desc)) continue;
       if (f.end_beat < stop_after && f.last_out > stop_cycle + REST_BOUND) begin
-        fail($sformatf("stopped channel's frame %0d ended %0d cycles after the stop", f.id,
-                       f.last_out - stop_cycle));
+        fail($sformatf(
+             "stopped channel's frame %0d ended %0d cycles after the stop",
+             f.id,
+             f.last_out - stop_cycle
+             ));
       end
       if (f.start_beat < stop_after && f.end_beat >= stop_after) begin
         checked++;
         $display("etx framer: open frame %0d of the stopped channel out %0d cycles after the stop",
                  f.id, f.first_out - stop_cycle);
         if (f.first_out > stop_cycle + FIRST_BOUND) begin
-          fail($sformatf("stopped channel's open frame %0d started %0d cycles after the stop",
-                         f.id, f.first_out - stop_cycle));
+          fail($sformatf(
+               "stopped channel's open frame %0d started %0d cycles after the stop",
+               f.id,
+               f.first_out - stop_cycle
+               ));
         end
       end
       if (f.end_beat == stop_after - 1) begin
         checked++;
-        $display("etx framer: last ended frame %0d of the stopped channel out %0d cycles after the stop",
-                 f.id, f.last_out - stop_cycle);
+        $display(
+            "etx framer: last ended frame %0d of the stopped channel out %0d cycles after the stop",
+            f.id, f.last_out - stop_cycle);
       end
     end
-    if (checked < 2) fail("stop point without a closed and an open frame");
+    if (checked < (stop_rest ? 1 : 2)) fail("stop point without the frames it was chosen for");
   endtask
 
   initial begin
@@ -717,11 +903,13 @@ module tb_etx_framer;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_mix";
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "framer_default";
     if (!$value$plusargs("order=%s", order)) order = "rr";
+    tail_on = $test$plusargs("tail");
     void'($urandom(hash_name(seed_name)));
     chan_en = NUM_CHAN > 1 && test_name.substr(0, 4) == "chan_";
     $display("etx framer: build NUM_SEG=%0d MAX_SOF=%0d test %s seed %s", NUM_SEG, MAX_SOF,
              test_name, seed_name);
     if (chan_en) $display("etx framer: channelized, %0d channels in %s order", NUM_CHAN, order);
+    if (tail_on) $display("etx framer: ICV tail behind the framer, model tags");
     measure = test_name.substr(chan_en ? 5 : 0, chan_en ? 8 : 3) == "sat_";
     num_frames = 3000;
     bubble_pct = 10;
@@ -734,7 +922,8 @@ module tb_etx_framer;
       bubble_pct = 0;
       stall_pct  = 0;
     end
-    if (chan_en && (measure || test_name inside {"chan_last_seg", "chan_sl_next", "chan_stop"})) begin
+    if (chan_en && (measure || test_name inside {"chan_last_seg", "chan_sl_next", "chan_stop",
+                                                 "chan_stop_rest"})) begin
       bubble_pct = 0;
       stall_pct  = 0;
       lat_bound  = FIRST_BOUND;
@@ -745,9 +934,10 @@ module tb_etx_framer;
     else if (test_name == "sat_mix" || test_name == "chan_sat_mix") num_frames = 600;
     generate_frames();
     for (int c = 0; c < NUM_CHAN; c++) build_beats(c);
-    if (test_name == "chan_stop") begin
+    if (test_name inside {"chan_stop", "chan_stop_rest"}) begin
+      stop_rest  = test_name == "chan_stop_rest";
       stop_chan  = 0;
-      stop_after = stop_point(0);
+      stop_after = stop_point(0, stop_rest);
       stop_slots = 2000;
     end
     interleave();
@@ -755,7 +945,17 @@ module tb_etx_framer;
     // Expected outputs per channel, and drops in the order their ends arrive
     foreach (frames[n]) begin
       e = secure(frames[n]);
-      if (!is_drop(frames[n].desc)) expect_out[frames[n].chan].push_back(e);
+      if (!is_drop(frames[n].desc)) begin
+        expect_out[frames[n].chan].push_back(e);
+        e = secure(frames[n]);
+        if (e.desc[`ORB_D_GCM_EN]) begin
+          bit [127:0] tag;
+          tag = model_tag(e.desc);
+          for (int i = 0; i < 16; i++) e.data[e.len-16+i] = tag[127-8*i-:8];
+          expect_rets++;
+        end
+        expect_tail[frames[n].chan].push_back(e);
+      end
     end
     foreach (beats[i]) begin
       int c;
@@ -784,7 +984,8 @@ module tb_etx_framer;
     @(posedge clk);
     drive_on <= 1'b1;
     limit = 64 * beats.size() + 20000;
-    while (cycle < limit && (got_frames < total_out || expect_drop.size() != 0) && errors < 10) begin
+    while (cycle < limit && (got_frames < total_out || expect_drop.size() != 0 ||
+                             (tail_on && tail_frames < total_out)) && errors < 10) begin
       @(posedge clk);
       if (cycle % 20000 == 0) begin
         $display("etx framer: cycle %0d, %0d frames out, %0d dropped", cycle, got_frames,
@@ -804,6 +1005,21 @@ module tb_etx_framer;
       if (cur[c] != null) fail($sformatf("channel %0d has a frame open at the end", c));
     end
     if (stop_chan >= 0) check_stop();
+    if (tail_on) begin
+      $display("etx framer: tail passed %0d frames, %0d records, %0d retirements", tail_frames,
+               tail_recs, tail_rets);
+      if (tail_frames != total_out || tail_recs != total_out || tail_rets != expect_rets) begin
+        fail($sformatf(
+             "tail gave %0d frames, %0d records and %0d retirements, expected %0d, %0d, %0d",
+             tail_frames,
+             tail_recs,
+             tail_rets,
+             total_out,
+             total_out,
+             expect_rets
+             ));
+      end
+    end
     $display("etx framer: %0d frames out, %0d dropped, %0d input beats taken", got_frames,
              got_drops, in_count);
     $display("etx framer: first-segment latency %0d to %0d cycles", lat_min, lat_max);
