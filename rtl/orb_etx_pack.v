@@ -48,6 +48,7 @@ module orb_etx_pack #(
   localparam integer CNT_W = $clog2(NUM_SEG + 1) + 1;
   localparam integer DESC_W = `ORB_DESC_W;
   localparam integer REC_W = `ORB_REC_W;
+  localparam integer END_W = REC_W + 1;
   localparam integer ENTRIES = NUM_CHAN * RING;
   localparam integer AGE_W = 6;
   localparam integer PUSH_W = $clog2(SUB_N + 1);
@@ -62,8 +63,7 @@ module orb_etx_pack #(
   // One ring of output segments per channel, with the frame context at starts and ends
   reg  [       ENTRIES*SUB_W-1:0] ring_seg_reg;
   reg  [      ENTRIES*DESC_W-1:0] ring_desc_reg;
-  reg  [       ENTRIES*REC_W-1:0] ring_rec_reg;
-  reg  [             ENTRIES-1:0] ring_ret_reg;
+  reg  [       ENTRIES*END_W-1:0] ring_end_reg;
 
   // Ring state of each channel
   reg  [     NUM_CHAN*RING_W-1:0] head_reg;
@@ -197,8 +197,7 @@ module orb_etx_pack #(
       if (ring_we[e]) begin
         ring_seg_reg[e*SUB_W+:SUB_W] <= ring_wseg[(e%RING)*SUB_W+:SUB_W];
         ring_desc_reg[e*DESC_W+:DESC_W] <= ring_wdesc[(e%RING)*DESC_W+:DESC_W];
-        ring_rec_reg[e*REC_W+:REC_W] <= ring_wrec[(e%RING)*REC_W+:REC_W];
-        ring_ret_reg[e] <= ring_wret[e%RING];
+        ring_end_reg[e*END_W+:END_W] <= {ring_wret[e%RING], ring_wrec[(e%RING)*REC_W+:REC_W]};
       end
     end
   end
@@ -225,8 +224,7 @@ module orb_etx_pack #(
       widx = {sel_reg, sel_head + j[RING_W-1:0]};
       peek[j] = ring_seg_reg[widx*SUB_W+:SUB_W];
       peek_desc[j] = ring_desc_reg[widx*DESC_W+:DESC_W];
-      peek_rec[j] = ring_rec_reg[widx*REC_W+:REC_W];
-      peek_ret[j] = ring_ret_reg[widx+:1];
+      {peek_ret[j], peek_rec[j]} = ring_end_reg[widx*END_W+:END_W];
     end
     take        = {CNT_W{1'b0}};
     take_starts = {CNT_W{1'b0}};
