@@ -60,6 +60,9 @@ module orb_etx_pack #(
   localparam integer LAST_CHAN = NUM_CHAN - 1;
   localparam [`ORB_CHAN_W-1:0] CHAN_LAST = LAST_CHAN[`ORB_CHAN_W-1:0];
 
+  // Channelized mode, never in a build of one channel
+  wire                            chan_on = (NUM_CHAN > 1) && chan_en;
+
   // One ring of output segments per channel, with the frame context at starts and ends
   reg  [       ENTRIES*SUB_W-1:0] ring_seg_reg;
   reg  [      ENTRIES*DESC_W-1:0] ring_desc_reg;
@@ -261,7 +264,7 @@ module orb_etx_pack #(
     split  = take;
     gap    = {CNT_W{1'b0}};
     gap_on = 1'b0;
-    if (chan_en && go_reg && part_reg && sel_level < LEVEL_FULL && sel_level != 0 && open_start &&
+    if (chan_on && go_reg && part_reg && sel_level < LEVEL_FULL && sel_level != 0 && open_start &&
         !last_end) begin
       starts = {CNT_W{1'b0}};
       ends   = {CNT_W{1'b0}};
@@ -352,7 +355,7 @@ module orb_etx_pack #(
     end
 
     // Read channel 0 at every cycle in the base mode
-    if (!chan_en) begin
+    if (!chan_on) begin
       sel_next  = {`ORB_CHAN_W{1'b0}};
       go_next   = 1'b1;
       part_next = 1'b1;

@@ -63,6 +63,9 @@ module orb_etx_scan #(
   localparam integer ENTRY_W = NUM_SEG * LANE_W + SIDE_W;
   localparam integer COPIES = NUM_SEG + 1;
 
+  // Channelized mode, never in a build of one channel
+  wire chan_on = (NUM_CHAN > 1) && chan_en;
+
   // Input buffer, one load enable per entry and lane
   reg [BUF_DEPTH*ENTRY_W-1:0] buf_reg;
   wire [BUF_DEPTH*COPIES-1:0] load_copy;
@@ -216,7 +219,7 @@ module orb_etx_scan #(
         in_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W]
       };
     end
-    in_chan_own = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+    in_chan_own = chan_on ? in_chan : {`ORB_CHAN_W{1'b0}};
     in_entry[NUM_SEG*LANE_W+:SIDE_W] = {in_chan_own, in_sof_len, in_desc};
   end
 
@@ -245,7 +248,7 @@ module orb_etx_scan #(
       look_entry[k] = buf_reg[index*ENTRY_W+:ENTRY_W];
     end
     {head_chan, head_len, head_desc} = look_entry[0][NUM_SEG*LANE_W+:SIDE_W];
-    if (!chan_en) head_chan = {`ORB_CHAN_W{1'b0}};
+    if (!chan_on) head_chan = {`ORB_CHAN_W{1'b0}};
     for (i = 0; i < NUM_SEG; i = i + 1) begin
       {head_data[`ORB_SEG_W*i+:`ORB_SEG_W], head_sop[i], head_eop[i], head_err[i], head_live[i],
        head_empty[`ORB_EMPTY_W*i+:`ORB_EMPTY_W]} = look_entry[0][i*LANE_W+:LANE_W];
@@ -295,7 +298,7 @@ module orb_etx_scan #(
           end
         end
         // Take the length from the input stage in the channelized mode
-        if (chan_en) begin
+        if (chan_on) begin
           found  = head_len[sslot*7+:7] < 7'd64;
           known  = 1'b1;
           seclen = head_len[sslot*7+:7] - 7'd12;
@@ -412,7 +415,7 @@ module orb_etx_scan #(
     index = fire ? ptr_add(buf_rd_reg, 1) : buf_rd_reg;
     next_head_chan = buf_reg[index*ENTRY_W+ENTRY_W-`ORB_CHAN_W+:`ORB_CHAN_W];
     if (front_adv_reg && buf_wr_reg == index) next_head_chan = in_chan_own;
-    if (!chan_en) next_head_chan = {`ORB_CHAN_W{1'b0}};
+    if (!chan_on) next_head_chan = {`ORB_CHAN_W{1'b0}};
   end
 
   always @(posedge clk) begin : scan_context

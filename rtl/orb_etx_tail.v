@@ -45,6 +45,9 @@ module orb_etx_tail #(
   localparam integer BEAT_W = `ORB_CHAN_W + `ORB_SEG_W * NUM_SEG + NUM_SEG * (3 + `ORB_EMPTY_W);
   localparam integer COPIES = NUM_SEG + 1;
 
+  // Channelized mode, never in a build of one channel
+  wire chan_on = (NUM_CHAN > 1) && chan_en;
+
   // Back advance, one copy per lane beside the one that leaves
   wire [COPIES:0] adv_copy;
 
@@ -90,7 +93,7 @@ module orb_etx_tail #(
     integer b;
     integer t;
     ins_data = in_data;
-    chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+    chan = chan_on ? in_chan : {`ORB_CHAN_W{1'b0}};
     prev_on = carry_valid_reg[0];
     prev_pos = carry_pos_reg[0+:4];
     prev_tag = carry_tag_reg[0+:128];
