@@ -6,7 +6,8 @@ module orb_etx #(
     parameter integer NUM_SEG  = 8,
     parameter integer MAX_SOF  = 2,
     parameter integer NUM_SECY = 64,
-    parameter integer NUM_RULE = 64
+    parameter integer NUM_RULE = 64,
+    parameter integer NUM_CHAN = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
@@ -33,6 +34,7 @@ module orb_etx #(
     input  wire [          `ORB_TOK_W-1:0] tok,
     output wire                            tok_ack_valid,
     output wire                            tok_ack_src,
+    output wire [         `ORB_CHAN_W-1:0] tok_ack_chan,
     output wire [             MAX_SOF-1:0] sel_valid,
     output wire [   MAX_SOF*`ORB_SA_W-1:0] sel_sa,
     output wire [             MAX_SOF-1:0] ret_valid,
@@ -132,7 +134,7 @@ module orb_etx #(
   orb_etx_input #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN((MAX_SOF > 1) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN)
   ) u_input (
       .clk        (clk),
       .rst        (rst),
@@ -167,7 +169,7 @@ module orb_etx #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_RULE(NUM_RULE),
-      .NUM_CHAN(NUM_SECY / 16)
+      .NUM_CHAN(NUM_CHAN)
   ) u_classifier (
       .clk        (clk),
       .rst        (rst),
@@ -235,6 +237,7 @@ module orb_etx #(
       .sel_sa         (sel_sa),
       .tok_ack_valid  (tok_ack_valid),
       .tok_ack_src    (tok_ack_src),
+      .tok_ack_chan   (tok_ack_chan),
       .sa_rd_addr     (sa_rd_addr),
       .sa_rd_in_use   (sa_rd_in_use),
       .sa_rd_next_pn  (sa_rd_next_pn),
@@ -249,7 +252,7 @@ module orb_etx #(
   orb_etx_framer #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN((NUM_SEG > 2) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN)
   ) u_framer (
       .clk           (clk),
       .rst           (rst),
@@ -317,7 +320,7 @@ module orb_etx #(
   orb_etx_tail #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN((NUM_SEG > 2) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN)
   ) u_tail (
       .clk         (clk),
       .rst         (rst),

@@ -6,7 +6,8 @@ module orb_irx #(
     parameter NUM_SEG  = `ORB_L_NUM_SEG,
     parameter MAX_SOF  = `ORB_L_MAX_SOF,
     parameter NUM_SECY = `ORB_L_NUM_SECY,
-    parameter NUM_RXSC = `ORB_L_NUM_RXSC
+    parameter NUM_RXSC = `ORB_L_NUM_RXSC,
+    parameter NUM_CHAN = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
@@ -33,6 +34,7 @@ module orb_irx #(
     input  wire [          `ORB_TOK_W-1:0] tok,
     output wire                            tok_ack_valid,
     output wire                            tok_ack_src,
+    output wire [         `ORB_CHAN_W-1:0] tok_ack_chan,
     output wire [             MAX_SOF-1:0] sel_valid,
     output wire [   MAX_SOF*`ORB_SA_W-1:0] sel_sa,
     output wire [             MAX_SOF-1:0] ret_valid,
@@ -129,7 +131,7 @@ module orb_irx #(
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
       .NUM_RXSC(NUM_RXSC),
-      .NUM_CHAN(NUM_RXSC / 32)
+      .NUM_CHAN(NUM_CHAN)
   ) u_parser (
       .clk          (clk),
       .rst          (rst),
@@ -162,6 +164,7 @@ module orb_irx #(
       .p_chan       (f_chan),
       .tok_ack_valid(tok_ack_valid),
       .tok_ack_src  (tok_ack_src),
+      .tok_ack_chan (tok_ack_chan),
       .sel_valid    (sel_valid),
       .sel_sa       (sel_sa)
   );

@@ -43,6 +43,7 @@ module orb_irx_parser #(
 
     output wire                         tok_ack_valid,
     output wire                         tok_ack_src,
+    output wire [        `ORB_CHAN_W-1:0] tok_ack_chan,
     output wire [          MAX_SOF-1:0] sel_valid,
     output wire [`ORB_SA_W*MAX_SOF-1:0] sel_sa
 );
@@ -155,6 +156,7 @@ module orb_irx_parser #(
   reg [CHAN_W-1:0] out_chan_reg;
   reg ack_valid_reg;
   reg ack_src_reg;
+  reg [`ORB_CHAN_W-1:0] ack_chan_reg;
   reg [MAX_SOF-1:0] sel_valid_reg;
   reg [SA_W*MAX_SOF-1:0] sel_sa_reg;
 
@@ -539,6 +541,7 @@ module orb_irx_parser #(
       out_tok_reg <= {TOK_W{1'b0}};
       out_chan_reg <= {CHAN_W{1'b0}};
       ack_src_reg <= 1'b0;
+      ack_chan_reg <= {`ORB_CHAN_W{1'b0}};
       open_keep_reg <= {NUM_CHAN{1'b0}};
       open_keep_now_reg <= 1'b0;
       ack_valid_reg <= 1'b0;
@@ -555,6 +558,7 @@ module orb_irx_parser #(
         out_tok_reg <= tok4;
         out_chan_reg <= chan4;
         ack_src_reg <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
+        ack_chan_reg <= tok4[`ORB_T_CHAN];
         open_keep_now_reg <= open_keep_ahead;
         for (c = 0; c < NUM_CHAN; c = c + 1) begin
           if (valid4 && chan4 == c[CHAN_W-1:0]) open_keep_reg[c] <= open_keep_next;
@@ -588,6 +592,7 @@ module orb_irx_parser #(
   assign p_chan = out_chan_reg;
   assign tok_ack_valid = ack_valid_reg;
   assign tok_ack_src = ack_src_reg;
+  assign tok_ack_chan = ack_chan_reg;
   assign sel_valid = sel_valid_reg;
   assign sel_sa = sel_sa_reg;
 

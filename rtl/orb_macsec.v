@@ -204,7 +204,8 @@ module orb_macsec #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_CHAN)
   ) u_etx (
       .clk            (clk),
       .rst            (rst),
@@ -231,6 +232,7 @@ module orb_macsec #(
       .tok            (etx_tok),
       .tok_ack_valid  (etx_tok_ack_valid),
       .tok_ack_src    (etx_tok_ack_src),
+      .tok_ack_chan   (etx_tok_ack_chan),
       .sel_valid      (etx_sel_valid),
       .sel_sa         (etx_sel_sa),
       .ret_valid      (etx_ret_valid),
@@ -261,7 +263,8 @@ module orb_macsec #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RXSC(NUM_RXSC)
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_CHAN(NUM_CHAN)
   ) u_irx (
       .clk            (clk),
       .rst            (rst),
@@ -288,6 +291,7 @@ module orb_macsec #(
       .tok            (irx_tok),
       .tok_ack_valid  (irx_tok_ack_valid),
       .tok_ack_src    (irx_tok_ack_src),
+      .tok_ack_chan   (irx_tok_ack_chan),
       .sel_valid      (irx_sel_valid),
       .sel_sa         (irx_sel_sa),
       .ret_valid      (irx_ret_valid),
@@ -306,11 +310,6 @@ module orb_macsec #(
       .sa_rd_next_pn  (irx_sa_rd_next_pn),
       .sa_rd_lowest_pn(irx_sa_rd_lowest_pn)
   );
-
-  // Channel of each acknowledged token. The selection stages do not report
-  // it yet, so every acknowledgement counts as channel 0 until they do.
-  assign etx_tok_ack_chan = {`ORB_CHAN_W{1'b0}};
-  assign irx_tok_ack_chan = {`ORB_CHAN_W{1'b0}};
 
   orb_key_store #(
       .NUM_SEG (NUM_SEG),

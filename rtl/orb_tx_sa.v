@@ -41,6 +41,7 @@ module orb_tx_sa #(
     output reg  [   MAX_SOF*`ORB_SA_W-1:0] sel_sa,
     output wire                            tok_ack_valid,
     output wire                            tok_ack_src,
+    output wire [         `ORB_CHAN_W-1:0] tok_ack_chan,
     input  wire [           `ORB_SA_W-1:0] sa_rd_addr,
     output reg                             sa_rd_in_use,
     output reg  [                    63:0] sa_rd_next_pn,
@@ -82,6 +83,7 @@ module orb_tx_sa #(
   reg pol_valid_reg;
   reg [BEAT_W-1:0] pol_beat_reg;
   reg [TOK_KEEP-1:0] pol_tok_reg;
+  reg [`ORB_CHAN_W-1:0] pol_tok_chan_reg;
   reg [MAX_SOF-1:0] pol_start_reg;
   reg [MAX_SOF-1:0] pol_eapol_reg;
   reg [MAX_SOF*2-1:0] pol_action_reg;
@@ -93,6 +95,7 @@ module orb_tx_sa #(
   reg rd_valid_reg;
   reg [BEAT_W-1:0] rd_beat_reg;
   reg [TOK_KEEP-1:0] rd_tok_reg;
+  reg [`ORB_CHAN_W-1:0] rd_tok_chan_reg;
   reg [MAX_SOF-1:0] rd_start_reg;
   reg [MAX_SOF-1:0] rd_eapol_reg;
   reg [MAX_SOF*2-1:0] rd_action_reg;
@@ -106,6 +109,7 @@ module orb_tx_sa #(
   reg al_valid_reg;
   reg [BEAT_W-1:0] al_beat_reg;
   reg [TOK_KEEP-1:0] al_tok_reg;
+  reg [`ORB_CHAN_W-1:0] al_tok_chan_reg;
   reg [MAX_SOF-1:0] al_start_reg;
   reg [MAX_SOF-1:0] al_eapol_reg;
   reg [MAX_SOF*2-1:0] al_action_reg;
@@ -184,6 +188,7 @@ module orb_tx_sa #(
 
   assign tok_ack_valid = adv && al_tok_on && al_tok_reg[`ORB_T_ACK];
   assign tok_ack_src   = al_tok_reg[`ORB_T_SRC];
+  assign tok_ack_chan  = al_tok_chan_reg;
 
   // Policy and encoding AN, written as the token enters stage 1. Only the
   // protect bit of the policy is reset, so the rest of it is a table without
@@ -246,11 +251,13 @@ module orb_tx_sa #(
     if (rst) begin
       pol_valid_reg <= 1'b0;
       pol_tok_reg   <= {TOK_KEEP{1'b0}};
+      pol_tok_chan_reg <= {`ORB_CHAN_W{1'b0}};
       pol_start_reg <= {MAX_SOF{1'b0}};
       pol_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       pol_valid_reg <= in_valid;
       pol_tok_reg   <= in_valid ? in_tok[TOK_KEEP-1:0] : {TOK_KEEP{1'b0}};
+      pol_tok_chan_reg <= in_tok[`ORB_T_CHAN];
       pol_start_reg <= in_valid ? in_start : {MAX_SOF{1'b0}};
       pol_chan_reg  <= in_chan;
     end
@@ -283,11 +290,13 @@ module orb_tx_sa #(
     if (rst) begin
       rd_valid_reg <= 1'b0;
       rd_tok_reg   <= {TOK_KEEP{1'b0}};
+      rd_tok_chan_reg <= {`ORB_CHAN_W{1'b0}};
       rd_start_reg <= {MAX_SOF{1'b0}};
       rd_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       rd_valid_reg <= pol_valid_reg;
       rd_tok_reg   <= pol_tok_reg;
+      rd_tok_chan_reg <= pol_tok_chan_reg;
       rd_start_reg <= pol_start_reg;
       rd_chan_reg  <= pol_chan_reg;
     end
@@ -334,11 +343,13 @@ module orb_tx_sa #(
     if (rst) begin
       al_valid_reg <= 1'b0;
       al_tok_reg   <= {TOK_KEEP{1'b0}};
+      al_tok_chan_reg <= {`ORB_CHAN_W{1'b0}};
       al_start_reg <= {MAX_SOF{1'b0}};
       al_chan_reg  <= {`ORB_CHAN_W{1'b0}};
     end else if (adv) begin
       al_valid_reg <= rd_valid_reg;
       al_tok_reg   <= rd_tok_reg;
+      al_tok_chan_reg <= rd_tok_chan_reg;
       al_start_reg <= rd_start_reg;
       al_chan_reg  <= rd_chan_reg;
     end

@@ -63,11 +63,16 @@ module tb_etx_top;
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .NUM_SECY(NUM_SECY),
-      .NUM_RULE(NUM_RULE)
+      .NUM_RULE(NUM_RULE),
+      .NUM_CHAN(NUM_SEG > 2 ? 4 : 1)
   ) dut (
       .clk          (clk),
       .rst          (rst),
       .init_busy    (init_busy),
+      .chan_en      (1'b0),
+      .s_etx_chan   (2'd0),
+      .m_etx_chan   (),
+      .tok_ack_chan (),
       .s_etx_valid  (s_valid),
       .s_etx_ready  (s_ready),
       .s_etx_data   (s_data),

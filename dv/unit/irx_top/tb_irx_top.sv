@@ -49,11 +49,16 @@ module tb_irx_top;
       .NUM_SEG (NS),
       .MAX_SOF (MS),
       .NUM_SECY(NUM_SECY),
-      .NUM_RXSC(NUM_RXSC)
+      .NUM_RXSC(NUM_RXSC),
+      .NUM_CHAN(NS > 2 ? 4 : 1)
   ) dut (
       .clk            (clk),
       .rst            (rst),
       .init_busy      (init_busy),
+      .chan_en        (1'b0),
+      .s_irx_chan     (2'd0),
+      .m_irx_chan     (),
+      .tok_ack_chan   (),
       .s_irx_valid    (s_valid),
       .s_irx_ready    (s_ready),
       .s_irx_data     (s_data),
