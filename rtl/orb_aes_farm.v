@@ -4,13 +4,18 @@
 `include "orb_aes_farm.vh"
 
 module orb_aes_farm #(
-    parameter NUM_SEG = 8,
-    parameter MAX_SOF = 2
+    parameter NUM_SEG  = 8,
+    parameter MAX_SOF  = 2,
+    parameter NUM_CHAN = 1
 ) (
     input  wire                           clk,
     input  wire                           rst,
     input  wire                           adv_next,
     input  wire                           in_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A build with fewer channels reads only the low bits
+    input  wire [        `ORB_CHAN_W-1:0] in_chan,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [            NUM_SEG-1:0] in_sop,
     input  wire [            NUM_SEG-1:0] in_dlast,
     input  wire [          4*NUM_SEG-1:0] in_dlast_pos,
@@ -33,6 +38,7 @@ module orb_aes_farm #(
   localparam ENTRY_W = 384;
   localparam LANE_LATENCY = `ORB_AES_LANE_LATENCY;
   localparam SIDE_W = NUM_SEG * 20 + MAX_SOF * (SEG_W + 1) + 1;
+  localparam CHAN_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
 
   // Descriptor fields the farm uses
   localparam F_GCM_EN = 0;
@@ -53,7 +59,10 @@ module orb_aes_farm #(
   reg  [        4*NUM_SEG-1:0] s0_dlast_pos_reg;
   reg  [  MAX_SOF*FIELD_W-1:0] s0_field_reg;
   reg  [MAX_SOF*`ORB_SA_W-1:0] s0_sa_reg;
+  reg  [           CHAN_W-1:0] s0_chan_reg;
   reg                          open_live_reg;
+  reg  [         NUM_CHAN-1:0] open_live_chan_reg;
+  wire [           CHAN_W-1:0] in_index = in_chan[CHAN_W-1:0];
   wire [                  3:0] adv_copy;
   wire                         s0_adv = adv_copy[0];
   wire                         s1_adv = adv_copy[1];
@@ -104,6 +113,7 @@ module orb_aes_farm #(
       s0_dlast_pos_reg <= {(4 * NUM_SEG) {1'b0}};
       s0_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
       s0_sa_reg        <= {(MAX_SOF * `ORB_SA_W) {1'b0}};
+      s0_chan_reg      <= {CHAN_W{1'b0}};
     end else if (s0_adv) begin
       s0_valid_reg     <= in_valid;
       s0_sop_reg       <= in_sop;
@@ -111,6 +121,7 @@ module orb_aes_farm #(
       s0_dlast_pos_reg <= in_dlast_pos;
       s0_field_reg     <= in_field;
       s0_sa_reg        <= in_sa;
+      s0_chan_reg      <= in_index;
     end
   end
 
@@ -179,11 +190,18 @@ module orb_aes_farm #(
     end
   end
 
-  always @(posedge clk) begin
+  // Load the next beat's open flag, forwarded when it is of the same channel
+  wire open_live_next = s0_valid_reg ? s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1] : open_live_reg;
+  wire open_live_forward = s0_valid_reg && (NUM_CHAN == 1 || s0_chan_reg == in_index);
+  wire open_live_stored = (NUM_CHAN == 1) ? open_live_reg : open_live_chan_reg[in_index];
+
+  always @(posedge clk) begin : keep_open_live
     if (rst) begin
       open_live_reg <= 1'b0;
-    end else if (s0_adv && s0_valid_reg) begin
-      open_live_reg <= s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1];
+      open_live_chan_reg <= {NUM_CHAN{1'b0}};
+    end else if (s0_adv) begin
+      open_live_reg <= open_live_forward ? open_live_next : open_live_stored;
+      if (s0_valid_reg) open_live_chan_reg[s0_chan_reg] <= open_live_next;
     end
   end
 
@@ -193,19 +211,21 @@ module orb_aes_farm #(
 
   // Counter and mask stage
 
-  reg                       s1_valid_reg;
-  reg [        NUM_SEG-1:0] s1_sop_reg;
-  reg [        NUM_SEG-1:0] s1_dlast_reg;
-  reg [      4*NUM_SEG-1:0] s1_dlast_pos_reg;
-  reg [        NUM_SEG-1:0] s1_live_reg;
-  reg [NUM_SEG*FRAME_W-1:0] s1_frame_reg;
-  reg [  MAX_SOF*SEG_W-1:0] s1_start_seg_reg;
-  reg [        MAX_SOF-1:0] s1_start_gcm_reg;
-  reg [MAX_SOF*FIELD_W-1:0] s1_field_reg;
-  reg [        MAX_SOF-1:0] key_fresh_reg;
-  reg [        BLOCK_W-1:0] open_block_reg;
-  reg                       open_conf_reg;
-  reg [                3:0] open_shift_reg;
+  reg                            s1_valid_reg;
+  reg [             NUM_SEG-1:0] s1_sop_reg;
+  reg [             NUM_SEG-1:0] s1_dlast_reg;
+  reg [           4*NUM_SEG-1:0] s1_dlast_pos_reg;
+  reg [             NUM_SEG-1:0] s1_live_reg;
+  reg [     NUM_SEG*FRAME_W-1:0] s1_frame_reg;
+  reg [       MAX_SOF*SEG_W-1:0] s1_start_seg_reg;
+  reg [             MAX_SOF-1:0] s1_start_gcm_reg;
+  reg [     MAX_SOF*FIELD_W-1:0] s1_field_reg;
+  reg [             MAX_SOF-1:0] key_fresh_reg;
+  reg [              CHAN_W-1:0] s1_chan_reg;
+  reg [             BLOCK_W-1:0] open_block_reg;
+  reg                            open_conf_reg;
+  reg [                     3:0] open_shift_reg;
+  reg [NUM_CHAN*(BLOCK_W+5)-1:0] open_place_chan_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -218,7 +238,9 @@ module orb_aes_farm #(
       s1_start_seg_reg <= {(MAX_SOF * SEG_W) {1'b0}};
       s1_start_gcm_reg <= {MAX_SOF{1'b0}};
       s1_field_reg     <= {(MAX_SOF * FIELD_W) {1'b0}};
+      s1_chan_reg      <= {CHAN_W{1'b0}};
     end else if (s1_adv) begin
+      s1_chan_reg      <= s0_chan_reg;
       s1_valid_reg     <= s0_valid_reg;
       s1_sop_reg       <= s0_sop;
       s1_dlast_reg     <= s0_dlast;
@@ -304,15 +326,27 @@ module orb_aes_farm #(
   wire [FRAME_W-1:0] s1_last_frame = s1_frame_reg[(NUM_SEG-1)*FRAME_W+:FRAME_W];
   wire s1_open_end = s1_live_reg[NUM_SEG-1] && !s1_dlast_reg[NUM_SEG-1];
 
-  always @(posedge clk) begin
+  // Load the next beat's placement, forwarded when it is of the same channel
+  wire [BLOCK_W+4:0] open_place = {open_block_reg, open_conf_reg, open_shift_reg};
+  wire open_place_update = s1_valid_reg && s1_open_end;
+  wire [BLOCK_W+4:0] open_place_next = open_place_update ?
+      {s1_last_block + 1'b1, frame_conf[s1_last_frame], frame_shift[s1_last_frame*4+:4]} :
+      open_place;
+  wire open_place_forward = s1_valid_reg && (NUM_CHAN == 1 || s1_chan_reg == s0_chan_reg);
+  wire [BLOCK_W+4:0] open_place_stored = (NUM_CHAN == 1) ? open_place :
+      open_place_chan_reg[s0_chan_reg*(BLOCK_W+5)+:BLOCK_W+5];
+
+  always @(posedge clk) begin : keep_open_place
     if (rst) begin
       open_block_reg <= {BLOCK_W{1'b0}};
-      open_conf_reg  <= 1'b0;
+      open_conf_reg <= 1'b0;
       open_shift_reg <= 4'd0;
-    end else if (s1_adv && s1_valid_reg && s1_open_end) begin
-      open_block_reg <= s1_last_block + 1'b1;
-      open_conf_reg  <= frame_conf[s1_last_frame];
-      open_shift_reg <= frame_shift[s1_last_frame*4+:4];
+      open_place_chan_reg <= {(NUM_CHAN * (BLOCK_W + 5)) {1'b0}};
+    end else if (s1_adv) begin
+      {open_block_reg, open_conf_reg, open_shift_reg} <= open_place_forward ?
+          open_place_next : open_place_stored;
+      if (open_place_update)
+        open_place_chan_reg[s1_chan_reg*(BLOCK_W+5)+:BLOCK_W+5] <= open_place_next;
     end
   end
 
@@ -371,9 +405,12 @@ module orb_aes_farm #(
   reg                       s2_open_end_reg;
   reg [        FRAME_W-1:0] s2_last_frame_reg;
   reg [         SIDE_W-1:0] s2_side_reg;
+  reg [         CHAN_W-1:0] s2_chan_reg;
   reg [              255:0] open_key_reg;
   reg [               95:0] open_iv_reg;
   reg                       open_k256_reg;
+  reg [   NUM_CHAN*352-1:0] open_key_chan_reg;
+  reg [       NUM_CHAN-1:0] open_k256_chan_reg;
 
   always @(posedge clk) begin : feed_lanes
     integer s;
@@ -385,8 +422,10 @@ module orb_aes_farm #(
       s2_last_frame_reg <= {FRAME_W{1'b0}};
       s2_side_reg       <= {SIDE_W{1'b0}};
       s2_k256_reg       <= {MAX_SOF{1'b0}};
+      s2_chan_reg       <= {CHAN_W{1'b0}};
     end else if (s2_adv) begin
       s2_valid_reg      <= s1_valid_reg;
+      s2_chan_reg       <= s1_chan_reg;
       s2_frame_reg      <= s1_frame_reg;
       s2_counter_reg    <= s1_counter;
       s2_open_end_reg   <= s1_open_end;
@@ -408,29 +447,42 @@ module orb_aes_farm #(
     end
   end
 
-  // Keep the key and IV of the frame left open
+  // Keep the key and IV of the frame left open, one set per channel
   wire open_take = s2_valid_reg && s2_open_end_reg && s2_last_frame_reg != 0;
+  wire open_key_forward = s2_valid_reg && (NUM_CHAN == 1 || s2_chan_reg == s1_chan_reg);
+  reg open_k256_next;
+  reg [351:0] open_key_next;
 
-  always @(posedge clk) begin : keep_open_flag
+  always @* begin : pick_open_key
     integer s;
-    if (rst) begin
-      open_k256_reg <= 1'b0;
-    end else if (s2_adv && open_take) begin
+    open_k256_next = open_k256_reg;
+    open_key_next  = {open_key_reg, open_iv_reg};
+    if (open_take) begin
       for (s = 0; s < MAX_SOF; s = s + 1) begin
-        if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) open_k256_reg <= s2_k256_reg[s];
+        if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) begin
+          open_k256_next = s2_k256_reg[s];
+          open_key_next  = {s2_key_reg[s*256+:256], s2_iv_reg[s*96+:96]};
+        end
       end
     end
   end
 
+  always @(posedge clk) begin : keep_open_flag
+    if (rst) begin
+      open_k256_reg      <= 1'b0;
+      open_k256_chan_reg <= {NUM_CHAN{1'b0}};
+    end else if (s2_adv) begin
+      if (open_key_forward) open_k256_reg <= open_k256_next;
+      else if (NUM_CHAN > 1) open_k256_reg <= open_k256_chan_reg[s1_chan_reg];
+      if (open_take) open_k256_chan_reg[s2_chan_reg] <= open_k256_next;
+    end
+  end
+
   always @(posedge clk) begin : keep_open_key
-    integer s;
-    if (s2_adv && open_take) begin
-      for (s = 0; s < MAX_SOF; s = s + 1) begin
-        if (s2_last_frame_reg == s[FRAME_W-1:0] + 1'b1) begin
-          open_key_reg <= s2_key_reg[s*256+:256];
-          open_iv_reg  <= s2_iv_reg[s*96+:96];
-        end
-      end
+    if (s2_adv) begin
+      if (open_key_forward) {open_key_reg, open_iv_reg} <= open_key_next;
+      else if (NUM_CHAN > 1) {open_key_reg, open_iv_reg} <= open_key_chan_reg[s1_chan_reg*352+:352];
+      if (open_take) open_key_chan_reg[s2_chan_reg*352+:352] <= open_key_next;
     end
   end
 
@@ -509,6 +561,34 @@ module orb_aes_farm #(
       .out_data(side)
   );
 
+  // Bring the channel to the lane outputs, and the next beat's a cycle ahead
+  wire [CHAN_W-1:0] side_next_chan;
+  wire [CHAN_W-1:0] side_chan;
+
+  orb_delay #(
+      .WIDTH(CHAN_W),
+      .DEPTH(LANE_LATENCY - 1),
+      .RESET(1)
+  ) chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (s2_chan_reg),
+      .out_data(side_next_chan)
+  );
+
+  orb_delay #(
+      .WIDTH(CHAN_W),
+      .DEPTH(1),
+      .RESET(1)
+  ) side_chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (side_next_chan),
+      .out_data(side_chan)
+  );
+
   wire                     side_valid = side[SIDE_W-1];
   wire [   NUM_SEG*16-1:0] side_mask = side[NUM_SEG*16-1:0];
   wire [    NUM_SEG*4-1:0] side_shift = side[NUM_SEG*20-1:NUM_SEG*16];
@@ -516,6 +596,7 @@ module orb_aes_farm #(
   wire [      MAX_SOF-1:0] side_start_gcm = side[NUM_SEG*20+MAX_SOF*SEG_W+:MAX_SOF];
 
   reg  [            127:0] carry_reg;
+  reg  [ NUM_CHAN*128-1:0] carry_chan_reg;
   reg                      out_valid_reg;
   reg  [  128*NUM_SEG-1:0] out_ks_reg;
   reg  [  MAX_SOF*128-1:0] out_ej0_reg;
@@ -560,12 +641,17 @@ module orb_aes_farm #(
     end
   end
 
+  // Carry only real beats so that bubbles inside a frame keep block j-1. The next
+  // beat's carry is loaded here, forwarded when it is of the same channel.
+  wire carry_forward = side_valid && (NUM_CHAN == 1 || side_chan == side_next_chan);
+
   always @(posedge clk) begin
     if (out_adv) begin
       out_ks_reg  <= ks_next;
       out_ej0_reg <= ej0_next;
-      // Carry only real beats so that bubbles inside a frame keep block j-1
-      if (side_valid) carry_reg <= lane_out[(NUM_SEG-1)*128+:128];
+      if (carry_forward) carry_reg <= lane_out[(NUM_SEG-1)*128+:128];
+      else if (NUM_CHAN > 1) carry_reg <= carry_chan_reg[side_next_chan*128+:128];
+      if (side_valid) carry_chan_reg[side_chan*128+:128] <= lane_out[(NUM_SEG-1)*128+:128];
     end
   end
 

@@ -269,15 +269,18 @@ module orb_etx #(
   );
 
   orb_gcm_core #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
-      .ENCRYPT(1),
-      .USER_W (USER_W)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .ENCRYPT (1),
+      .USER_W  (USER_W),
+      .NUM_CHAN(NUM_SECY / 16)
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (back_adv_next),
+      .chan_en      (chan_en),
       .in_valid     (fr_valid),
+      .in_chan      (fr_chan),
       .in_data      (fr_data),
       .in_sop       (fr_sop),
       .in_dlast     (fr_dlast),
@@ -293,6 +296,7 @@ module orb_etx #(
       .out_valid    (gcm_valid),
       .out_data     (gcm_data),
       .out_user     (gcm_user),
+      .out_chan     (gcm_chan),
       .out_tag_valid(gcm_tag_valid),
       .out_tag      (gcm_tag)
   );

@@ -4,16 +4,19 @@
 `include "orb_gcm_core.vh"
 
 module orb_gcm_core #(
-    parameter NUM_SEG = 8,
-    parameter MAX_SOF = 2,
-    parameter ENCRYPT = 1,
-    parameter USER_W  = 1
+    parameter NUM_SEG  = 8,
+    parameter MAX_SOF  = 2,
+    parameter ENCRYPT  = 1,
+    parameter USER_W   = 1,
+    parameter NUM_CHAN = 1
 ) (
     input clk,
     input rst,
     input adv_next,
+    input chan_en,
 
     input                           in_valid,
+    input [        `ORB_CHAN_W-1:0] in_chan,
     input [        128*NUM_SEG-1:0] in_data,
     input [            NUM_SEG-1:0] in_sop,
     input [            NUM_SEG-1:0] in_dlast,
@@ -32,6 +35,7 @@ module orb_gcm_core #(
     output                   out_valid,
     output [128*NUM_SEG-1:0] out_data,
     output [     USER_W-1:0] out_user,
+    output [`ORB_CHAN_W-1:0] out_chan,
     output [    NUM_SEG-1:0] out_tag_valid,
     output [MAX_SOF*128-1:0] out_tag
 );
@@ -78,19 +82,24 @@ module orb_gcm_core #(
     end
   endgenerate
 
+  // Use channel 0 for every beat in the base mode
+  wire [`ORB_CHAN_W-1:0] chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+
   // Generate keystream
   wire                   farm_valid;
   wire [128*NUM_SEG-1:0] farm_ks;
   wire [MAX_SOF*128-1:0] farm_ej0;
 
   orb_aes_farm #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) u_farm (
       .clk         (clk),
       .rst         (rst),
       .adv_next    (adv_next),
       .in_valid    (in_valid),
+      .in_chan     (chan),
       .in_sop      (in_sop),
       .in_dlast    (in_dlast),
       .in_dlast_pos(in_dlast_pos),
@@ -109,6 +118,8 @@ module orb_gcm_core #(
   wire [    NUM_SEG-1:0] ks_dlast;
   wire [  4*NUM_SEG-1:0] ks_dlast_pos;
   wire [     USER_W-1:0] ks_user;
+  wire [`ORB_CHAN_W-1:0] ks_next_chan;
+  wire [`ORB_CHAN_W-1:0] ks_chan;
 
   orb_delay #(
       .WIDTH(128 * NUM_SEG),
@@ -135,19 +146,47 @@ module orb_gcm_core #(
       .out_data({ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
   );
 
+  // Bring the channel to GHASH, and the next beat's a cycle ahead
+  orb_delay #(
+      .WIDTH(`ORB_CHAN_W),
+      .DEPTH(FARM_LATENCY - 1),
+      .RESET(1)
+  ) u_ks_next_chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (chan),
+      .out_data(ks_next_chan)
+  );
+
+  orb_delay #(
+      .WIDTH(`ORB_CHAN_W),
+      .DEPTH(1),
+      .RESET(1)
+  ) u_ks_chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (ks_next_chan),
+      .out_data(ks_chan)
+  );
+
   // Apply keystream
   wire [128*NUM_SEG-1:0] xor_data = ks_data ^ farm_ks;
   wire [128*NUM_SEG-1:0] cipher_data = (ENCRYPT != 0) ? xor_data : ks_data;
 
   // Authenticate the ciphertext
   orb_ghash #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) u_ghash (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
       .in_valid     (farm_valid),
+      .in_chan      (ks_chan),
+      .in_next_chan (ks_next_chan),
       .in_data      (cipher_data),
       .in_sop       (ks_sop),
       .in_dlast     (ks_dlast),
@@ -176,15 +215,15 @@ module orb_gcm_core #(
   );
 
   orb_delay #(
-      .WIDTH(USER_W),
+      .WIDTH(USER_W + `ORB_CHAN_W),
       .DEPTH(GHASH_LATENCY),
       .RESET(1)
   ) u_user_delay (
       .clk     (clk),
       .rst     (rst),
       .adv_next(adv_next),
-      .in_data (ks_user),
-      .out_data(out_user)
+      .in_data ({ks_chan, ks_user}),
+      .out_data({out_chan, out_user})
   );
 
 endmodule

@@ -3,14 +3,17 @@
 `include "orb_macsec_defs.vh"
 
 module orb_ghash #(
-    parameter NUM_SEG = 8,
-    parameter MAX_SOF = 2
+    parameter NUM_SEG  = 8,
+    parameter MAX_SOF  = 2,
+    parameter NUM_CHAN = 1
 ) (
     input clk,
     input rst,
     input adv_next,
 
     input                           in_valid,
+    input [        `ORB_CHAN_W-1:0] in_chan,
+    input [        `ORB_CHAN_W-1:0] in_next_chan,
     input [        128*NUM_SEG-1:0] in_data,
     input [            NUM_SEG-1:0] in_sop,
     input [            NUM_SEG-1:0] in_dlast,
@@ -29,6 +32,7 @@ module orb_ghash #(
 
   localparam FRAME_W = $clog2(MAX_SOF + 1);
   localparam NUM_FRAME = MAX_SOF + 1;
+  localparam CHAN_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
 
   // Reverse a polynomial into a block value
   function automatic [127:0] block_of_poly;
@@ -42,6 +46,7 @@ module orb_ghash #(
   endfunction
 
   wire                       blk_valid;
+  wire [    `ORB_CHAN_W-1:0] blk_chan;
   wire [        NUM_SEG-1:0] blk_tag_valid;
   wire [        NUM_SEG-1:0] blk_lane_valid;
   wire [    128*NUM_SEG-1:0] blk_lane_x;
@@ -58,13 +63,16 @@ module orb_ghash #(
 
   // Align blocks and fetch powers
   orb_ghash_align #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) u_align (
       .clk           (clk),
       .rst           (rst),
       .adv_next      (adv_next),
       .in_valid      (in_valid),
+      .in_chan       (in_chan),
+      .in_next_chan  (in_next_chan),
       .in_data       (in_data),
       .in_sop        (in_sop),
       .in_dlast      (in_dlast),
@@ -75,6 +83,7 @@ module orb_ghash #(
       .hpw_rd_addr   (hpw_rd_addr),
       .hpw_rd_data   (hpw_rd_data),
       .blk_valid     (blk_valid),
+      .blk_chan      (blk_chan),
       .blk_tag_valid (blk_tag_valid),
       .blk_lane_valid(blk_lane_valid),
       .blk_lane_x    (blk_lane_x),
@@ -214,12 +223,52 @@ module orb_ghash #(
       .out_data(f_acc_h)
   );
 
+  // Bring the channel to the accumulator, and the next beat's a cycle ahead
+  wire [`ORB_CHAN_W-1:0] m_chan;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A build with fewer channels reads only the low bits
+  wire [`ORB_CHAN_W-1:0] f_chan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  orb_delay #(
+      .WIDTH(`ORB_CHAN_W),
+      .DEPTH(2),
+      .RESET(1)
+  ) u_next_chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (blk_chan),
+      .out_data(m_chan)
+  );
+
+  orb_delay #(
+      .WIDTH(`ORB_CHAN_W),
+      .DEPTH(1),
+      .RESET(1)
+  ) u_chan_delay (
+      .clk     (clk),
+      .rst     (rst),
+      .adv_next(adv_next),
+      .in_data (m_chan),
+      .out_data(f_chan)
+  );
+
   // Fold the frame carried across beats. The product, XOR and select form
-  // the one-cycle loop, so the power comes straight from a register.
+  // the one-cycle loop, so the power comes straight from a register. Each
+  // channel keeps its own sum. The next beat's sum is picked a cycle ahead,
+  // so the loop sees one 2:1 select whether or not the channel changes.
   reg  [            127:0] acc_reg;
+  reg  [ NUM_CHAN*128-1:0] acc_chan_reg;
   reg  [128*NUM_FRAME-1:0] y_reg;
   wire [            127:0] acc_product;
   wire [            127:0] carried_sum;
+  wire [       CHAN_W-1:0] f_index = f_chan[CHAN_W-1:0];
+  wire [       CHAN_W-1:0] m_index = m_chan[CHAN_W-1:0];
+  wire                     acc_forward = f_valid && (NUM_CHAN == 1 || f_index == m_index);
+  wire                     acc_carried = f_open_frame == {FRAME_W{1'b0}};
+  wire [            127:0] acc_opened = f_sum_reg[128*f_open_frame+:128];
+  wire [            127:0] acc_stored = (NUM_CHAN == 1) ? acc_reg : acc_chan_reg[128*m_index+:128];
 
   orb_gf128_mul u_acc_mul (
       .a(acc_reg),
@@ -232,13 +281,12 @@ module orb_ghash #(
   always @(posedge clk) begin
     if (acc_adv) begin
       y_reg <= {f_sum_reg[128*NUM_FRAME-1:128], carried_sum};
-      if (f_valid) begin
-        if (f_open_frame == {FRAME_W{1'b0}}) begin
-          acc_reg <= carried_sum;
-        end else begin
-          acc_reg <= f_sum_reg[128*f_open_frame+:128];
-        end
+      if (acc_forward && acc_carried) begin
+        acc_reg <= carried_sum;
+      end else begin
+        acc_reg <= acc_forward ? acc_opened : acc_stored;
       end
+      if (f_valid) acc_chan_reg[128*f_index+:128] <= acc_carried ? carried_sum : acc_opened;
     end
   end
 

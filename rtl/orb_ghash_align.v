@@ -3,14 +3,20 @@
 `include "orb_macsec_defs.vh"
 
 module orb_ghash_align #(
-    parameter NUM_SEG = 8,
-    parameter MAX_SOF = 2
+    parameter NUM_SEG  = 8,
+    parameter MAX_SOF  = 2,
+    parameter NUM_CHAN = 1
 ) (
     input clk,
     input rst,
     input adv_next,
 
     input                           in_valid,
+    input [        `ORB_CHAN_W-1:0] in_chan,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A build with fewer channels reads only the low bits
+    input [        `ORB_CHAN_W-1:0] in_next_chan,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [        128*NUM_SEG-1:0] in_data,
     input [            NUM_SEG-1:0] in_sop,
     input [            NUM_SEG-1:0] in_dlast,
@@ -23,6 +29,7 @@ module orb_ghash_align #(
     input  [MAX_SOF*`ORB_HPW_W-1:0] hpw_rd_data,
 
     output                                 blk_valid,
+    output [              `ORB_CHAN_W-1:0] blk_chan,
     output [                  NUM_SEG-1:0] blk_tag_valid,
     output [                  NUM_SEG-1:0] blk_lane_valid,
     output [              128*NUM_SEG-1:0] blk_lane_x,
@@ -42,6 +49,8 @@ module orb_ghash_align #(
   localparam SEG_W = (NUM_SEG > 1) ? $clog2(NUM_SEG) : 1;
   localparam INDEX_W = 10;
   localparam NUM_FRAME = MAX_SOF + 1;
+  localparam CHAN_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
+  localparam OPEN_W = 2 + 3 + 4 + 7 + INDEX_W;
 
   localparam LANE_NONE = 2'd0;
   localparam LANE_FULL = 2'd1;
@@ -106,8 +115,11 @@ module orb_ghash_align #(
   reg     [                  3:0] open_c_byte_reg;
   reg     [                  6:0] open_a_len_reg;
   reg     [          INDEX_W-1:0] open_index_reg;
-  reg     [                127:0] open_ej0_reg;
-  reg     [                127:0] last_seg_reg;
+  reg     [  NUM_CHAN*OPEN_W-1:0] open_chan_reg;
+  reg     [     NUM_CHAN*128-1:0] open_ej0_chan_reg;
+  reg     [     NUM_CHAN*128-1:0] last_seg_chan_reg;
+  wire    [           CHAN_W-1:0] in_index = in_chan[CHAN_W-1:0];
+  wire    [           CHAN_W-1:0] ahead_index = in_next_chan[CHAN_W-1:0];
 
   // Segment classification
   reg     [          NUM_SEG-1:0] seg_tag_valid;
@@ -233,7 +245,7 @@ module orb_ghash_align #(
             end_has_c[end_count] = 1'b1;
           end
           if (start_count == 0) begin
-            end_ej0[128*end_count+:128] = open_ej0_reg;
+            end_ej0[128*end_count+:128] = open_ej0_chan_reg[128*in_index+:128];
           end else begin
             end_ej0[128*end_count+:128] = in_ej0[128*(start_count-1)+:128];
           end
@@ -251,7 +263,18 @@ module orb_ghash_align #(
   assign hpw_rd_en   = read_en;
   assign hpw_rd_addr = read_addr;
 
-  // Track the open frame
+  // Track the open frame of each channel. The next beat's state is loaded a
+  // cycle ahead, forwarded when the two beats are of the same channel.
+  wire [OPEN_W-1:0] open_now = {
+    open_data_reg, open_conf_reg, open_a_seg_reg, open_c_byte_reg, open_a_len_reg, open_index_reg
+  };
+  wire [OPEN_W-1:0] open_next = {
+    next_data, next_conf, next_a_seg, next_c_byte, next_a_len, next_index
+  };
+  wire open_forward = in_valid && (NUM_CHAN == 1 || in_index == ahead_index);
+  wire [OPEN_W-1:0] open_stored = (NUM_CHAN == 1) ? open_now :
+      open_chan_reg[OPEN_W*ahead_index+:OPEN_W];
+
   always @(posedge clk) begin
     if (rst) begin
       open_data_reg   <= 1'b0;
@@ -260,27 +283,26 @@ module orb_ghash_align #(
       open_c_byte_reg <= 4'd0;
       open_a_len_reg  <= 7'd0;
       open_index_reg  <= {INDEX_W{1'b0}};
-    end else if (in_adv && in_valid) begin
-      open_data_reg   <= next_data;
-      open_conf_reg   <= next_conf;
-      open_a_seg_reg  <= next_a_seg;
-      open_c_byte_reg <= next_c_byte;
-      open_a_len_reg  <= next_a_len;
-      open_index_reg  <= next_index;
+      open_chan_reg   <= {(NUM_CHAN * OPEN_W) {1'b0}};
+    end else if (in_adv) begin
+      {open_data_reg, open_conf_reg, open_a_seg_reg, open_c_byte_reg, open_a_len_reg,
+       open_index_reg} <= open_forward ? open_next : open_stored;
+      if (in_valid) open_chan_reg[OPEN_W*in_index+:OPEN_W] <= open_next;
     end
   end
 
   always @(posedge clk) begin
     if (in_adv && in_valid) begin
-      last_seg_reg <= in_data[128*(NUM_SEG-1)+:128];
+      last_seg_chan_reg[128*in_index+:128] <= in_data[128*(NUM_SEG-1)+:128];
       if (start_count != 0) begin
-        open_ej0_reg <= in_ej0[128*(start_count-1)+:128];
+        open_ej0_chan_reg[128*in_index+:128] <= in_ej0[128*(start_count-1)+:128];
       end
     end
   end
 
   // Stage A registers
   reg                       a_valid_reg;
+  reg [    `ORB_CHAN_W-1:0] a_chan_reg;
   reg [        MAX_SOF-1:0] a_read_reg;
   reg [    128*NUM_SEG-1:0] a_data_reg;
   reg [              127:0] a_carry_reg;
@@ -304,6 +326,7 @@ module orb_ghash_align #(
   always @(posedge clk) begin
     if (rst) begin
       a_valid_reg        <= 1'b0;
+      a_chan_reg         <= {`ORB_CHAN_W{1'b0}};
       a_tag_valid_reg    <= {NUM_SEG{1'b0}};
       a_end_valid_reg    <= {MAX_SOF{1'b0}};
       a_sop_reg          <= {NUM_SEG{1'b0}};
@@ -321,6 +344,7 @@ module orb_ghash_align #(
       a_end_has_c_reg    <= {MAX_SOF{1'b0}};
     end else if (a_adv) begin
       a_valid_reg        <= in_valid;
+      a_chan_reg         <= in_chan;
       a_tag_valid_reg    <= in_valid ? seg_tag_valid : {NUM_SEG{1'b0}};
       a_end_valid_reg    <= in_valid ? end_valid : {MAX_SOF{1'b0}};
       a_sop_reg          <= in_sop;
@@ -351,7 +375,7 @@ module orb_ghash_align #(
   always @(posedge clk) begin
     if (a_adv) begin
       a_data_reg    <= in_data;
-      a_carry_reg   <= last_seg_reg;
+      a_carry_reg   <= last_seg_chan_reg[128*in_index+:128];
       a_end_ej0_reg <= end_ej0;
     end
   end
@@ -359,6 +383,7 @@ module orb_ghash_align #(
   // H powers of the frames in stage A
   reg  [  MAX_SOF*`ORB_HPW_W-1:0] hpw_hold_reg;
   reg  [          `ORB_HPW_W-1:0] hpw_open_reg;
+  reg  [ NUM_CHAN*`ORB_HPW_W-1:0] hpw_open_chan_reg;
   wire [  MAX_SOF*`ORB_HPW_W-1:0] hpw_current;
   wire [NUM_FRAME*`ORB_HPW_W-1:0] frame_powers;
 
@@ -404,10 +429,22 @@ module orb_ghash_align #(
 
   wire [FRAME_W-1:0] open_slot = a_starts_reg - 1'b1;
 
-  // Keep the powers of a frame that stays open
+  // Keep the powers of a frame that stays open, one set per channel, and load
+  // the next beat's set a cycle ahead
+  wire hpw_open_update = a_valid_reg && a_starts_reg != {FRAME_W{1'b0}};
+  wire hpw_open_forward = a_valid_reg && (NUM_CHAN == 1 || a_chan_reg[CHAN_W-1:0] == in_index);
+
   always @(posedge clk) begin
-    if (power_adv && a_valid_reg && a_starts_reg != {FRAME_W{1'b0}}) begin
-      hpw_open_reg <= hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
+    if (power_adv) begin
+      if (hpw_open_forward) begin
+        if (hpw_open_update) hpw_open_reg <= hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
+      end else if (NUM_CHAN > 1) begin
+        hpw_open_reg <= hpw_open_chan_reg[`ORB_HPW_W*in_index+:`ORB_HPW_W];
+      end
+      if (hpw_open_update) begin
+        hpw_open_chan_reg[`ORB_HPW_W*a_chan_reg[CHAN_W-1:0]+:`ORB_HPW_W] <=
+            hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
+      end
     end
   end
 
@@ -539,6 +576,7 @@ module orb_ghash_align #(
 
   // Stage B registers
   reg                       b_valid_reg;
+  reg [    `ORB_CHAN_W-1:0] b_chan_reg;
   reg [        NUM_SEG-1:0] b_tag_valid_reg;
   reg [        NUM_SEG-1:0] b_lane_valid_reg;
   reg [    128*NUM_SEG-1:0] b_lane_x_reg;
@@ -556,6 +594,7 @@ module orb_ghash_align #(
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg      <= 1'b0;
+      b_chan_reg       <= {`ORB_CHAN_W{1'b0}};
       b_tag_valid_reg  <= {NUM_SEG{1'b0}};
       b_end_valid_reg  <= {MAX_SOF{1'b0}};
       b_lane_valid_reg <= {NUM_SEG{1'b0}};
@@ -564,6 +603,7 @@ module orb_ghash_align #(
       b_end_frame_reg  <= {MAX_SOF * FRAME_W{1'b0}};
     end else if (b_end_adv) begin
       b_valid_reg      <= a_valid_reg;
+      b_chan_reg       <= a_chan_reg;
       b_tag_valid_reg  <= a_tag_valid_reg;
       b_end_valid_reg  <= a_end_valid_reg;
       b_lane_valid_reg <= lane_valid;
@@ -591,6 +631,7 @@ module orb_ghash_align #(
   end
 
   assign blk_valid      = b_valid_reg;
+  assign blk_chan       = b_chan_reg;
   assign blk_tag_valid  = b_tag_valid_reg;
   assign blk_lane_valid = b_lane_valid_reg;
   assign blk_lane_x     = b_lane_x_reg;

@@ -299,15 +299,18 @@ module orb_irx #(
   );
 
   orb_gcm_core #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
-      .ENCRYPT(0),
-      .USER_W (USER_W)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .ENCRYPT (0),
+      .USER_W  (USER_W),
+      .NUM_CHAN(NUM_SECY / 16)
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
+      .chan_en      (chan_en),
       .in_valid     (g_in_valid),
+      .in_chan      (g_in_chan),
       .in_data      (g_in_data),
       .in_sop       (g_in_sop),
       .in_dlast     (g_in_dlast),
@@ -323,6 +326,7 @@ module orb_irx #(
       .out_valid    (g_out_valid),
       .out_data     (g_out_data),
       .out_user     (g_out_user),
+      .out_chan     (g_out_chan),
       .out_tag_valid(g_out_tag_valid),
       .out_tag      (g_out_tag)
   );
