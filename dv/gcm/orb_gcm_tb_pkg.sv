@@ -173,6 +173,9 @@ package orb_gcm_tb_pkg;
     bit [127:0] tag;
     int tag_beat;
     int tag_seg;
+    int chan;
+    int first_beat;
+    int last_beat;
 
     function int header_len();
       return tag_long ? 28 : 20;
@@ -313,6 +316,7 @@ package orb_gcm_tb_pkg;
         if (i == 0) begin
           current.sop[position] = 1'b1;
           current.start.push_back(frame);
+          frame.first_beat = beats.size() - 1;
           starts++;
         end
         if (frame.has_dlast && i == dlast_seg) begin
@@ -324,6 +328,7 @@ package orb_gcm_tb_pkg;
         end
         position++;
       end
+      frame.last_beat = beats.size() - 1;
     endfunction
   endclass
 

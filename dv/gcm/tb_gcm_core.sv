@@ -10,44 +10,51 @@ module automatic tb_gcm_core;
   parameter NUM_SEG = 8;
   parameter MAX_SOF = 2;
   parameter ENCRYPT = 1;
+  parameter NUM_CHAN = 1;
 
   localparam USER_W = 8;
   localparam NUM_SA = 24;
 
-  bit clk;
-  bit rst = 1'b1;
-  bit adv_next;
-  bit adv;
+  bit                            clk;
+  bit                            rst = 1'b1;
+  bit                            adv_next;
+  bit                            adv;
 
-  bit                              in_valid;
-  bit  [          128*NUM_SEG-1:0] in_data;
-  bit  [              NUM_SEG-1:0] in_sop;
-  bit  [              NUM_SEG-1:0] in_dlast;
-  bit  [            4*NUM_SEG-1:0] in_dlast_pos;
-  bit  [  MAX_SOF*`ORB_DESC_W-1:0] in_desc;
-  bit  [               USER_W-1:0] in_user;
-  wire [              MAX_SOF-1:0] key_rd_en;
-  wire [    MAX_SOF*`ORB_SA_W-1:0] key_rd_addr;
-  bit  [   MAX_SOF*`ORB_KEY_W-1:0] key_rd_data;
-  wire [              MAX_SOF-1:0] hpw_rd_en;
-  wire [    MAX_SOF*`ORB_SA_W-1:0] hpw_rd_addr;
-  bit  [   MAX_SOF*`ORB_HPW_W-1:0] hpw_rd_data;
-  wire                             out_valid;
-  wire [          128*NUM_SEG-1:0] out_data;
-  wire [               USER_W-1:0] out_user;
-  wire [              NUM_SEG-1:0] out_tag_valid;
-  wire [          MAX_SOF*128-1:0] out_tag;
+  bit                            chan_en;
+  bit                            in_valid;
+  bit  [        `ORB_CHAN_W-1:0] in_chan;
+  bit  [        128*NUM_SEG-1:0] in_data;
+  bit  [            NUM_SEG-1:0] in_sop;
+  bit  [            NUM_SEG-1:0] in_dlast;
+  bit  [          4*NUM_SEG-1:0] in_dlast_pos;
+  bit  [MAX_SOF*`ORB_DESC_W-1:0] in_desc;
+  bit  [             USER_W-1:0] in_user;
+  wire [            MAX_SOF-1:0] key_rd_en;
+  wire [  MAX_SOF*`ORB_SA_W-1:0] key_rd_addr;
+  bit  [ MAX_SOF*`ORB_KEY_W-1:0] key_rd_data;
+  wire [            MAX_SOF-1:0] hpw_rd_en;
+  wire [  MAX_SOF*`ORB_SA_W-1:0] hpw_rd_addr;
+  bit  [ MAX_SOF*`ORB_HPW_W-1:0] hpw_rd_data;
+  wire                           out_valid;
+  wire [        128*NUM_SEG-1:0] out_data;
+  wire [             USER_W-1:0] out_user;
+  wire [        `ORB_CHAN_W-1:0] out_chan;
+  wire [            NUM_SEG-1:0] out_tag_valid;
+  wire [        MAX_SOF*128-1:0] out_tag;
 
   orb_gcm_core #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
-      .ENCRYPT(ENCRYPT),
-      .USER_W (USER_W)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .ENCRYPT (ENCRYPT),
+      .USER_W  (USER_W),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
+      .chan_en      (chan_en),
       .in_valid     (in_valid),
+      .in_chan      (in_chan),
       .in_data      (in_data),
       .in_sop       (in_sop),
       .in_dlast     (in_dlast),
@@ -63,6 +70,7 @@ module automatic tb_gcm_core;
       .out_valid    (out_valid),
       .out_data     (out_data),
       .out_user     (out_user),
+      .out_chan     (out_chan),
       .out_tag_valid(out_tag_valid),
       .out_tag      (out_tag)
   );
@@ -87,7 +95,7 @@ module automatic tb_gcm_core;
 
     function bit [`ORB_KEY_W-1:0] entry();
       bit [`ORB_KEY_W-1:0] value = '0;
-      value[`ORB_K_KEY] = key;
+      value[`ORB_K_KEY]  = key;
       value[`ORB_K_SALT] = salt;
       value[`ORB_K_SSCI] = ssci;
       value[`ORB_K_K256] = suite[0];
@@ -105,10 +113,18 @@ module automatic tb_gcm_core;
   int directed;
   string kat_path;
   orb_rng rng;
-  orb_gcm_packer packer;
+  orb_gcm_packer packers[4];
   orb_gcm_sa sa_list[$];
   orb_gcm_sa sa_table[int];
-  orb_gcm_frame expected[$];
+  orb_gcm_frame expected[4][$];
+  int chan_count;
+  int order_mode;
+  int stop_percent;
+  int sched_chan[$];
+  int sched_index[$];
+  int all_open_steps;
+  int four_sa_steps;
+  int stop_count;
   int errors;
   int tags_seen;
   int beats_seen;
@@ -127,6 +143,7 @@ module automatic tb_gcm_core;
   // Occupancy model of the core, cleared by reset
   bit model_valid[`ORB_GCM_CORE_LATENCY];
   bit [USER_W-1:0] model_user[`ORB_GCM_CORE_LATENCY];
+  bit [`ORB_CHAN_W-1:0] model_chan[`ORB_GCM_CORE_LATENCY];
 
   function void fail(string text);
     errors++;
@@ -138,9 +155,9 @@ module automatic tb_gcm_core;
     bit [127:0] h;
     sa.index = index;
     sa.suite = suite;
-    sa.key = key;
-    sa.salt = {rng.next(), 32'(rng.next())};
-    sa.ssci = 32'(rng.next());
+    sa.key   = key;
+    sa.salt  = {rng.next(), 32'(rng.next())};
+    sa.ssci  = 32'(rng.next());
     if (orb_dpi_aes_block(sa.key_bits(), key, 128'd0, h) != 1) fail("OpenSSL AES failed");
     sa.h = h;
     sa_table[index] = sa;
@@ -200,10 +217,10 @@ module automatic tb_gcm_core;
     frame.tag = tag;
 
     if (ENCRYPT != 0) begin
-      frame.data = plain;
+      frame.data   = plain;
       frame.result = cipher;
     end else begin
-      frame.data = cipher;
+      frame.data   = cipher;
       frame.result = plain;
 
       // Open the ciphertext as a receiver would
@@ -234,7 +251,7 @@ module automatic tb_gcm_core;
   endfunction
 
   function orb_gcm_frame random_frame(int id, int total);
-    orb_gcm_sa sa = sa_list[rng.range(0, NUM_SA - 1)];
+    orb_gcm_sa sa = sa_list[rng.range(0, NUM_SA-1)];
     orb_gcm_frame frame;
     bit tag_long = rng.chance(50) && total >= 46;
     if (total < 38) total = 38;
@@ -286,8 +303,7 @@ module automatic tb_gcm_core;
       orb_gcm_frame frame;
       int size;
       if (kat.aad.size() != 20 || kat.cipher.size() == 0) continue;
-      sa = new_sa(400 + i, kat.key_bits == 256 ? `ORB_SUITE_AES256 : `ORB_SUITE_AES128,
-                  kat.key);
+      sa = new_sa(400 + i, kat.key_bits == 256 ? `ORB_SUITE_AES256 : `ORB_SUITE_AES128, kat.key);
       if (sa.h != kat.h) fail($sformatf("%s: H %h, listed %h", kat.name, sa.h, kat.h));
       size = kat.aad.size() + kat.cipher.size();
       frame = base_frame(1000 + i, sa, size + 16);
@@ -299,7 +315,7 @@ module automatic tb_gcm_core;
         frame.result[j] = frame.data[j];
       end
       for (int j = 0; j < kat.cipher.size(); j++) begin
-        frame.data[20+j] = (ENCRYPT != 0) ? kat.plain[j] : kat.cipher[j];
+        frame.data[20+j]   = (ENCRYPT != 0) ? kat.plain[j] : kat.cipher[j];
         frame.result[20+j] = (ENCRYPT != 0) ? kat.cipher[j] : kat.plain[j];
       end
       frame.tag = kat.tag;
@@ -350,6 +366,13 @@ module automatic tb_gcm_core;
         fail($sformatf("cycle %0d: out_valid %b, model %b", cycle, out_valid, tail_valid));
       if (out_user !== tail_user)
         fail($sformatf("cycle %0d: out_user %h, model %h", cycle, out_user, tail_user));
+      if (tail_valid && out_chan !== model_chan[`ORB_GCM_CORE_LATENCY-1])
+        fail($sformatf(
+             "cycle %0d: out_chan %0d, model %0d",
+             cycle,
+             out_chan,
+             model_chan[`ORB_GCM_CORE_LATENCY-1]
+             ));
       if (!tail_valid && out_tag_valid !== '0)
         fail($sformatf("cycle %0d: tag marks %b on an empty slot", cycle, out_tag_valid));
       model_checks++;
@@ -358,13 +381,16 @@ module automatic tb_gcm_core;
       foreach (model_valid[i]) begin
         model_valid[i] <= 1'b0;
         model_user[i]  <= '0;
+        model_chan[i]  <= '0;
       end
     end else if (adv) begin
       model_valid[0] <= in_valid;
       model_user[0]  <= in_user;
+      model_chan[0]  <= chan_en ? in_chan : '0;
       for (int i = 1; i < `ORB_GCM_CORE_LATENCY; i++) begin
         model_valid[i] <= model_valid[i-1];
         model_user[i]  <= model_user[i-1];
+        model_chan[i]  <= model_chan[i-1];
       end
     end
   end
@@ -377,26 +403,54 @@ module automatic tb_gcm_core;
       $display("FAIL");
       $finish;
     end
-    if (!rst && adv && out_valid) begin
+    if (!rst && adv && out_valid && out_beat >= sched_chan.size()) begin
+      fail($sformatf("beat %0d: more beats out than in", out_beat));
+    end else if (!rst && adv && out_valid) begin
       int slot = 0;
-      orb_gcm_beat beat = packer.beats[out_beat];
+      int chan = sched_chan[out_beat];
+      int index = sched_index[out_beat];
+      orb_gcm_beat beat = packers[chan].beats[index];
+      if (out_chan != `ORB_CHAN_W'(chan))
+        fail($sformatf("beat %0d: channel %0d, expected %0d", out_beat, out_chan, chan));
       for (int k = 0; k < NUM_SEG; k++) begin
         if (out_data[128*k+:128] != beat.result_seg[k])
-          fail($sformatf("beat %0d segment %0d: data %h, expected %h", out_beat, k,
-                         out_data[128*k+:128], beat.result_seg[k]));
+          fail($sformatf(
+               "beat %0d (channel %0d beat %0d) segment %0d: data %h, expected %h",
+               out_beat,
+               chan,
+               index,
+               k,
+               out_data[128*k+:128],
+               beat.result_seg[k]
+               ));
         if (out_tag_valid[k]) begin
-          if (expected.size() == 0) begin
+          if (expected[chan].size() == 0) begin
             fail($sformatf("beat %0d segment %0d: tag with no frame", out_beat, k));
           end else begin
-            orb_gcm_frame frame = expected.pop_front();
+            orb_gcm_frame frame = expected[chan].pop_front();
             bit [127:0] tag = out_tag[128*slot+:128];
-            if (frame.tag_beat != out_beat || frame.tag_seg != k)
-              fail($sformatf("frame %0d: tag at beat %0d segment %0d, expected %0d/%0d",
-                             frame.id, out_beat, k, frame.tag_beat, frame.tag_seg));
+            if (frame.tag_beat != index || frame.tag_seg != k)
+              fail($sformatf(
+                   "frame %0d: tag at channel %0d beat %0d segment %0d, expected %0d/%0d",
+                   frame.id,
+                   chan,
+                   index,
+                   k,
+                   frame.tag_beat,
+                   frame.tag_seg
+                   ));
             if (tag != frame.tag)
-              fail($sformatf("frame %0d (%0d bytes, suite %0d, conf %0d, offset %0d, long %0d): tag %h, expected %h",
-                             frame.id, frame.data.size(), frame.suite, frame.conf,
-                             frame.offset, frame.tag_long, tag, frame.tag));
+              fail($sformatf(
+                   "frame %0d (%0d bytes, suite %0d, conf %0d, offset %0d, long %0d): tag %h, expected %h",
+                   frame.id,
+                   frame.data.size(),
+                   frame.suite,
+                   frame.conf,
+                   frame.offset,
+                   frame.tag_long,
+                   tag,
+                   frame.tag
+                   ));
             tags_seen++;
           end
           slot++;
@@ -409,8 +463,8 @@ module automatic tb_gcm_core;
     end
   end
 
-  // Drive beats first to last, the first lead ones without a stall or bubble.
-  // The enable is chosen a cycle ahead, and adv tells whether this cycle moves.
+  // Drive scheduled beats first to last, the first lead ones without a stall or
+  // bubble. The enable is chosen a cycle ahead, and adv tells whether this cycle moves.
   task automatic drive(int first, int last, int lead);
     int index = first;
     while (index < last) begin
@@ -418,13 +472,15 @@ module automatic tb_gcm_core;
       adv_next = !rng.chance(stall_percent) || index < lead;
       if (rng.chance(bubble_percent) && index >= lead) begin
         in_valid = 1'b0;
-        in_data = {NUM_SEG{rng.block()}};
-        in_sop = NUM_SEG'(rng.next());
+        in_chan  = chan_en ? `ORB_CHAN_W'(rng.next()) : '0;
+        in_data  = {NUM_SEG{rng.block()}};
+        in_sop   = NUM_SEG'(rng.next());
         in_dlast = NUM_SEG'(rng.next());
       end else begin
-        orb_gcm_beat beat = packer.beats[index];
+        orb_gcm_beat beat = packers[sched_chan[index]].beats[sched_index[index]];
         in_valid = 1'b1;
-        in_desc = '0;
+        in_chan  = `ORB_CHAN_W'(sched_chan[index]);
+        in_desc  = '0;
         for (int k = 0; k < NUM_SEG; k++) begin
           in_data[128*k+:128] = beat.seg[k];
           in_sop[k] = beat.sop[k];
@@ -444,11 +500,134 @@ module automatic tb_gcm_core;
         @(negedge clk);
       end
       if (index % 1000 == 0 && in_valid)
-        $display("beat %0d of %0d in, %0d tags checked", index, packer.beats.size(), tags_seen);
+        $display("beat %0d of %0d in, %0d tags checked", index, sched_chan.size(), tags_seen);
     end
     in_valid = 1'b0;
     adv_next = 1'b1;
   endtask
+
+  // Pick the channel of every input beat. Order 0 is round robin, 1 random,
+  // 2 runs of 1 to 8 beats and 3 changes among them every 50 to 400 beats. A
+  // channel can also be stopped for 16 to 256 beats of the others.
+  function void build_schedule();
+    int next[4];
+    int left = 0;
+    int last_chan = chan_count - 1;
+    int run = 0;
+    int mode = (order_mode == 3) ? 0 : order_mode;
+    int mode_left = rng.range(50, 400);
+    int stopped = -1;
+    int stop_left = 0;
+    int open_sa_index[4][$];
+
+    sched_chan.delete();
+    sched_index.delete();
+    for (int c = 0; c < chan_count; c++) begin
+      next[c] = 0;
+      left += packers[c].beats.size();
+
+      // Note the suite of the frame left open after each beat, or -1
+      for (int b = 0; b < packers[c].beats.size(); b++) open_sa_index[c].push_back(-1);
+    end
+    for (int c = 0; c < chan_count; c++) begin
+      foreach (packers[c].beats[b]) begin
+        foreach (packers[c].beats[b].start[f]) begin
+          orb_gcm_frame frame = packers[c].beats[b].start[f];
+          for (int i = frame.first_beat; i < frame.last_beat; i++) begin
+            open_sa_index[c][i] = frame.gcm_en ? int'(frame.sa) : -1;
+          end
+        end
+      end
+    end
+
+    while (left > 0) begin
+      int chan;
+      int live [$];
+
+      // Stop and restart channels
+      if (stopped >= 0 && --stop_left <= 0) stopped = -1;
+      if (stopped < 0 && chan_count > 1 && rng.chance(stop_percent)) begin
+        stopped   = rng.range(0, chan_count - 1);
+        stop_left = rng.range(16, 256);
+        stop_count++;
+      end
+      for (int c = 0; c < chan_count; c++) begin
+        if (next[c] < packers[c].beats.size() && c != stopped) live.push_back(c);
+      end
+      if (live.size() == 0) live.push_back(stopped);
+
+      // Change the order now and then
+      if (order_mode == 3 && --mode_left <= 0) begin
+        mode = rng.range(0, 2);
+        mode_left = rng.range(50, 400);
+      end
+
+      chan = live[0];
+      case (mode)
+        0: begin
+          foreach (live[i]) begin
+            if (live[i] > last_chan) begin
+              chan = live[i];
+              break;
+            end
+          end
+        end
+        1: chan = live[rng.range(0, live.size()-1)];
+        default: begin
+          bit still = 1'b0;
+          foreach (live[i]) if (live[i] == last_chan) still = 1'b1;
+          if (run > 0 && still) begin
+            chan = last_chan;
+            run--;
+          end else begin
+            chan = live[rng.range(0, live.size()-1)];
+            run  = rng.range(0, 7);
+          end
+        end
+      endcase
+      sched_chan.push_back(chan);
+      sched_index.push_back(next[chan]);
+      next[chan]++;
+      last_chan = chan;
+      left--;
+
+      // Count beats after which every channel has a frame open, and those with
+      // four different SAs open
+      if (chan_count > 1) begin
+        int open_sa[$];
+        for (int c = 0; c < chan_count; c++) begin
+          if (next[c] > 0 && next[c] <= open_sa_index[c].size() && open_sa_index[c][next[c]-1] >= 0)
+            open_sa.push_back(open_sa_index[c][next[c]-1]);
+        end
+        if (open_sa.size() == chan_count) begin
+          all_open_steps++;
+          if (open_sa.unique().size() == chan_count) four_sa_steps++;
+        end
+      end
+    end
+  endfunction
+
+  // Place a frame on the bus of its channel
+  function void place(orb_gcm_frame frame, bit align_end = 1'b0);
+    frame.chan = (chan_count > 1) ? rng.range(0, chan_count - 1) : 0;
+    packers[frame.chan].add(frame, align_end);
+  endfunction
+
+  function void new_packers();
+    for (int c = 0; c < 4; c++) packers[c] = new(NUM_SEG, MAX_SOF, rng, gap_percent);
+  endfunction
+
+  function int beat_total();
+    int total = 0;
+    for (int c = 0; c < chan_count; c++) total += packers[c].beats.size();
+    return total;
+  endfunction
+
+  function int expected_total();
+    int total = 0;
+    for (int c = 0; c < 4; c++) total += expected[c].size();
+    return total;
+  endfunction
 
   // Reset in the middle of traffic, with the enable and the inputs random
   task automatic pulse_reset(int cycles);
@@ -457,9 +636,9 @@ module automatic tb_gcm_core;
     for (int i = 0; i < cycles; i++) begin
       adv_next = rng.chance(50) || i == cycles - 1;
       in_valid = rng.chance(50);
-      in_sop = NUM_SEG'(rng.next());
+      in_sop   = NUM_SEG'(rng.next());
       in_dlast = NUM_SEG'(rng.next());
-      in_user = USER_W'(rng.next());
+      in_user  = USER_W'(rng.next());
       @(negedge clk);
     end
     rst = 1'b0;
@@ -478,18 +657,34 @@ module automatic tb_gcm_core;
     if (!$value$plusargs("KAT=%s", kat_path)) kat_path = "";
     if (!$value$plusargs("SWEEP=%d", sweep)) sweep = 0;
     if (!$value$plusargs("MIDRESET=%d", mid_reset)) mid_reset = 0;
+    if (!$value$plusargs("CHANNELS=%d", chan_count)) chan_count = 1;
+    if (!$value$plusargs("ORDER=%d", order_mode)) order_mode = 3;
+    if (!$value$plusargs("STOP=%d", stop_percent)) stop_percent = 0;
     rng = new(seed_name);
-    $display("orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d latency %0d seed %s", NUM_SEG,
-             MAX_SOF, ENCRYPT, `ORB_GCM_CORE_LATENCY, seed_name);
+    $display("orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d NUM_CHAN=%0d latency %0d seed %s",
+             NUM_SEG, MAX_SOF, ENCRYPT, NUM_CHAN, `ORB_GCM_CORE_LATENCY, seed_name);
+    if (chan_count < 1 || chan_count > NUM_CHAN || chan_count > 4) begin
+      $display("ERROR: %0d channels asked of a core with %0d", chan_count, NUM_CHAN);
+      $display("FAIL");
+      $finish;
+    end
+    chan_en = chan_count > 1;
+    if (chan_en)
+      $display(
+          "channelized mode, %0d channels, order %0d, stop %0d%%",
+          chan_count,
+          order_mode,
+          stop_percent
+      );
 
     make_sas();
     if (kat_path != "") kat_frames(frames);
-    packer = new(NUM_SEG, MAX_SOF, rng, gap_percent);
-    foreach (frames[i]) packer.add(frames[i]);
+    new_packers();
+    foreach (frames[i]) place(frames[i]);
     if (directed != 0) begin
       orb_gcm_frame straddle[$];
       straddle_frames(straddle);
-      foreach (straddle[i]) packer.add(straddle[i], 1'b1);
+      foreach (straddle[i]) place(straddle[i], 1'b1);
       frames = {frames, straddle};
       $display("%0d frames with the ICV across a beat boundary", straddle.size());
     end
@@ -497,66 +692,78 @@ module automatic tb_gcm_core;
       $display("every length from %0d to %0d bytes", min_len, max_len);
       for (int length = min_len; length <= max_len; length++) begin
         orb_gcm_frame frame = random_frame(length, length);
-        packer.add(frame);
+        place(frame);
         frames.push_back(frame);
       end
     end else begin
       for (int i = 0; i < frame_count; i++) begin
         orb_gcm_frame frame = random_frame(i, pick_length());
-        packer.add(frame);
+        place(frame);
         frames.push_back(frame);
       end
     end
+    build_schedule();
 
     // Count beats that carry a frame from before and two new ones
-    foreach (packer.beats[i]) begin
-      if (packer.beats[i].start.size() == MAX_SOF && !packer.beats[i].sop[0])
-        three_frame_beats++;
+    for (int c = 0; c < chan_count; c++) begin
+      foreach (packers[c].beats[i]) begin
+        if (packers[c].beats[i].start.size() == MAX_SOF && !packers[c].beats[i].sop[0])
+          three_frame_beats++;
+      end
     end
-    foreach (frames[i]) if (frames[i].gcm_en) expected.push_back(frames[i]);
+    foreach (frames[i]) if (frames[i].gcm_en) expected[frames[i].chan].push_back(frames[i]);
     $display("%0d frames, %0d with a tag, %0d beats, suites %0d/%0d/%0d/%0d", frames.size(),
-             expected.size(), packer.beats.size(), suite_count[0], suite_count[1],
-             suite_count[2], suite_count[3]);
+             expected_total(), sched_chan.size(), suite_count[0], suite_count[1], suite_count[2],
+             suite_count[3]);
     $display("%0d integrity only, %0d with the offset past the data, %0d beats with %0d frames",
              integrity_count, past_offset_count, three_frame_beats, MAX_SOF + 1);
-    cycle_limit = cycle + 64'(packer.beats.size()) * 20 + 1000;
+    if (chan_en)
+      $display(
+          "%0d beats with every channel open, %0d of them with %0d different SAs, %0d stops",
+          all_open_steps,
+          four_sa_steps,
+          chan_count,
+          stop_count
+      );
+    cycle_limit = cycle + 64'(sched_chan.size()) * 20 + 1000;
 
     repeat (3) @(negedge clk);
     rst = 1'b0;
     @(negedge clk);
     if (mid_reset != 0) begin
       orb_gcm_frame late[$];
-      orb_gcm_frame late_expected[$];
-      orb_gcm_packer late_packer = new(NUM_SEG, MAX_SOF, rng, gap_percent);
-      int cut = packer.beats.size() / 2;
-
-      // Frames for after the reset, back to back from its first cycle
-      for (int i = 0; i < frame_count; i++) begin
-        orb_gcm_frame frame = random_frame(5000 + i, pick_length());
-        late_packer.add(frame);
-        late.push_back(frame);
-      end
-      foreach (late[i]) if (late[i].gcm_en) late_expected.push_back(late[i]);
-      cycle_limit += 64'(late_packer.beats.size()) * 20;
+      int cut = sched_chan.size() / 2;
 
       // Drive half, then reset with the rest of the first frames in flight
       drive(0, cut, 0);
       pulse_reset(rng.range(1, 4));
-      packer = late_packer;
-      expected = late_expected;
+
+      // Frames for after the reset, back to back from its first cycle
+      new_packers();
+      for (int c = 0; c < 4; c++) expected[c].delete();
+      for (int i = 0; i < frame_count; i++) begin
+        orb_gcm_frame frame = random_frame(5000 + i, pick_length());
+        place(frame);
+        late.push_back(frame);
+      end
+      foreach (late[i]) if (late[i].gcm_en) expected[late[i].chan].push_back(late[i]);
+      build_schedule();
+      cycle_limit = cycle + 64'(sched_chan.size()) * 20 + 1000;
       out_beat = 0;
       user_base = 128;
       $display("%0d frames after the reset, %0d with a tag, %0d beats", late.size(),
-               late_expected.size(), late_packer.beats.size());
-      drive(0, late_packer.beats.size(), 4);
+               expected_total(), sched_chan.size());
+      drive(0, sched_chan.size(), 4);
     end else begin
-      drive(0, packer.beats.size(), 0);
+      drive(0, sched_chan.size(), 0);
     end
     repeat (`ORB_GCM_CORE_LATENCY + 5) @(negedge clk);
 
-    if (expected.size() != 0) fail($sformatf("%0d tags missing", expected.size()));
-    if (out_beat != packer.beats.size())
-      fail($sformatf("%0d beats out of %0d", out_beat, packer.beats.size()));
+    if (expected_total() != 0) fail($sformatf("%0d tags missing", expected_total()));
+    if (out_beat != sched_chan.size())
+      fail($sformatf("%0d beats out of %0d", out_beat, sched_chan.size()));
+    if (chan_en && max_len > 1600 && frame_count >= 200 && four_sa_steps == 0)
+      fail("no beat with every channel open under different SAs");
     $display("%0d beats and %0d tags checked, %0d cycles of control outputs checked, %0d errors",
              out_beat, tags_seen, model_checks, errors);
     if (errors == 0 && tags_seen > 0) $display("PASS");

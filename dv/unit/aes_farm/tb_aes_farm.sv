@@ -39,6 +39,7 @@ module tb_aes_farm #(
       .rst         (rst),
       .adv_next    (adv_next),
       .in_valid    (in_valid),
+      .in_chan     (2'd0),
       .in_sop      (in_sop),
       .in_dlast    (in_dlast),
       .in_dlast_pos(in_dlast_pos),

@@ -37,6 +37,8 @@ module automatic tb_ghash;
       .rst          (rst),
       .adv_next     (adv_next),
       .in_valid     (in_valid),
+      .in_chan      (2'd0),
+      .in_next_chan (2'd0),
       .in_data      (in_data),
       .in_sop       (in_sop),
       .in_dlast     (in_dlast),
