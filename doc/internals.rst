@@ -259,8 +259,8 @@ fields.
 GCM core
 --------
 
-``orb_gcm_core`` has parameters ``NUM_SEG``, ``MAX_SOF``, ``ENCRYPT`` and
-``USER_W``, and runs under one hold enable (every stage holds while it is
+``orb_gcm_core`` has parameters ``NUM_SEG``, ``MAX_SOF``, ``ENCRYPT``,
+``USER_W`` and ``NUM_CHAN``, and runs under one hold enable (every stage holds while it is
 low). The core takes ``adv_next``, the value that the enable has in the next
 cycle, and registers its own copies of it, one for each group of stages, so
 that no enable drives more than a few thousand flops. The unit that owns a
@@ -287,7 +287,9 @@ them.
 Signal            Width                    Meaning
 ================= ======================== ====================================
 ``adv_next``      1                        Hold enable of the next cycle.
+``chan_en``       1                        Channelized mode, static after reset.
 ``in_valid``      1                        Beat present.
+``in_chan``       ``ORB_CHAN_W``           Channel of the beat.
 ``in_data``       ``128*NUM_SEG``          Secured layout, bus byte order.
 ``in_sop``        ``NUM_SEG``              Frame start.
 ``in_dlast``      ``NUM_SEG``              Last secure-data byte.
@@ -299,6 +301,8 @@ Signal            Width                    Meaning
 ``out_valid``     1                        Beat present.
 ``out_data``      ``128*NUM_SEG``          C bytes XORed with keystream.
 ``out_user``      ``USER_W``               As given.
+``out_chan``      ``ORB_CHAN_W``           ``in_chan`` of the beat, 0 with
+                                           ``chan_en`` low.
 ``out_tag_valid`` ``NUM_SEG``              Tag of the frame whose ``dlast`` is
                                            in this segment.
 ``out_tag``       ``MAX_SOF*128``          Tags by end slot, block order.
@@ -315,6 +319,44 @@ other frames. GHASH runs on ciphertext, which is ``out_data`` when
 unchanged and get no tag. The IV is ``SCI || PN[31:0]`` for the 32-bit suites
 and ``(SSCI || PN) XOR salt`` for XPN. ``in_data`` bytes outside C are never
 changed.
+
+With ``chan_en`` high, each beat belongs to the channel ``in_chan``, and the
+beats of up to ``NUM_CHAN`` channels can interleave in any order, each
+channel with a frame open across its beats. The core then keeps everything
+that a frame carries across a beat boundary once per channel and picks the
+set of the beat's channel. ``out_chan`` has the latency of ``out_user``, and
+the latency is the same in both modes. With ``chan_en`` low, ``in_chan`` is
+ignored and the core behaves as with one channel.
+
+========================= ================ ==================================
+Per-channel state         Unit             Contents
+========================= ================ ==================================
+Open GCM frame            farm, stage 0    Live flag of the frame left open.
+Counter placement         farm, stage 1    Next block index, C flag and
+                                           C offset of the open frame.
+Key and IV                farm, stage 2    Expanded from the key read at the
+                                           frame's start, held per channel
+                                           and never read again.
+Keystream carry           farm, output     Last lane block of the channel's
+                                           previous beat.
+Open frame layout         GHASH align      A length, C offset, segment index
+                                           and E(J0) of the open frame.
+Alignment carry           GHASH align      Last segment of the channel's
+                                           previous beat.
+H powers                  GHASH align      Powers of the open frame.
+Accumulator               GHASH            Partial hash of the open frame.
+========================= ================ ==================================
+
+Where a one-cycle loop runs through a context (the accumulator, the open
+frame layout, the counter placement, the live flag), a working register holds
+the context of the beat in that stage, and the context of the next beat is
+loaded into it when the stage advances. The next beat's channel is known a
+stage ahead, so the load selects among the stored sets off the loop, and the
+loop itself sees one 2:1 select, to forward its own result when the next beat
+is of the same channel. Because the core is one pipeline under one enable,
+bubbles between two beats of a channel change nothing. The final units take
+the open frame's powers, E(J0) and lengths from these contexts, and keep no
+state across beats.
 
 Egress framer
 -------------
