@@ -54,7 +54,9 @@ module orb_gcm_core_dlast_miter #(
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
+      .chan_en      (1'b0),
       .in_valid     (in_valid),
+      .in_chan      ({`ORB_CHAN_W{1'b0}}),
       .in_data      (in_data),
       .in_sop       (in_sop),
       .in_dlast     (in_dlast),
@@ -70,6 +72,7 @@ module orb_gcm_core_dlast_miter #(
       .out_valid    (gold_out[2*MAX_SOF*(1+`ORB_SA_W)]),
       .out_data     (gold_out[2*MAX_SOF*(1+`ORB_SA_W)+1+:128*NUM_SEG]),
       .out_user     (gold_out[2*MAX_SOF*(1+`ORB_SA_W)+1+128*NUM_SEG+:USER_W]),
+      .out_chan     (),
       .out_tag_valid(gold_out[2*MAX_SOF*(1+`ORB_SA_W)+1+128*NUM_SEG+USER_W+:NUM_SEG]),
       .out_tag      (gold_out[2*MAX_SOF*(1+`ORB_SA_W)+1+129*NUM_SEG+USER_W+:128*MAX_SOF])
   );
@@ -83,7 +86,9 @@ module orb_gcm_core_dlast_miter #(
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
+      .chan_en      (1'b0),
       .in_valid     (in_valid),
+      .in_chan      ({`ORB_CHAN_W{1'b0}}),
       .in_data      (in_data),
       .in_sop       (in_sop),
       .in_dlast     (other_dlast),
@@ -99,6 +104,7 @@ module orb_gcm_core_dlast_miter #(
       .out_valid    (gate_out[2*MAX_SOF*(1+`ORB_SA_W)]),
       .out_data     (gate_out[2*MAX_SOF*(1+`ORB_SA_W)+1+:128*NUM_SEG]),
       .out_user     (gate_out[2*MAX_SOF*(1+`ORB_SA_W)+1+128*NUM_SEG+:USER_W]),
+      .out_chan     (),
       .out_tag_valid(gate_out[2*MAX_SOF*(1+`ORB_SA_W)+1+128*NUM_SEG+USER_W+:NUM_SEG]),
       .out_tag      (gate_out[2*MAX_SOF*(1+`ORB_SA_W)+1+129*NUM_SEG+USER_W+:128*MAX_SOF])
   );
