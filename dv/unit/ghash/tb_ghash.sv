@@ -7,6 +7,7 @@ module automatic tb_ghash;
 
   parameter NUM_SEG = 8;
   parameter MAX_SOF = 2;
+  parameter NUM_CHAN = 1;
 
   localparam LATENCY = 10;
 
@@ -16,6 +17,8 @@ module automatic tb_ghash;
   bit adv;
 
   bit                              in_valid;
+  bit  [          `ORB_CHAN_W-1:0] in_chan;
+  bit  [          `ORB_CHAN_W-1:0] in_next_chan;
   bit  [          128*NUM_SEG-1:0] in_data;
   bit  [              NUM_SEG-1:0] in_sop;
   bit  [              NUM_SEG-1:0] in_dlast;
@@ -30,15 +33,16 @@ module automatic tb_ghash;
   wire [          MAX_SOF*128-1:0] out_tag;
 
   orb_ghash #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk          (clk),
       .rst          (rst),
       .adv_next     (adv_next),
       .in_valid     (in_valid),
-      .in_chan      (2'd0),
-      .in_next_chan (2'd0),
+      .in_chan      (in_chan),
+      .in_next_chan (in_next_chan),
       .in_data      (in_data),
       .in_sop       (in_sop),
       .in_dlast     (in_dlast),
@@ -65,8 +69,13 @@ module automatic tb_ghash;
   int kat_mode;
   string kat_path;
   orb_rng rng;
-  orb_gcm_packer packer;
-  orb_gcm_frame expected[$];
+  orb_gcm_packer packers[4];
+  orb_gcm_frame expected[4][$];
+  int chan_count;
+  int order_mode;
+  int sched_chan[$];
+  int sched_index[$];
+  int slots[$];
   bit [`ORB_HPW_W-1:0] hpw_table[int];
   bit [127:0] h_table[int];
   int errors;
@@ -194,18 +203,22 @@ module automatic tb_ghash;
       $display("FAIL");
       $finish;
     end
-    if (!rst && adv && out_valid) begin
+    if (!rst && adv && out_valid && out_beat >= sched_chan.size()) begin
+      fail($sformatf("beat %0d: more beats out than in", out_beat));
+    end else if (!rst && adv && out_valid) begin
       int slot = 0;
+      int chan = sched_chan[out_beat];
+      int index = sched_index[out_beat];
       for (int k = 0; k < NUM_SEG; k++) begin
         if (out_tag_valid[k]) begin
-          if (expected.size() == 0) begin
+          if (expected[chan].size() == 0) begin
             fail($sformatf("beat %0d segment %0d: tag with no frame", out_beat, k));
           end else begin
-            orb_gcm_frame frame = expected.pop_front();
+            orb_gcm_frame frame = expected[chan].pop_front();
             bit [127:0] tag = out_tag[128*slot+:128];
-            if (frame.tag_beat != out_beat || frame.tag_seg != k)
-              fail($sformatf("frame %0d: tag at beat %0d segment %0d, expected %0d/%0d",
-                             frame.id, out_beat, k, frame.tag_beat, frame.tag_seg));
+            if (frame.tag_beat != index || frame.tag_seg != k)
+              fail($sformatf("frame %0d: tag at channel %0d beat %0d segment %0d, expected %0d/%0d",
+                             frame.id, chan, index, k, frame.tag_beat, frame.tag_seg));
             if (tag != frame.tag)
               fail($sformatf("frame %0d (%0d bytes, conf %0d, offset %0d, long %0d): tag %h, expected %h",
                              frame.id, frame.data.size(), frame.conf, frame.offset,
@@ -223,17 +236,81 @@ module automatic tb_ghash;
   // Follow the unit's hold enable, one cycle behind adv_next
   always @(posedge clk) adv <= adv_next;
 
-  // Drive beats with random stalls and bubbles, choosing the enable a cycle ahead
+  // Pick the channel of every input beat: round robin, random or runs of 1 to
+  // 8 beats, changing among them every 50 to 400 beats
+  function void build_schedule();
+    int next[4];
+    int left = 0;
+    int last_chan = chan_count - 1;
+    int run = 0;
+    int mode = (order_mode == 3) ? 0 : order_mode;
+    int mode_left = rng.range(50, 400);
+    for (int c = 0; c < chan_count; c++) begin
+      next[c] = 0;
+      left += packers[c].beats.size();
+    end
+    while (left > 0) begin
+      int chan;
+      int live[$];
+      for (int c = 0; c < chan_count; c++) begin
+        if (next[c] < packers[c].beats.size()) live.push_back(c);
+      end
+      if (order_mode == 3 && --mode_left <= 0) begin
+        mode = rng.range(0, 2);
+        mode_left = rng.range(50, 400);
+      end
+      chan = live[0];
+      if (mode == 0) begin
+        foreach (live[i]) begin
+          if (live[i] > last_chan) begin
+            chan = live[i];
+            break;
+          end
+        end
+      end else if (mode == 1 || run == 0 || !(last_chan inside {live})) begin
+        chan = live[rng.range(0, live.size() - 1)];
+        run  = (mode == 2) ? rng.range(0, 7) : 0;
+      end else begin
+        chan = last_chan;
+        run--;
+      end
+      sched_chan.push_back(chan);
+      sched_index.push_back(next[chan]);
+      next[chan]++;
+      last_chan = chan;
+      left--;
+    end
+
+    // Place the bubbles ahead, so that the channel of the next slot is known
+    foreach (sched_chan[i]) begin
+      while (rng.chance(bubble_percent)) slots.push_back(-1);
+      slots.push_back(i);
+    end
+  endfunction
+
+  function int slot_chan(int position);
+    if (position >= slots.size()) return 0;
+    if (slots[position] < 0) return (chan_count > 1) ? rng.range(0, 3) : 0;
+    return sched_chan[slots[position]];
+  endfunction
+
+  // Drive the slots with random stalls, choosing the enable a cycle ahead. Each
+  // slot also gives the channel of the slot after it.
   task automatic drive();
+    int position = 0;
     int index = 0;
+    int after = slot_chan(0);
     @(negedge clk);
-    while (index < packer.beats.size()) begin
+    while (position < slots.size()) begin
       bit moves = adv;
       adv_next = !rng.chance(stall_percent);
-      if (rng.chance(bubble_percent)) begin
+      in_chan = `ORB_CHAN_W'(after);
+      after = slot_chan(position + 1);
+      in_next_chan = `ORB_CHAN_W'(after);
+      if (slots[position] < 0) begin
         in_valid = 1'b0;
       end else begin
-        orb_gcm_beat beat = packer.beats[index];
+        orb_gcm_beat beat = packers[sched_chan[slots[position]]].beats[sched_index[slots[position]]];
         in_valid = 1'b1;
         in_desc = '0;
         in_ej0 = '0;
@@ -249,6 +326,7 @@ module automatic tb_ghash;
         end
         index++;
       end
+      position++;
 
       // Hold the beat until a cycle with advance
       @(negedge clk);
@@ -258,11 +336,17 @@ module automatic tb_ghash;
         @(negedge clk);
       end
       if (index % 500 == 0 && in_valid) $display("beat %0d of %0d, %0d tags checked", index,
-                                                   packer.beats.size(), tags_seen);
+                                                   sched_chan.size(), tags_seen);
     end
     in_valid = 1'b0;
     adv_next = 1'b1;
   endtask
+
+  function int expected_total();
+    int total = 0;
+    for (int c = 0; c < 4; c++) total += expected[c].size();
+    return total;
+  endfunction
 
   initial begin
     orb_gcm_frame frames[$];
@@ -274,6 +358,8 @@ module automatic tb_ghash;
     if (!$value$plusargs("BUBBLE=%d", bubble_percent)) bubble_percent = 10;
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 15;
     if (!$value$plusargs("KAT=%s", kat_path)) kat_path = "";
+    if (!$value$plusargs("CHANNELS=%d", chan_count)) chan_count = 1;
+    if (!$value$plusargs("ORDER=%d", order_mode)) order_mode = 3;
     rng = new(seed_name);
     $display("orb_ghash NUM_SEG=%0d MAX_SOF=%0d seed %s (%h)", NUM_SEG, MAX_SOF, seed_name,
              rng.state);
@@ -281,22 +367,32 @@ module automatic tb_ghash;
     if (kat_path != "") kat_frames(frames);
     for (int i = 0; i < frame_count; i++) frames.push_back(random_frame(i));
 
-    packer = new(NUM_SEG, MAX_SOF, rng, gap_percent);
-    foreach (frames[i]) begin
-      packer.add(frames[i]);
-      if (frames[i].gcm_en) expected.push_back(frames[i]);
+    if (chan_count < 1 || chan_count > NUM_CHAN || chan_count > 4) begin
+      $display("ERROR: %0d channels asked of a unit with %0d", chan_count, NUM_CHAN);
+      $display("FAIL");
+      $finish;
     end
-    $display("%0d frames, %0d with a tag, %0d beats", frames.size(), expected.size(),
-             packer.beats.size());
+    if (chan_count > 1) $display("%0d interleaved channels, order %0d", chan_count, order_mode);
+    for (int c = 0; c < 4; c++) packers[c] = new(NUM_SEG, MAX_SOF, rng, gap_percent);
+    foreach (frames[i]) begin
+      int chan = (chan_count > 1) ? rng.range(0, chan_count - 1) : 0;
+      packers[chan].add(frames[i]);
+      if (frames[i].gcm_en) expected[chan].push_back(frames[i]);
+    end
+    build_schedule();
+    $display("%0d frames, %0d with a tag, %0d beats", frames.size(), expected_total(),
+             sched_chan.size());
 
-    cycle_limit = cycle + 64'(packer.beats.size()) * 20 + 1000;
+    cycle_limit = cycle + 64'(slots.size()) * 20 + 1000;
 
     repeat (3) @(negedge clk);
     rst = 1'b0;
     drive();
     repeat (LATENCY + 5) @(negedge clk);
 
-    if (expected.size() != 0) fail($sformatf("%0d tags missing", expected.size()));
+    if (expected_total() != 0) fail($sformatf("%0d tags missing", expected_total()));
+    if (out_beat != sched_chan.size())
+      fail($sformatf("%0d beats out of %0d", out_beat, sched_chan.size()));
     $display("%0d tags checked, %0d errors", tags_seen, errors);
     if (errors == 0 && tags_seen > 0) $display("PASS");
     else $display("FAIL");
