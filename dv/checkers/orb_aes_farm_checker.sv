@@ -18,6 +18,7 @@ module orb_aes_farm_checker #(
     input logic [     NUM_SEG-1:0] s0_dlast,
     input logic [     NUM_SEG-1:0] s0_live,
     input logic                    open_live,
+    input logic [ `ORB_CHAN_W-1:0] s0_chan,
     input logic [     MAX_SOF-1:0] key_fresh
 );
 
@@ -68,6 +69,17 @@ module orb_aes_farm_checker #(
     end
   endgenerate
 
+  // Give every beat the open flag that the last beat of its own channel left
+  logic [3:0] chan_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) chan_open <= '0;
+    else if (adv && s0_valid) chan_open[s0_chan] <= s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1];
+  end
+
+  assert property (@(posedge clk) disable iff (rst) s0_valid |-> open_live == chan_open[s0_chan])
+  else $error("open flag %b for channel %0d, which left %b", open_live, s0_chan, chan_open[s0_chan]);
+
   assert property (@(posedge clk) disable iff (rst) !$isunknown(out_valid))
   else $error("out_valid unknown");
 
@@ -89,5 +101,6 @@ bind orb_aes_farm orb_aes_farm_checker #(
     .s0_dlast   (s0_dlast),
     .s0_live    (s0_live),
     .open_live  (open_live_reg),
+    .s0_chan    (`ORB_CHAN_W'(s0_chan_reg)),
     .key_fresh  (key_fresh_reg)
 );

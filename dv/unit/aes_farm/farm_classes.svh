@@ -188,6 +188,7 @@ class farm_beat;
   bit [128*FARM_MAX_SEG-1:0] exp_ks;
   bit [128*FARM_MAX_SOF-1:0] exp_ej0;
   int index;
+  int chan;
   int frame_id[FARM_MAX_SEG];
   int frame_seg[FARM_MAX_SEG];
   int starts;

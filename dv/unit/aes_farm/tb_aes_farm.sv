@@ -6,7 +6,8 @@
 
 module tb_aes_farm #(
     parameter int NUM_SEG = 8,
-    parameter int MAX_SOF = 2
+    parameter int MAX_SOF = 2,
+    parameter int NUM_CHAN = 1
 );
   import orb_aes_tb_pkg::*;
 
@@ -20,6 +21,7 @@ module tb_aes_farm #(
   logic adv_next;
   logic adv = 1'b0;
   logic in_valid;
+  logic [`ORB_CHAN_W-1:0] in_chan;
   logic [NUM_SEG-1:0] in_sop;
   logic [NUM_SEG-1:0] in_dlast;
   logic [4*NUM_SEG-1:0] in_dlast_pos;
@@ -32,14 +34,15 @@ module tb_aes_farm #(
   wire [MAX_SOF*128-1:0] out_ej0;
 
   orb_aes_farm #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) dut (
       .clk         (clk),
       .rst         (rst),
       .adv_next    (adv_next),
       .in_valid    (in_valid),
-      .in_chan     (2'd0),
+      .in_chan     (in_chan),
       .in_sop      (in_sop),
       .in_dlast    (in_dlast),
       .in_dlast_pos(in_dlast_pos),
@@ -60,7 +63,8 @@ module tb_aes_farm #(
   aes_rng rng;
   farm_key_mem mem;
   farm_frame_gen gen;
-  farm_packer packer;
+  farm_packer packers[4];
+  farm_beat order[$];
   farm_beat history[$];
   farm_beat bubble;
 
@@ -82,7 +86,7 @@ module tb_aes_farm #(
     for (int k = 0; k < NUM_SEG; k++) begin
       if (beat.sop[k]) begin
         if (seen == slot && errors <= 20) begin
-          farm_frame frame = packer.frames[beat.frame_id[k]];
+          farm_frame frame = packers[beat.chan].frames[beat.frame_id[k]];
           $display("  frame %0d at segment %0d: gcm %0d conf %0d suite %0d offset %0d tag_long %0d sa %0d length %0d",
                    frame.id, k, frame.gcm, frame.conf, frame.suite, frame.offset_code,
                    frame.tag_long, frame.sa, frame.length);
@@ -108,8 +112,8 @@ module tb_aes_farm #(
       for (int x = 0; x < 16; x++) begin
         if (out_ks[128*k+8*x+:8] !== beat.exp_ks[128*k+8*x+:8]) begin
           report($sformatf(
-                 "cycle %0d beat %0d segment %0d byte %0d (frame %0d seg %0d): ks %h, expected %h",
-                 cycle, beat.index, k, x, beat.frame_id[k], beat.frame_seg[k], out_ks[128*k+8*x+:8],
+                 "cycle %0d channel %0d beat %0d segment %0d byte %0d (frame %0d seg %0d): ks %h, expected %h",
+                 cycle, beat.chan, beat.index, k, x, beat.frame_id[k], beat.frame_seg[k], out_ks[128*k+8*x+:8],
                  beat.exp_ks[128*k+8*x+:8]));
         end
         if (beat.exp_ks[128*k+8*x+:8] != 0) bytes_checked++;
@@ -151,6 +155,10 @@ module tb_aes_farm #(
     int offset_count[3];
     int short_count = 0;
     int start_count[FARM_MAX_SEG];
+    int channels;
+    int run = 0;
+    int chan = 0;
+    int next_index[4];
 
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "farm_default";
     if (!$value$plusargs("frames=%d", frames)) frames = 400;
@@ -158,6 +166,11 @@ module tb_aes_farm #(
     if (!$value$plusargs("bubble=%d", bubble_percent)) bubble_percent = 10;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 30;
     if (!$value$plusargs("long=%d", long_percent)) long_percent = 5;
+    if (!$value$plusargs("channels=%d", channels)) channels = 1;
+    if (channels < 1 || channels > NUM_CHAN || channels > 4) begin
+      $display("FAIL: %0d channels asked of a farm with %0d", channels, NUM_CHAN);
+      $finish;
+    end
     rng = new(seed_name);
     $display("NUM_SEG=%0d MAX_SOF=%0d seed %s: %0d frames, %0d%% stalls, %0d%% bubbles", NUM_SEG,
              MAX_SOF, seed_name, frames, stall_percent, bubble_percent);
@@ -165,14 +178,14 @@ module tb_aes_farm #(
     // Build the frames and predict every beat
     mem = new(rng);
     gen = new(rng, mem, long_percent);
-    packer = new(NUM_SEG, MAX_SOF, rng, gap_percent);
+    for (int c = 0; c < 4; c++) packers[c] = new(NUM_SEG, MAX_SOF, rng, gap_percent);
     foreach (start_count[k]) start_count[k] = 0;
     foreach (suite_count[i]) suite_count[i] = 0;
     foreach (offset_count[i]) offset_count[i] = 0;
     for (int i = 0; i < frames; i++) begin
       farm_frame frame;
       frame = gen.next();
-      packer.add(frame);
+      packers[(channels > 1) ? rng.range(0, channels - 1) : 0].add(frame);
       if (frame.gcm) begin
         expected_reads++;
         suite_count[frame.suite]++;
@@ -180,12 +193,30 @@ module tb_aes_farm #(
         if (frame.conf && frame.c_length() == 0) short_count++;
       end
     end
-    packer.predict();
-    foreach (packer.beats[b]) begin
-      for (int k = 0; k < NUM_SEG; k++) if (packer.beats[b].sop[k]) start_count[k]++;
+    for (int c = 0; c < channels; c++) begin
+      packers[c].predict();
+      foreach (packers[c].beats[b]) begin
+        packers[c].beats[b].chan = c;
+        for (int k = 0; k < NUM_SEG; k++) if (packers[c].beats[b].sop[k]) start_count[k]++;
+      end
+      next_index[c] = 0;
     end
-    total_beats = packer.beats.size();
-    $display("packed %0d frames into %0d beats", frames, total_beats);
+
+    // Interleave the channels in runs of 1 to 8 beats, each channel in order
+    while (1) begin
+      int live[$];
+      live.delete();
+      for (int c = 0; c < channels; c++) if (next_index[c] < packers[c].beats.size()) live.push_back(c);
+      if (live.size() == 0) break;
+      if (run == 0 || next_index[chan] >= packers[chan].beats.size()) begin
+        chan = live[rng.range(0, live.size() - 1)];
+        run  = rng.range(1, 8);
+      end
+      order.push_back(packers[chan].beats[next_index[chan]++]);
+      run--;
+    end
+    total_beats = order.size();
+    $display("packed %0d frames into %0d beats of %0d channels", frames, total_beats, channels);
     $display("GCM frames by suite: %0d %0d %0d %0d, C by offset: %0d %0d %0d, empty C: %0d",
              suite_count[0], suite_count[1], suite_count[2], suite_count[3], offset_count[0],
              offset_count[1], offset_count[2], short_count);
@@ -199,6 +230,7 @@ module tb_aes_farm #(
     rst = 1;
     adv_next = 0;
     in_valid = 0;
+    in_chan = '0;
     in_sop = '0;
     in_dlast = '0;
     in_dlast_pos = '0;
@@ -228,11 +260,12 @@ module tb_aes_farm #(
       // Offer a beat, a bubble or noise, choosing the enable a cycle ahead
       adv_next = !rng.chance(stall_percent);
       if (adv && next_beat < total_beats && !rng.chance(bubble_percent)) begin
-        beat = packer.beats[next_beat++];
+        beat = order[next_beat++];
       end else begin
         beat = bubble;
       end
       in_valid = adv ? beat.valid : rng.chance(20);
+      in_chan = beat.valid ? `ORB_CHAN_W'(beat.chan) : (channels > 1) ? `ORB_CHAN_W'(rng.range(0, 3)) : '0;
       if (beat.valid) begin
         in_sop = beat.sop[NUM_SEG-1:0];
         in_dlast = beat.dlast[NUM_SEG-1:0];

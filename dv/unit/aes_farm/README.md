@@ -8,7 +8,7 @@ You run one configuration from the repository root with:
 make -C dv/unit/aes_farm run NUM_SEG=8 MAX_SOF=2 SEED=mixed_traffic
 ```
 
-The seed name is hashed to the generator state, so a run is repeated exactly by giving the same name and knobs. Builds go to `build/aes/farm_<NUM_SEG>_<MAX_SOF>`.
+The seed name is hashed to the generator state, so a run is repeated exactly by giving the same name and knobs. Builds go to `build/aes/farm_<NUM_SEG>_<MAX_SOF>_c<NUM_CHAN>`.
 
 ## Knobs
 
@@ -16,6 +16,8 @@ The seed name is hashed to the generator state, so a run is repeated exactly by 
 |---|---|---|
 | `NUM_SEG` | 8 | Segments per beat |
 | `MAX_SOF` | 2 | Starts per beat |
+| `NUM_CHAN` | 4 with `NUM_SEG` 8, else 1 | Channel contexts of the farm |
+| `CHANNELS` | 1 | Interleaved channels, more than 1 for the channelized mode |
 | `SEED` | `farm_mixed` | Seed name |
 | `FRAMES` | 400 | Frames in the run |
 | `STALL` | 25 | Percentage of cycles with `adv` low |
@@ -28,5 +30,7 @@ The seed name is hashed to the generator state, so a run is repeated exactly by 
 On every advancing cycle the output must show the beat that entered `ORB_AES_FARM_LATENCY` advancing cycles earlier. For a beat, `out_valid` must match, every byte of `out_ks` must equal the predicted keystream (zero outside C) and every slot of `out_ej0` must equal E(J0) of its start, or zero for a frame without `GCM_EN`. The number of key reads must equal the number of GCM frames, and a read while `adv` is low is an error.
 
 The key memory model answers a read exactly one cycle later and drives random data in every other cycle. Random data is also driven on `in_*` during stalls and bubbles. The bound checker `dv/checkers/orb_aes_farm_checker.sv` adds assertions on the read rules and on the start and `dlast` limits of each beat.
+
+With `CHANNELS` above 1, each frame is given to a random channel, each channel is packed and predicted on its own, and the beats of the channels are interleaved in runs of 1 to 8 beats with `in_chan` set. Bubbles carry a random `in_chan`. The checker then also requires the open-frame flag of every beat to be the one that the last beat of its own channel left.
 
 Frames have 38 to 9,248 bytes in all four suites, both SecTAG sizes, offsets 0, 30 and 50 and integrity only. About 15 % of the lengths are placed within two bytes of the offset, so secure data shorter than the offset is common. Frames without `GCM_EN` appear with and without a `dlast` mark.
