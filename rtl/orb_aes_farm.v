@@ -193,15 +193,26 @@ module orb_aes_farm #(
   // Load the next beat's open flag, forwarded when it is of the same channel
   wire open_live_next = s0_valid_reg ? s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1] : open_live_reg;
   wire open_live_forward = s0_valid_reg && (NUM_CHAN == 1 || s0_chan_reg == in_index);
-  wire open_live_stored = (NUM_CHAN == 1) ? open_live_reg : open_live_chan_reg[in_index];
+  reg  open_live_stored;
+
+  always @* begin : pick_open_live
+    integer c;
+    open_live_stored = open_live_reg;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && in_index == c[CHAN_W-1:0]) open_live_stored = open_live_chan_reg[c];
+    end
+  end
 
   always @(posedge clk) begin : keep_open_live
+    integer c;
     if (rst) begin
       open_live_reg <= 1'b0;
       open_live_chan_reg <= {NUM_CHAN{1'b0}};
     end else if (s0_adv) begin
       open_live_reg <= open_live_forward ? open_live_next : open_live_stored;
-      if (s0_valid_reg) open_live_chan_reg[s0_chan_reg] <= open_live_next;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (s0_valid_reg && s0_chan_reg == c[CHAN_W-1:0]) open_live_chan_reg[c] <= open_live_next;
+      end
     end
   end
 
@@ -333,10 +344,19 @@ module orb_aes_farm #(
       {s1_last_block + 1'b1, frame_conf[s1_last_frame], frame_shift[s1_last_frame*4+:4]} :
       open_place;
   wire open_place_forward = s1_valid_reg && (NUM_CHAN == 1 || s1_chan_reg == s0_chan_reg);
-  wire [BLOCK_W+4:0] open_place_stored = (NUM_CHAN == 1) ? open_place :
-      open_place_chan_reg[s0_chan_reg*(BLOCK_W+5)+:BLOCK_W+5];
+  reg [BLOCK_W+4:0] open_place_stored;
+
+  always @* begin : pick_open_place
+    integer c;
+    open_place_stored = open_place;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && s0_chan_reg == c[CHAN_W-1:0])
+        open_place_stored = open_place_chan_reg[c*(BLOCK_W+5)+:BLOCK_W+5];
+    end
+  end
 
   always @(posedge clk) begin : keep_open_place
+    integer c;
     if (rst) begin
       open_block_reg <= {BLOCK_W{1'b0}};
       open_conf_reg <= 1'b0;
@@ -345,8 +365,10 @@ module orb_aes_farm #(
     end else if (s1_adv) begin
       {open_block_reg, open_conf_reg, open_shift_reg} <= open_place_forward ?
           open_place_next : open_place_stored;
-      if (open_place_update)
-        open_place_chan_reg[s1_chan_reg*(BLOCK_W+5)+:BLOCK_W+5] <= open_place_next;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (open_place_update && s1_chan_reg == c[CHAN_W-1:0])
+          open_place_chan_reg[c*(BLOCK_W+5)+:BLOCK_W+5] <= open_place_next;
+      end
     end
   end
 
@@ -452,6 +474,8 @@ module orb_aes_farm #(
   wire open_key_forward = s2_valid_reg && (NUM_CHAN == 1 || s2_chan_reg == s1_chan_reg);
   reg open_k256_next;
   reg [351:0] open_key_next;
+  reg open_k256_stored;
+  reg [351:0] open_key_stored;
 
   always @* begin : pick_open_key
     integer s;
@@ -467,22 +491,39 @@ module orb_aes_farm #(
     end
   end
 
+  always @* begin : pick_stored_key
+    integer c;
+    open_k256_stored = open_k256_reg;
+    open_key_stored  = {open_key_reg, open_iv_reg};
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && s1_chan_reg == c[CHAN_W-1:0]) begin
+        open_k256_stored = open_k256_chan_reg[c];
+        open_key_stored  = open_key_chan_reg[c*352+:352];
+      end
+    end
+  end
+
   always @(posedge clk) begin : keep_open_flag
+    integer c;
     if (rst) begin
       open_k256_reg      <= 1'b0;
       open_k256_chan_reg <= {NUM_CHAN{1'b0}};
     end else if (s2_adv) begin
-      if (open_key_forward) open_k256_reg <= open_k256_next;
-      else if (NUM_CHAN > 1) open_k256_reg <= open_k256_chan_reg[s1_chan_reg];
-      if (open_take) open_k256_chan_reg[s2_chan_reg] <= open_k256_next;
+      open_k256_reg <= open_key_forward ? open_k256_next : open_k256_stored;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (open_take && s2_chan_reg == c[CHAN_W-1:0]) open_k256_chan_reg[c] <= open_k256_next;
+      end
     end
   end
 
   always @(posedge clk) begin : keep_open_key
+    integer c;
     if (s2_adv) begin
-      if (open_key_forward) {open_key_reg, open_iv_reg} <= open_key_next;
-      else if (NUM_CHAN > 1) {open_key_reg, open_iv_reg} <= open_key_chan_reg[s1_chan_reg*352+:352];
-      if (open_take) open_key_chan_reg[s2_chan_reg*352+:352] <= open_key_next;
+      {open_key_reg, open_iv_reg} <= open_key_forward ? open_key_next : open_key_stored;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (open_take && s2_chan_reg == c[CHAN_W-1:0])
+          open_key_chan_reg[c*352+:352] <= open_key_next;
+      end
     end
   end
 
@@ -644,14 +685,27 @@ module orb_aes_farm #(
   // Carry only real beats so that bubbles inside a frame keep block j-1. The next
   // beat's carry is loaded here, forwarded when it is of the same channel.
   wire carry_forward = side_valid && (NUM_CHAN == 1 || side_chan == side_next_chan);
+  reg [127:0] carry_stored;
 
-  always @(posedge clk) begin
+  always @* begin : pick_carry
+    integer c;
+    carry_stored = carry_reg;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && side_next_chan == c[CHAN_W-1:0])
+        carry_stored = carry_chan_reg[c*128+:128];
+    end
+  end
+
+  always @(posedge clk) begin : keep_carry
+    integer c;
     if (out_adv) begin
       out_ks_reg  <= ks_next;
       out_ej0_reg <= ej0_next;
-      if (carry_forward) carry_reg <= lane_out[(NUM_SEG-1)*128+:128];
-      else if (NUM_CHAN > 1) carry_reg <= carry_chan_reg[side_next_chan*128+:128];
-      if (side_valid) carry_chan_reg[side_chan*128+:128] <= lane_out[(NUM_SEG-1)*128+:128];
+      carry_reg   <= carry_forward ? lane_out[(NUM_SEG-1)*128+:128] : carry_stored;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (side_valid && side_chan == c[CHAN_W-1:0])
+          carry_chan_reg[c*128+:128] <= lane_out[(NUM_SEG-1)*128+:128];
+      end
     end
   end
 

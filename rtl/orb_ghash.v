@@ -268,7 +268,15 @@ module orb_ghash #(
   wire                     acc_forward = f_valid && (NUM_CHAN == 1 || f_index == m_index);
   wire                     acc_carried = f_open_frame == {FRAME_W{1'b0}};
   wire [            127:0] acc_opened = f_sum_reg[128*f_open_frame+:128];
-  wire [            127:0] acc_stored = (NUM_CHAN == 1) ? acc_reg : acc_chan_reg[128*m_index+:128];
+  reg  [            127:0] acc_stored;
+
+  always @* begin : pick_acc
+    integer c;
+    acc_stored = acc_reg;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && m_index == c[CHAN_W-1:0]) acc_stored = acc_chan_reg[128*c+:128];
+    end
+  end
 
   orb_gf128_mul u_acc_mul (
       .a(acc_reg),
@@ -278,7 +286,8 @@ module orb_ghash #(
 
   assign carried_sum = acc_product ^ f_sum_reg[127:0];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : keep_acc
+    integer c;
     if (acc_adv) begin
       y_reg <= {f_sum_reg[128*NUM_FRAME-1:128], carried_sum};
       if (acc_forward && acc_carried) begin
@@ -286,7 +295,10 @@ module orb_ghash #(
       end else begin
         acc_reg <= acc_forward ? acc_opened : acc_stored;
       end
-      if (f_valid) acc_chan_reg[128*f_index+:128] <= acc_carried ? carried_sum : acc_opened;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (f_valid && f_index == c[CHAN_W-1:0])
+          acc_chan_reg[128*c+:128] <= acc_carried ? carried_sum : acc_opened;
+      end
     end
   end
 

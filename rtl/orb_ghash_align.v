@@ -109,17 +109,32 @@ module orb_ghash_align #(
   );
 
   // Open frame at the input
-  reg                             open_data_reg;
-  reg                             open_conf_reg;
-  reg     [                  2:0] open_a_seg_reg;
-  reg     [                  3:0] open_c_byte_reg;
-  reg     [                  6:0] open_a_len_reg;
-  reg     [          INDEX_W-1:0] open_index_reg;
-  reg     [  NUM_CHAN*OPEN_W-1:0] open_chan_reg;
-  reg     [     NUM_CHAN*128-1:0] open_ej0_chan_reg;
-  reg     [     NUM_CHAN*128-1:0] last_seg_chan_reg;
-  wire    [           CHAN_W-1:0] in_index = in_chan[CHAN_W-1:0];
-  wire    [           CHAN_W-1:0] ahead_index = in_next_chan[CHAN_W-1:0];
+  reg                        open_data_reg;
+  reg                        open_conf_reg;
+  reg  [                2:0] open_a_seg_reg;
+  reg  [                3:0] open_c_byte_reg;
+  reg  [                6:0] open_a_len_reg;
+  reg  [        INDEX_W-1:0] open_index_reg;
+  reg  [NUM_CHAN*OPEN_W-1:0] open_chan_reg;
+  reg  [   NUM_CHAN*128-1:0] open_ej0_chan_reg;
+  reg  [   NUM_CHAN*128-1:0] last_seg_chan_reg;
+  wire [         CHAN_W-1:0] in_index = in_chan[CHAN_W-1:0];
+  wire [         CHAN_W-1:0] ahead_index = in_next_chan[CHAN_W-1:0];
+  reg  [              127:0] open_ej0_now;
+  reg  [              127:0] last_seg_now;
+
+  // Read the carries of the beat's channel
+  always @* begin : pick_carries
+    integer c;
+    open_ej0_now = open_ej0_chan_reg[127:0];
+    last_seg_now = last_seg_chan_reg[127:0];
+    for (c = 1; c < NUM_CHAN; c = c + 1) begin
+      if (in_index == c[CHAN_W-1:0]) begin
+        open_ej0_now = open_ej0_chan_reg[128*c+:128];
+        last_seg_now = last_seg_chan_reg[128*c+:128];
+      end
+    end
+  end
 
   // Segment classification
   reg     [          NUM_SEG-1:0] seg_tag_valid;
@@ -245,7 +260,7 @@ module orb_ghash_align #(
             end_has_c[end_count] = 1'b1;
           end
           if (start_count == 0) begin
-            end_ej0[128*end_count+:128] = open_ej0_chan_reg[128*in_index+:128];
+            end_ej0[128*end_count+:128] = open_ej0_now;
           end else begin
             end_ej0[128*end_count+:128] = in_ej0[128*(start_count-1)+:128];
           end
@@ -272,10 +287,19 @@ module orb_ghash_align #(
     next_data, next_conf, next_a_seg, next_c_byte, next_a_len, next_index
   };
   wire open_forward = in_valid && (NUM_CHAN == 1 || in_index == ahead_index);
-  wire [OPEN_W-1:0] open_stored = (NUM_CHAN == 1) ? open_now :
-      open_chan_reg[OPEN_W*ahead_index+:OPEN_W];
+  reg [OPEN_W-1:0] open_stored;
 
-  always @(posedge clk) begin
+  always @* begin : pick_open
+    integer c;
+    open_stored = open_now;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && ahead_index == c[CHAN_W-1:0])
+        open_stored = open_chan_reg[OPEN_W*c+:OPEN_W];
+    end
+  end
+
+  always @(posedge clk) begin : keep_open
+    integer c;
     if (rst) begin
       open_data_reg   <= 1'b0;
       open_conf_reg   <= 1'b0;
@@ -287,15 +311,20 @@ module orb_ghash_align #(
     end else if (in_adv) begin
       {open_data_reg, open_conf_reg, open_a_seg_reg, open_c_byte_reg, open_a_len_reg,
        open_index_reg} <= open_forward ? open_next : open_stored;
-      if (in_valid) open_chan_reg[OPEN_W*in_index+:OPEN_W] <= open_next;
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (in_valid && in_index == c[CHAN_W-1:0]) open_chan_reg[OPEN_W*c+:OPEN_W] <= open_next;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (in_adv && in_valid) begin
-      last_seg_chan_reg[128*in_index+:128] <= in_data[128*(NUM_SEG-1)+:128];
-      if (start_count != 0) begin
-        open_ej0_chan_reg[128*in_index+:128] <= in_ej0[128*(start_count-1)+:128];
+  always @(posedge clk) begin : keep_carries
+    integer c;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (in_adv && in_valid && in_index == c[CHAN_W-1:0]) begin
+        last_seg_chan_reg[128*c+:128] <= in_data[128*(NUM_SEG-1)+:128];
+        if (start_count != 0) begin
+          open_ej0_chan_reg[128*c+:128] <= in_ej0[128*(start_count-1)+:128];
+        end
       end
     end
   end
@@ -375,7 +404,7 @@ module orb_ghash_align #(
   always @(posedge clk) begin
     if (a_adv) begin
       a_data_reg    <= in_data;
-      a_carry_reg   <= last_seg_chan_reg[128*in_index+:128];
+      a_carry_reg   <= last_seg_now;
       a_end_ej0_reg <= end_ej0;
     end
   end
@@ -434,16 +463,30 @@ module orb_ghash_align #(
   wire hpw_open_update = a_valid_reg && a_starts_reg != {FRAME_W{1'b0}};
   wire hpw_open_forward = a_valid_reg && (NUM_CHAN == 1 || a_chan_reg[CHAN_W-1:0] == in_index);
 
-  always @(posedge clk) begin
+  reg [`ORB_HPW_W-1:0] hpw_open_stored;
+
+  always @* begin : pick_powers
+    integer c;
+    hpw_open_stored = hpw_open_reg;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (NUM_CHAN > 1 && in_index == c[CHAN_W-1:0])
+        hpw_open_stored = hpw_open_chan_reg[`ORB_HPW_W*c+:`ORB_HPW_W];
+    end
+  end
+
+  always @(posedge clk) begin : keep_powers
+    integer c;
     if (power_adv) begin
       if (hpw_open_forward) begin
         if (hpw_open_update) hpw_open_reg <= hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
-      end else if (NUM_CHAN > 1) begin
-        hpw_open_reg <= hpw_open_chan_reg[`ORB_HPW_W*in_index+:`ORB_HPW_W];
+      end else begin
+        hpw_open_reg <= hpw_open_stored;
       end
-      if (hpw_open_update) begin
-        hpw_open_chan_reg[`ORB_HPW_W*a_chan_reg[CHAN_W-1:0]+:`ORB_HPW_W] <=
-            hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (hpw_open_update && a_chan_reg[CHAN_W-1:0] == c[CHAN_W-1:0]) begin
+          hpw_open_chan_reg[`ORB_HPW_W*c+:`ORB_HPW_W] <=
+              hpw_current[open_slot*`ORB_HPW_W+:`ORB_HPW_W];
+        end
       end
     end
   end
