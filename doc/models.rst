@@ -2,7 +2,7 @@ Protocol models
 ===============
 
 Two protocols of the block are model-checked with Rumur before their RTL:
-the ingress replay pipeline and the key slot interlock. Both models are
+the ingress replay pipeline, also with channels, and the key slot interlock. Both models are
 cycle by cycle and small enough to finish within five minutes. Run them with
 ``make model`` (it needs the ``rumur`` package and a C compiler, and fails
 when a model reports an error or runs past five minutes). The model files
@@ -78,6 +78,63 @@ frames, and stalls (the ingress pipeline holds as a whole, which does not
 change the order of items). To stay within five minutes it sends PNs up to
 2 and commits up to 1, where the first model sent PNs up to 3 and commits up
 to 2, and it has one stage in flight before the read stage in place of two.
+
+Replay pipeline with channels
+-----------------------------
+
+In channelized mode one frame per channel can be open at the evaluate
+stage, and a ``lowestPN`` commit of one channel's SA can reach that stage
+while frames of several channels are open. ``model/orb_replay_chan.m`` is
+the replay model with two channels interleaved per cycle in any order. Each
+channel has one receive SA, its own open frame at the input and at the
+evaluate stage, and its own park register. A token belongs to the channel of
+its SA. It parks behind the open frame of its own channel and is applied
+when that frame's end passes the evaluate stage. The pre-check of a frame
+reads the pending tokens of its SA and the park register of its own channel.
+The sequential reference, the outcome check at every frame end and the
+quiet-state invariant are those of the replay model above, per SA.
+
+=========================== ================================================
+Parameter                   Value
+=========================== ================================================
+Channels                    2, one SA each, a symmetric set
+Stages between the checks   1, then read, evaluate and write-back
+PN space                    0 to 7, with a 1-bit lower half for XPN
+PNs sent                    0 to 1, authentic or forged
+Commits                     0 to 1
+replayWindow                1
+States                      3.2 million (125 s on six threads)
+=========================== ================================================
+
+Two constants select the variants below. The model decides these points:
+
+* Every channel needs its own park register. With the single register of
+  the base design, shared by the channels, the model fails within 40 s on
+  this sequence: a frame of channel 1 opens and a commit of its SA parks, a
+  frame of channel 0 with PN 0 opens, and a commit of 1 for channel 0's SA
+  finds the register taken and is applied at once. The good frame of
+  channel 0 is then judged late against the new value, although it was
+  accepted before the commit. Holding the token instead would stop the
+  single pipeline in front of channel 1's frame end, which is a deadlock.
+  The directed tests ``irx_validator_chan_lowpn_*`` commit ``lowestPN`` of
+  two channels' SAs while long frames of both are open.
+* The pre-check must read the park register of the frame's own channel.
+  With the pre-check reading only the other channel's register, the model
+  fails within 70 s: a commit of channel 0 parks behind its open frame, the
+  frame ends, and the next frame of channel 0 is checked against the old
+  ``lowestPN`` before the parked value reaches the table. The directed test
+  ``irx_validator_chan_park_next_l`` starts a frame of a channel right
+  after the end of a frame behind which a commit is parked.
+* A token of one channel is placed by the open frame of its own channel,
+  not by the channel of the beat that carries it, and a frame end applies
+  only its own channel's parked token. Tokens ride bubbles in the model,
+  so that every channel's state is changed only by its own items.
+
+A first run with PNs up to 2 passed 17 million states in five minutes
+without finishing, so the channel model sends PNs up to 1. The cases that
+need larger PNs (windows, XPN recovery across the lower half) belong to one
+SA and are checked by the replay model above. The model leaves out the same
+points as that model.
 
 Slot interlock
 --------------
