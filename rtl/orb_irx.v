@@ -244,21 +244,21 @@ module orb_irx #(
   wire [`ORB_CHAN_W-1:0] g_in_chan;
   wire [`ORB_CHAN_W-1:0] g_out_chan;
 
-  // Channel of the output beat, until the output buffer drives it
-  assign m_irx_chan = {`ORB_CHAN_W{1'b0}};
-
   orb_irx_validator #(
       .NUM_SEG  (NUM_SEG),
       .MAX_SOF  (MAX_SOF),
       .NUM_RXSA (NUM_RXSA),
       .TOK_DEPTH(64),
-      .USER_W   (USER_W)
+      .USER_W   (USER_W),
+      .NUM_CHAN ((MAX_SOF > 1) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
   ) u_validator (
       .clk            (clk),
       .rst            (rst),
+      .chan_en        (chan_en),
       .adv            (adv),
       .adv_next       (adv_next),
       .p_valid        (p_valid),
+      .p_chan         (p_chan),
       .p_data         (p_data),
       .p_sop          (p_sop),
       .p_eop          (p_eop),
@@ -270,6 +270,7 @@ module orb_irx #(
       .p_icv          (p_icv),
       .p_tok          (p_tok),
       .g_in_valid     (g_in_valid),
+      .g_in_chan      (g_in_chan),
       .g_in_data      (g_in_data),
       .g_in_sop       (g_in_sop),
       .g_in_dlast     (g_in_dlast),
@@ -277,12 +278,14 @@ module orb_irx #(
       .g_in_desc      (g_in_desc),
       .g_in_user      (g_in_user),
       .g_out_valid    (g_out_valid),
+      .g_out_chan     (g_out_chan),
       .g_out_data     (g_out_data),
       .g_out_user     (g_out_user),
       .g_out_tag_valid(g_out_tag_valid),
       .g_out_tag      (g_out_tag),
       .m_irx_valid    (m_irx_valid),
       .m_irx_ready    (m_irx_ready),
+      .m_irx_chan     (m_irx_chan),
       .m_irx_data     (m_irx_data),
       .m_irx_sop      (m_irx_sop),
       .m_irx_eop      (m_irx_eop),

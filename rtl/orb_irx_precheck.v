@@ -5,12 +5,15 @@
 module orb_irx_precheck #(
     parameter NUM_SEG   = 8,
     parameter MAX_SOF   = 2,
-    parameter TOK_DEPTH = 64
+    parameter TOK_DEPTH = 64,
+    parameter NUM_CHAN  = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            adv,
+    input  wire                            chan_en,
     input  wire                            p_valid,
+    input  wire [         `ORB_CHAN_W-1:0] p_chan,
     input  wire [         128*NUM_SEG-1:0] p_data,
     input  wire [             NUM_SEG-1:0] p_sop,
     input  wire [             NUM_SEG-1:0] p_eop,
@@ -26,10 +29,10 @@ module orb_irx_precheck #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [   MAX_SOF*`ORB_SA_W-1:0] low_rd_sa,
     input  wire [          MAX_SOF*64-1:0] low_rd_data,
-    input  wire                            park_valid,
-    input  wire [           `ORB_SA_W-1:0] park_sa,
-    input  wire                            park_low_set,
-    input  wire [                    63:0] park_low,
+    input  wire [            NUM_CHAN-1:0] park_valid,
+    input  wire [  NUM_CHAN*`ORB_SA_W-1:0] park_sa,
+    input  wire [            NUM_CHAN-1:0] park_low_set,
+    input  wire [         NUM_CHAN*64-1:0] park_low,
     input  wire                            eval_tok_valid,
     input  wire [           `ORB_SA_W-1:0] eval_tok_sa,
     input  wire [                    63:0] eval_tok_pn,
@@ -44,8 +47,10 @@ module orb_irx_precheck #(
     output wire                            tok_head_set_next,
     output wire [           `ORB_SA_W-1:0] tok_head_sa,
     output wire [                    63:0] tok_head_pn,
+    output wire [         `ORB_CHAN_W-1:0] tok_head_chan,
     output wire                            tok_overflow,
     output reg                             q_valid,
+    output reg  [         `ORB_CHAN_W-1:0] q_chan,
     output reg  [         128*NUM_SEG-1:0] q_data,
     output reg  [             NUM_SEG-1:0] q_sop,
     output reg  [             NUM_SEG-1:0] q_eop,
@@ -63,6 +68,19 @@ module orb_irx_precheck #(
 
   localparam CNT_W = $clog2(TOK_DEPTH + 1);
   localparam [CNT_W-1:0] DEPTH_COUNT = TOK_DEPTH;
+  localparam CHAN_IDX_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
+
+  // Channels of the beat and its token, zero in the base mode
+  wire [`ORB_CHAN_W-1:0] beat_chan = chan_en ? p_chan : {`ORB_CHAN_W{1'b0}};
+  wire [`ORB_CHAN_W-1:0] tok_in_chan = chan_en ? p_tok[`ORB_T_CHAN] : {`ORB_CHAN_W{1'b0}};
+  wire [ CHAN_IDX_W-1:0] beat_index;
+  generate
+    if (NUM_CHAN > 1) begin : gen_index
+      assign beat_index = beat_chan[CHAN_IDX_W-1:0];
+    end else begin : gen_index_one
+      assign beat_index = 1'b0;
+    end
+  endgenerate
 
   // Replay tokens of the incoming beat
   wire [`ORB_TOK_OP_W-1:0] tok_op = p_tok[`ORB_T_OP];
@@ -76,6 +94,7 @@ module orb_irx_precheck #(
 
   // Tokens between this stage and the final stage, oldest first
   reg [TOK_DEPTH-1:0] fifo_set_next;
+  reg [`ORB_CHAN_W-1:0] fifo_chan[0:TOK_DEPTH-1];
   reg [`ORB_SA_W-1:0] fifo_sa[0:TOK_DEPTH-1];
   reg [63:0] fifo_pn[0:TOK_DEPTH-1];
   reg [CNT_W-1:0] fifo_count;
@@ -99,6 +118,7 @@ module orb_irx_precheck #(
     if (pop) begin
       for (entry = 0; entry < TOK_DEPTH - 1; entry = entry + 1) begin
         fifo_set_next[entry] <= fifo_set_next[entry+1];
+        fifo_chan[entry]     <= fifo_chan[entry+1];
         fifo_sa[entry]       <= fifo_sa[entry+1];
         fifo_pn[entry]       <= fifo_pn[entry+1];
       end
@@ -107,6 +127,7 @@ module orb_irx_precheck #(
       for (entry = 0; entry < TOK_DEPTH; entry = entry + 1) begin
         if (push_index == entry[CNT_W-1:0]) begin
           fifo_set_next[entry] <= (tok_op == `ORB_TOK_SA_VALID);
+          fifo_chan[entry]     <= tok_in_chan;
           fifo_sa[entry]       <= tok_in_sa;
           fifo_pn[entry]       <= tok_in_pn;
         end
@@ -119,6 +140,13 @@ module orb_irx_precheck #(
   assign tok_head_set_next = fifo_set_next[0] && tok_head_valid;
   assign tok_head_sa       = fifo_sa[0];
   assign tok_head_pn       = fifo_pn[0];
+  assign tok_head_chan     = fifo_chan[0];
+
+  // Parked token of the beat's own channel. An SA names its channel, so the
+  // queue and the stages in flight are matched by SA alone.
+  wire park_valid_own = park_valid[beat_index] && park_low_set[beat_index];
+  wire [`ORB_SA_W-1:0] park_sa_own = park_sa[beat_index*`ORB_SA_W+:`ORB_SA_W];
+  wire [63:0] park_low_own = park_low[beat_index*64+:64];
 
   // Look up lowestPN per start slot, newest source first. The youngest
   // queued token of the SA is picked one-hot so that the queue adds no
@@ -154,7 +182,7 @@ module orb_irx_precheck #(
       for (src = 0; src < MAX_SOF; src = src + 1)
       if (wb_lane_valid[src] && (wb_lane_sa[src*`ORB_SA_W+:`ORB_SA_W] == look_sa))
         low_look[slot*64+:64] = wb_lane_low[src*64+:64];
-      if (park_valid && park_low_set && (park_sa == look_sa)) low_look[slot*64+:64] = park_low;
+      if (park_valid_own && (park_sa_own == look_sa)) low_look[slot*64+:64] = park_low_own;
       if (eval_tok_valid && (eval_tok_sa == look_sa)) low_look[slot*64+:64] = eval_tok_pn;
       if (|fifo_match) low_look[slot*64+:64] = fifo_low;
       if (tok_in && (tok_in_sa == look_sa)) low_look[slot*64+:64] = tok_in_pn;
@@ -174,6 +202,7 @@ module orb_irx_precheck #(
 
   // Look-up stage
   reg                            look_valid;
+  reg [         `ORB_CHAN_W-1:0] look_chan;
   reg [         128*NUM_SEG-1:0] look_data;
   reg [             NUM_SEG-1:0] look_sop;
   reg [             NUM_SEG-1:0] look_eop;
@@ -206,6 +235,7 @@ module orb_irx_precheck #(
 
   always @(posedge clk) begin
     if (adv) begin
+      look_chan      <= beat_chan;
       look_data      <= p_data;
       look_empty     <= p_empty;
       look_dlast     <= p_valid ? p_dlast : {NUM_SEG{1'b0}};
@@ -254,12 +284,20 @@ module orb_irx_precheck #(
 
   // Keep dlast only for frames that take the GCM path
   reg [NUM_SEG-1:0] gcm_dlast;
-  reg open_gcm_reg;
+  reg [NUM_CHAN-1:0] open_gcm_reg;
   reg open_gcm;
+  wire [CHAN_IDX_W-1:0] look_index;
+  generate
+    if (NUM_CHAN > 1) begin : gen_look_index
+      assign look_index = look_chan[CHAN_IDX_W-1:0];
+    end else begin : gen_look_index_one
+      assign look_index = 1'b0;
+    end
+  endgenerate
   integer seg;
   integer starts;
   always @(*) begin
-    open_gcm = open_gcm_reg;
+    open_gcm = open_gcm_reg[look_index];
     starts   = 0;
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
       if (look_sop[seg]) begin
@@ -272,9 +310,9 @@ module orb_irx_precheck #(
 
   always @(posedge clk) begin
     if (rst) begin
-      open_gcm_reg <= 1'b0;
+      open_gcm_reg <= {NUM_CHAN{1'b0}};
     end else if (adv && look_valid) begin
-      open_gcm_reg <= open_gcm;
+      open_gcm_reg[look_index] <= open_gcm;
     end
   end
 
@@ -300,6 +338,7 @@ module orb_irx_precheck #(
 
   always @(posedge clk) begin
     if (adv) begin
+      q_chan      <= look_chan;
       q_data      <= look_data;
       q_empty     <= look_empty;
       q_dlast     <= look_dlast;

@@ -4,7 +4,8 @@
 
 module orb_irx_replay #(
     parameter NUM_RXSA = 512,
-    parameter MAX_SOF  = 2
+    parameter MAX_SOF  = 2,
+    parameter NUM_CHAN = 1
 ) (
     input  wire                              clk,
     input  wire                              rst,
@@ -13,8 +14,13 @@ module orb_irx_replay #(
     input  wire                              tok_set_next,
     input  wire [             `ORB_SA_W-1:0] tok_sa,
     input  wire [                      63:0] tok_pn,
-    input  wire                              open_replay,
-    input  wire [             `ORB_SA_W-1:0] open_sa,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Channel bits above the channel count are zero
+    input  wire [           `ORB_CHAN_W-1:0] tok_chan,
+    input  wire [           `ORB_CHAN_W-1:0] chan,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [              NUM_CHAN-1:0] open_replay,
+    input  wire [    NUM_CHAN*`ORB_SA_W-1:0] open_sa,
     input  wire [               MAX_SOF-1:0] lane_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the first lane can close the frame open at this stage
@@ -38,10 +44,10 @@ module orb_irx_replay #(
     input  wire [     MAX_SOF*`ORB_SA_W-1:0] pre_sa,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [            MAX_SOF*64-1:0] pre_low,
-    output wire                              park_valid,
-    output wire [             `ORB_SA_W-1:0] park_sa,
-    output wire                              park_low_set,
-    output wire [                      63:0] park_low,
+    output wire [              NUM_CHAN-1:0] park_valid,
+    output wire [    NUM_CHAN*`ORB_SA_W-1:0] park_sa,
+    output wire [              NUM_CHAN-1:0] park_low_set,
+    output wire [           NUM_CHAN*64-1:0] park_low,
     output wire                              eval_tok_valid,
     output wire [             `ORB_SA_W-1:0] eval_tok_sa,
     output wire [                      63:0] eval_tok_pn,
@@ -69,22 +75,25 @@ module orb_irx_replay #(
   localparam NEXT_RD = MAX_SOF + 1;
   localparam TABLE_WR = MAX_SOF + 1;
 
-  // Parked token for the SA of the frame open at the evaluate stage
-  reg                    park_valid_reg;
-  reg [        SA_W-1:0] park_sa_reg;
-  reg                    park_low_set_reg;
-  reg [            63:0] park_low_reg;
-  reg                    park_next_set_reg;
-  reg [            63:0] park_next_reg;
+  localparam CHAN_IDX_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
+
+  // Parked token per channel, for the SA of that channel's frame open at the
+  // evaluate stage
+  reg [     NUM_CHAN-1:0] park_valid_reg;
+  reg [NUM_CHAN*SA_W-1:0] park_sa_reg;
+  reg [     NUM_CHAN-1:0] park_low_set_reg;
+  reg [  NUM_CHAN*64-1:0] park_low_reg;
+  reg [     NUM_CHAN-1:0] park_next_set_reg;
+  reg [  NUM_CHAN*64-1:0] park_next_reg;
 
   // Write-back stage
-  reg [     MAX_SOF-1:0] wb_write_reg;
-  reg [MAX_SOF*SA_W-1:0] wb_sa_reg;
-  reg [ MAX_SOF*128-1:0] wb_state_reg;
-  reg                    wb_tok_reg;
-  reg                    wb_tok_set_next_reg;
-  reg [        SA_W-1:0] wb_tok_sa_reg;
-  reg [            63:0] wb_tok_pn_reg;
+  reg [      MAX_SOF-1:0] wb_write_reg;
+  reg [ MAX_SOF*SA_W-1:0] wb_sa_reg;
+  reg [  MAX_SOF*128-1:0] wb_state_reg;
+  reg                     wb_tok_reg;
+  reg                     wb_tok_set_next_reg;
+  reg [         SA_W-1:0] wb_tok_sa_reg;
+  reg [             63:0] wb_tok_pn_reg;
 
   // Judge one frame against a lowestPN and give its outcome and whether it
   // updates the state. The PN comes recovered from the pre-check, so the
@@ -139,6 +148,8 @@ module orb_irx_replay #(
   reg [63:0] eval_tok_pn_reg;
   reg eval_open_replay;
   reg [SA_W-1:0] eval_open_sa;
+  reg [CHAN_IDX_W-1:0] eval_tok_chan;
+  reg [CHAN_IDX_W-1:0] eval_chan;
   reg [MAX_SOF-1:0] eval_valid;
   reg eval_open;
   reg [MAX_SOF-1:0] eval_replay;
@@ -272,13 +283,28 @@ module orb_irx_replay #(
     end
   end
 
+  // Open frame of the token's own channel
+  wire [CHAN_IDX_W-1:0] read_tok_chan;
+  wire [CHAN_IDX_W-1:0] read_chan;
+  generate
+    if (NUM_CHAN > 1) begin : gen_read_chan
+      assign read_tok_chan = tok_chan[CHAN_IDX_W-1:0];
+      assign read_chan = chan[CHAN_IDX_W-1:0];
+    end else begin : gen_read_one
+      assign read_tok_chan = 1'b0;
+      assign read_chan = 1'b0;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (adv) begin
       eval_tok_set_next_reg <= tok_set_next;
       eval_tok_sa_reg <= tok_sa;
       eval_tok_pn_reg <= tok_pn;
-      eval_open_replay <= open_replay;
-      eval_open_sa <= open_sa;
+      eval_open_replay <= open_replay[read_tok_chan];
+      eval_open_sa <= open_sa[read_tok_chan*SA_W+:SA_W];
+      eval_tok_chan <= read_tok_chan;
+      eval_chan <= read_chan;
       eval_open <= lane_open[0];
       eval_replay <= lane_replay;
       eval_late <= lane_late;
@@ -315,15 +341,30 @@ module orb_irx_replay #(
     end
   end
 
-  // Token placement
+  // Token placement, behind the open frame of the token's own channel
   wire tok_park = eval_tok_reg && eval_open_replay && (eval_tok_sa_reg == eval_open_sa);
   wire tok_now = eval_tok_reg && !tok_park;
+  wire tok_park_here = tok_park && (eval_tok_chan == eval_chan);
 
-  // Merge the token of this beat into the parked one
-  wire merge_low_set = park_low_set_reg || tok_park;
-  wire [63:0] merge_low = tok_park ? eval_tok_pn_reg : park_low_reg;
-  wire merge_next_set = park_next_set_reg || (tok_park && eval_tok_set_next_reg);
-  wire [63:0] merge_next = (tok_park && eval_tok_set_next_reg) ? eval_tok_pn_reg : park_next_reg;
+  // Parked token of the beat's channel and of the token's channel
+  wire park_valid_here = park_valid_reg[eval_chan];
+  wire park_low_set_here = park_low_set_reg[eval_chan];
+  wire [63:0] park_low_here = park_low_reg[eval_chan*64+:64];
+  wire park_next_set_here = park_next_set_reg[eval_chan];
+  wire [63:0] park_next_here = park_next_reg[eval_chan*64+:64];
+  wire park_next_set_tok = park_next_set_reg[eval_tok_chan];
+  wire [63:0] park_next_tok = park_next_reg[eval_tok_chan*64+:64];
+
+  // Merge the token of this beat into the parked one of the beat's channel
+  wire merge_low_set = park_low_set_here || tok_park_here;
+  wire [63:0] merge_low = tok_park_here ? eval_tok_pn_reg : park_low_here;
+  wire merge_next_set = park_next_set_here || (tok_park_here && eval_tok_set_next_reg);
+  wire [63:0] merge_next = (tok_park_here && eval_tok_set_next_reg) ? eval_tok_pn_reg :
+      park_next_here;
+
+  // Park register of the token's channel after the token
+  wire tok_next_set = park_next_set_tok || eval_tok_set_next_reg;
+  wire [63:0] tok_next = eval_tok_set_next_reg ? eval_tok_pn_reg : park_next_tok;
 
   // Lane zero. The new lowestPN is max(lowestPN, nextPN - window, PN + 1 -
   // window), taken by compares that all start together.
@@ -354,7 +395,7 @@ module orb_irx_replay #(
   wire [63:0] next0_update = plus_above0 ? plus0 : next0;
 
   // The parked token goes over the state of the frame that closes
-  wire park_apply = eval_valid[0] && eval_open && (park_valid_reg || tok_park);
+  wire park_apply = eval_valid[0] && eval_open && (park_valid_here || tok_park_here);
   wire park_low_take = park_apply && merge_low_set;
   wire park_next_take = park_apply && merge_next_set;
   wire [63:0] post0_low = park_low_take ? merge_low : update0 ? low0_update : low0;
@@ -508,30 +549,36 @@ module orb_irx_replay #(
     end
   end
 
-  // Park a token for the open frame, release it after that frame's update
+  // Park a token for the open frame of its channel, release it after that
+  // frame's update
+  integer park_chan;
   always @(posedge clk) begin
     if (rst) begin
-      park_valid_reg    <= 1'b0;
-      park_low_set_reg  <= 1'b0;
-      park_next_set_reg <= 1'b0;
+      park_valid_reg    <= {NUM_CHAN{1'b0}};
+      park_low_set_reg  <= {NUM_CHAN{1'b0}};
+      park_next_set_reg <= {NUM_CHAN{1'b0}};
     end else if (adv) begin
-      if (eval_valid[0] && eval_open) begin
-        park_valid_reg    <= 1'b0;
-        park_low_set_reg  <= 1'b0;
-        park_next_set_reg <= 1'b0;
-      end else if (tok_park) begin
-        park_valid_reg    <= 1'b1;
-        park_low_set_reg  <= merge_low_set;
-        park_next_set_reg <= merge_next_set;
+      for (park_chan = 0; park_chan < NUM_CHAN; park_chan = park_chan + 1) begin
+        if (eval_valid[0] && eval_open && (eval_chan == park_chan[CHAN_IDX_W-1:0])) begin
+          park_valid_reg[park_chan]    <= 1'b0;
+          park_low_set_reg[park_chan]  <= 1'b0;
+          park_next_set_reg[park_chan] <= 1'b0;
+        end else if (tok_park && (eval_tok_chan == park_chan[CHAN_IDX_W-1:0])) begin
+          park_valid_reg[park_chan]    <= 1'b1;
+          park_low_set_reg[park_chan]  <= 1'b1;
+          park_next_set_reg[park_chan] <= tok_next_set;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (adv && tok_park) begin
-      park_sa_reg   <= eval_open_sa;
-      park_low_reg  <= merge_low;
-      park_next_reg <= merge_next;
+    for (park_chan = 0; park_chan < NUM_CHAN; park_chan = park_chan + 1) begin
+      if (adv && tok_park && (eval_tok_chan == park_chan[CHAN_IDX_W-1:0])) begin
+        park_sa_reg[park_chan*SA_W+:SA_W] <= eval_open_sa;
+        park_low_reg[park_chan*64+:64]    <= eval_tok_pn_reg;
+        park_next_reg[park_chan*64+:64]   <= tok_next;
+      end
     end
   end
 

@@ -3,12 +3,18 @@
 `include "orb_macsec_defs.vh"
 
 module orb_irx_strip #(
-    parameter NUM_SEG = 8
+    parameter NUM_SEG  = 8,
+    parameter NUM_CHAN = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            adv,
+    input  wire                            chan_en,
     input  wire                            in_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Held beats are kept per channel only in the channelized build
+    input  wire [         `ORB_CHAN_W-1:0] in_chan,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [         128*NUM_SEG-1:0] in_data,
     input  wire [             NUM_SEG-1:0] in_sop,
     input  wire [             NUM_SEG-1:0] in_eop,
@@ -23,12 +29,20 @@ module orb_irx_strip #(
     input  wire                            in_res_valid,
     input  wire                            in_res_err,
     output wire                            out_valid,
-    output reg  [         128*NUM_SEG-1:0] out_data,
-    output reg  [             NUM_SEG-1:0] out_sop,
-    output reg  [             NUM_SEG-1:0] out_eop,
-    output reg  [`ORB_EMPTY_W*NUM_SEG-1:0] out_empty,
-    output reg  [             NUM_SEG-1:0] out_err,
-    output wire                            overflow
+    output wire [         `ORB_CHAN_W-1:0] out_chan,
+    output wire [         128*NUM_SEG-1:0] out_data,
+    output wire [             NUM_SEG-1:0] out_sop,
+    output wire [             NUM_SEG-1:0] out_eop,
+    output wire [`ORB_EMPTY_W*NUM_SEG-1:0] out_empty,
+    output wire [             NUM_SEG-1:0] out_err,
+    output wire                            out2_valid,
+    output wire [         128*NUM_SEG-1:0] out2_data,
+    output wire [             NUM_SEG-1:0] out2_sop,
+    output wire [             NUM_SEG-1:0] out2_eop,
+    output wire [`ORB_EMPTY_W*NUM_SEG-1:0] out2_empty,
+    output wire [             NUM_SEG-1:0] out2_err,
+    output wire                            overflow,
+    output wire                            res_late
 );
 
   // A beat waits here for the next beat (for its last segment) and for the
@@ -36,99 +50,154 @@ module orb_irx_strip #(
   // in the small build can need two beats of lookahead.
   localparam DEPTH = 3;
   localparam SEG_W = 128;
+  localparam EW = `ORB_EMPTY_W;
+  localparam BUILD_W = 1 + NUM_SEG * (2 + EW) + 128 * NUM_SEG;
 
-  reg     [         128*NUM_SEG-1:0] q_data       [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_sop        [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_eop        [0:DEPTH-1];
-  reg     [`ORB_EMPTY_W*NUM_SEG-1:0] q_empty      [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_dlast      [0:DEPTH-1];
-  reg     [`ORB_EMPTY_W*NUM_SEG-1:0] q_dlast_pos  [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_strip      [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_long       [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_ends       [0:DEPTH-1];
-  reg     [             NUM_SEG-1:0] q_frame_err  [0:DEPTH-1];
-  reg     [               DEPTH-1:0] q_open_strip;
-  reg     [               DEPTH-1:0] q_res;
-  reg     [               DEPTH-1:0] q_res_err;
-  reg     [                     1:0] count;
+  // Strip one beat in place, given the first segment of the next beat of its
+  // channel. Gives {pending, err, empty, eop, data}, where pending marks a
+  // frame whose output ends here and whose verdict comes with a later beat.
+  function [BUILD_W-1:0] build;
+    input [128*NUM_SEG-1:0] b_data;
+    input [NUM_SEG-1:0] b_sop;
+    input [NUM_SEG-1:0] b_eop;
+    input [EW*NUM_SEG-1:0] b_empty;
+    input [NUM_SEG-1:0] b_dlast;
+    input [EW*NUM_SEG-1:0] b_dlast_pos;
+    input [NUM_SEG-1:0] b_strip;
+    input [NUM_SEG-1:0] b_long;
+    input [NUM_SEG-1:0] b_ends;
+    input [NUM_SEG-1:0] b_frame_err;
+    input b_res_err;
+    input [SEG_W-1:0] n_data;
+    input n_dlast;
+    input [EW-1:0] n_pos;
+    input n_same;
+    input n_long;
+    reg [128*NUM_SEG-1:0] f_data;
+    reg [NUM_SEG-1:0] f_eop;
+    reg [EW*NUM_SEG-1:0] f_empty;
+    reg [NUM_SEG-1:0] f_err;
+    reg f_pending;
+    reg [SEG_W-1:0] cur;
+    reg [SEG_W-1:0] nxt;
+    reg nxt_dlast;
+    reg [EW-1:0] nxt_pos;
+    reg [EW-1:0] pos;
+    reg nxt_same;
+    reg nxt_long;
+    reg end_here;
+    reg end_before;
+    integer seg;
+    begin
+      f_pending = 1'b0;
+      f_data = b_data;
+      f_eop = {NUM_SEG{1'b0}};
+      f_empty = {EW * NUM_SEG{1'b0}};
+      f_err = {NUM_SEG{1'b0}};
+      for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
+        end_here = 1'b0;
+        end_before = 1'b0;
+        cur = b_data[seg*SEG_W+:SEG_W];
+        pos = b_dlast_pos[seg*EW+:EW];
+        if (seg < NUM_SEG - 1) begin
+          nxt       = b_data[(seg+1)*SEG_W+:SEG_W];
+          nxt_dlast = b_dlast[seg+1];
+          nxt_pos   = b_dlast_pos[(seg+1)*EW+:EW];
+          nxt_same  = !b_sop[seg+1] && b_strip[seg+1];
+          nxt_long  = b_long[seg+1];
+        end else begin
+          nxt       = n_data;
+          nxt_dlast = n_dlast;
+          nxt_pos   = n_pos;
+          nxt_same  = n_same;
+          nxt_long  = n_long;
+        end
+
+        if (b_strip[seg]) begin
+          if (b_sop[seg]) begin
+            if (b_long[seg]) f_data[seg*SEG_W+:SEG_W] = {nxt[127:96], cur[95:0]};
+            else f_data[seg*SEG_W+:SEG_W] = {nxt[63:32], cur[95:0]};
+          end else begin
+            if (b_long[seg]) f_data[seg*SEG_W+:SEG_W] = nxt;
+            else f_data[seg*SEG_W+:SEG_W] = {nxt[63:0], cur[127:64]};
+          end
+
+          // Last output byte is 8 or 16 bytes before the last secure-data byte
+          end_here   = b_dlast[seg] && !b_long[seg] && pos[3];
+          end_before = nxt_dlast && nxt_same && (nxt_long || !nxt_pos[3]);
+          if (end_here) begin
+            f_eop[seg] = 1'b1;
+            f_empty[seg*EW+:EW] = 4'd15 - {1'b0, pos[2:0]};
+          end else if (end_before) begin
+            f_eop[seg] = 1'b1;
+            f_empty[seg*EW+:EW] = nxt_long ? 4'd15 - nxt_pos : 4'd7 - nxt_pos;
+          end
+          if (end_here || end_before) begin
+            if (b_ends[seg]) f_err[seg] = b_frame_err[seg];
+            else begin
+              f_err[seg] = b_res_err;
+              f_pending  = 1'b1;
+            end
+          end
+        end else begin
+          f_eop[seg] = b_eop[seg];
+          f_empty[seg*EW+:EW] = b_empty[seg*EW+:EW];
+          f_err[seg] = b_eop[seg] && b_frame_err[seg];
+        end
+      end
+      build = {f_pending, f_err, f_empty, f_eop, f_data};
+    end
+  endfunction
+
+  reg [         128*NUM_SEG-1:0] q_data       [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_sop        [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_eop        [0:DEPTH-1];
+  reg [`ORB_EMPTY_W*NUM_SEG-1:0] q_empty      [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_dlast      [0:DEPTH-1];
+  reg [`ORB_EMPTY_W*NUM_SEG-1:0] q_dlast_pos  [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_strip      [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_long       [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_ends       [0:DEPTH-1];
+  reg [             NUM_SEG-1:0] q_frame_err  [0:DEPTH-1];
+  reg [               DEPTH-1:0] q_open_strip;
+  reg [               DEPTH-1:0] q_res;
+  reg [               DEPTH-1:0] q_res_err;
+  reg [                     1:0] count;
 
   // Build the head beat from itself and the first segment of the next one
-  reg     [               SEG_W-1:0] cur;
-  reg     [               SEG_W-1:0] nxt;
-  reg                                nxt_dlast;
-  reg     [        `ORB_EMPTY_W-1:0] nxt_pos;
-  reg     [        `ORB_EMPTY_W-1:0] pos;
-  reg                                nxt_same;
-  reg                                nxt_long;
-  reg                                end_here;
-  reg                                end_before;
-  reg                                pending;
-  integer                            seg;
+  reg [         128*NUM_SEG-1:0] head_data;
+  reg [             NUM_SEG-1:0] head_sop;
+  reg [             NUM_SEG-1:0] head_eop;
+  reg [          EW*NUM_SEG-1:0] head_empty;
+  reg [             NUM_SEG-1:0] head_err;
+  reg                            pending;
   always @(*) begin
-    pending   = 1'b0;
-    out_sop   = q_sop[0];
-    out_data  = q_data[0];
-    out_eop   = {NUM_SEG{1'b0}};
-    out_empty = {`ORB_EMPTY_W * NUM_SEG{1'b0}};
-    out_err   = {NUM_SEG{1'b0}};
-    for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
-      end_here = 1'b0;
-      end_before = 1'b0;
-      cur = q_data[0][seg*SEG_W+:SEG_W];
-      pos = q_dlast_pos[0][seg*`ORB_EMPTY_W+:`ORB_EMPTY_W];
-      if (seg < NUM_SEG - 1) begin
-        nxt       = q_data[0][(seg+1)*SEG_W+:SEG_W];
-        nxt_dlast = q_dlast[0][seg+1];
-        nxt_pos   = q_dlast_pos[0][(seg+1)*`ORB_EMPTY_W+:`ORB_EMPTY_W];
-        nxt_same  = !q_sop[0][seg+1] && q_strip[0][seg+1];
-        nxt_long  = q_long[0][seg+1];
-      end else begin
-        nxt       = q_data[1][0+:SEG_W];
-        nxt_dlast = q_dlast[1][0];
-        nxt_pos   = q_dlast_pos[1][0+:`ORB_EMPTY_W];
-        nxt_same  = !q_sop[1][0] && q_strip[1][0] && (count > 2'd1);
-        nxt_long  = q_long[1][0];
-      end
-
-      if (q_strip[0][seg]) begin
-        if (q_sop[0][seg]) begin
-          if (q_long[0][seg]) out_data[seg*SEG_W+:SEG_W] = {nxt[127:96], cur[95:0]};
-          else out_data[seg*SEG_W+:SEG_W] = {nxt[63:32], cur[95:0]};
-        end else begin
-          if (q_long[0][seg]) out_data[seg*SEG_W+:SEG_W] = nxt;
-          else out_data[seg*SEG_W+:SEG_W] = {nxt[63:0], cur[127:64]};
-        end
-
-        // Last output byte is 8 or 16 bytes before the last secure-data byte
-        end_here   = q_dlast[0][seg] && !q_long[0][seg] && pos[3];
-        end_before = nxt_dlast && nxt_same && (nxt_long || !nxt_pos[3]);
-        if (end_here) begin
-          out_eop[seg] = 1'b1;
-          out_empty[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W] = 4'd15 - {1'b0, pos[2:0]};
-        end else if (end_before) begin
-          out_eop[seg] = 1'b1;
-          out_empty[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W] = nxt_long ? 4'd15 - nxt_pos : 4'd7 - nxt_pos;
-        end
-        if (end_here || end_before) begin
-          if (q_ends[0][seg]) out_err[seg] = q_frame_err[0][seg];
-          else begin
-            out_err[seg] = q_res_err[0];
-            pending = 1'b1;
-          end
-        end
-      end else begin
-        out_eop[seg] = q_eop[0][seg];
-        out_empty[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W] = q_empty[0][seg*`ORB_EMPTY_W+:`ORB_EMPTY_W];
-        out_err[seg] = q_eop[0][seg] && q_frame_err[0][seg];
-      end
-    end
+    {pending, head_err, head_empty, head_eop, head_data} = build(
+      q_data[0],
+      q_sop[0],
+      q_eop[0],
+      q_empty[0],
+      q_dlast[0],
+      q_dlast_pos[0],
+      q_strip[0],
+      q_long[0],
+      q_ends[0],
+      q_frame_err[0],
+      q_res_err[0],
+      q_data[1][0+:SEG_W],
+      q_dlast[1][0],
+      q_dlast_pos[1][0+:EW],
+      !q_sop[1][0] && q_strip[1][0] && (count > 2'd1),
+      q_long[1][0]
+    );
+    head_sop = q_sop[0];
 
     // The queue has no reset, so the frame marks are cleared while it is
     // empty, and leave reset known
     if (count == 2'd0) begin
-      out_sop = {NUM_SEG{1'b0}};
-      out_eop = {NUM_SEG{1'b0}};
-      out_err = {NUM_SEG{1'b0}};
+      head_sop = {NUM_SEG{1'b0}};
+      head_eop = {NUM_SEG{1'b0}};
+      head_err = {NUM_SEG{1'b0}};
     end
   end
 
@@ -136,9 +205,8 @@ module orb_irx_strip #(
   wire head_ready = (count != 2'd0) &&
       (!q_open_strip[0] || ((count > 2'd1) && (!pending || q_res[0])));
   wire pop = adv && head_ready;
-  wire push = adv && in_valid;
-  assign out_valid = pop;
-  assign overflow  = push && !pop && (count == DEPTH);
+  wire push = adv && in_valid && !chan_en;
+  wire queue_overflow = push && !pop && (count == DEPTH);
 
   // Shift the queue and append the incoming beat
   integer entry;
@@ -196,5 +264,133 @@ module orb_irx_strip #(
       end
     end
   end
+
+  // Channelized mode: each channel holds its beat whose last segment needs the
+  // channel's next beat. That beat releases the held one, and leaves too
+  // unless it holds a strip frame open, so two beats can leave in a cycle.
+  generate
+    if (NUM_CHAN > 1) begin : gen_chan
+      localparam CHAN_IDX_W = $clog2(NUM_CHAN);
+      reg [NUM_CHAN-1:0] hold_valid;
+      reg [128*NUM_SEG-1:0] hold_data[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_sop[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_eop[0:NUM_CHAN-1];
+      reg [EW*NUM_SEG-1:0] hold_empty[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_dlast[0:NUM_CHAN-1];
+      reg [EW*NUM_SEG-1:0] hold_dlast_pos[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_strip[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_long[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_ends[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_frame_err[0:NUM_CHAN-1];
+
+      wire [CHAN_IDX_W-1:0] index = in_chan[CHAN_IDX_W-1:0];
+      wire take = adv && in_valid && chan_en;
+      wire held_out = take && hold_valid[index];
+      wire self_out = take && !in_open_strip;
+
+      // Release the held beat
+      wire [BUILD_W-1:0] held_beat = build(
+          hold_data[index],
+          hold_sop[index],
+          hold_eop[index],
+          hold_empty[index],
+          hold_dlast[index],
+          hold_dlast_pos[index],
+          hold_strip[index],
+          hold_long[index],
+          hold_ends[index],
+          hold_frame_err[index],
+          in_res_err,
+          in_data[0+:SEG_W],
+          in_dlast[0],
+          in_dlast_pos[0+:EW],
+          !in_sop[0] && in_strip[0],
+          in_long[0]
+      );
+
+      // Pass a beat that closes every strip frame it holds
+      wire [BUILD_W-1:0] self_beat = build(
+          in_data,
+          in_sop,
+          in_eop,
+          in_empty,
+          in_dlast,
+          in_dlast_pos,
+          in_strip,
+          in_long,
+          in_ends,
+          in_frame_err,
+          1'b0,
+          {SEG_W{1'b0}},
+          1'b0,
+          {EW{1'b0}},
+          1'b0,
+          1'b0
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          hold_valid <= {NUM_CHAN{1'b0}};
+        end else if (take) begin
+          hold_valid[index] <= in_open_strip;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take && in_open_strip) begin
+          hold_data[index]      <= in_data;
+          hold_sop[index]       <= in_sop;
+          hold_eop[index]       <= in_eop;
+          hold_empty[index]     <= in_empty;
+          hold_dlast[index]     <= in_dlast;
+          hold_dlast_pos[index] <= in_dlast_pos;
+          hold_strip[index]     <= in_strip;
+          hold_long[index]      <= in_long;
+          hold_ends[index]      <= in_ends;
+          hold_frame_err[index] <= in_frame_err;
+        end
+      end
+
+      // The pending flag of the first beat is checked on the held beat alone
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [BUILD_W-1:0] first = held_out ? held_beat : self_beat;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [NUM_SEG-1:0] first_sop = held_out ? hold_sop[index] : in_sop;
+      assign out_valid = chan_en ? (held_out || self_out) : pop;
+      assign out_chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+      assign out_data = chan_en ? first[0+:128*NUM_SEG] : head_data;
+      assign out_sop = chan_en ? first_sop : head_sop;
+      assign out_eop = chan_en ? first[128*NUM_SEG+:NUM_SEG] : head_eop;
+      assign out_empty = chan_en ? first[128*NUM_SEG+NUM_SEG+:EW*NUM_SEG] : head_empty;
+      assign out_err = chan_en ? first[BUILD_W-1-NUM_SEG+:NUM_SEG] : head_err;
+      assign out2_valid = held_out && self_out;
+      assign out2_data = self_beat[0+:128*NUM_SEG];
+      assign out2_sop = in_sop;
+      assign out2_eop = self_beat[128*NUM_SEG+:NUM_SEG];
+      assign out2_empty = self_beat[128*NUM_SEG+NUM_SEG+:EW*NUM_SEG];
+      assign out2_err = self_beat[BUILD_W-1-NUM_SEG+:NUM_SEG];
+      assign overflow = queue_overflow;
+
+      // The verdict of a frame whose output ends in the held beat comes with
+      // the channel's next beat in the large build
+      assign res_late = held_out && held_beat[BUILD_W-1] && !in_res_valid;
+    end else begin : gen_one
+      assign out_valid = pop;
+      assign out_chan = {`ORB_CHAN_W{1'b0}};
+      assign out_data = head_data;
+      assign out_sop = head_sop;
+      assign out_eop = head_eop;
+      assign out_empty = head_empty;
+      assign out_err = head_err;
+      assign out2_valid = 1'b0;
+      assign out2_data = {128 * NUM_SEG{1'b0}};
+      assign out2_sop = {NUM_SEG{1'b0}};
+      assign out2_eop = {NUM_SEG{1'b0}};
+      assign out2_empty = {EW * NUM_SEG{1'b0}};
+      assign out2_err = {NUM_SEG{1'b0}};
+      assign overflow = queue_overflow;
+      assign res_late = 1'b0;
+    end
+  endgenerate
 
 endmodule

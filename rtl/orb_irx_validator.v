@@ -8,13 +8,16 @@ module orb_irx_validator #(
     parameter NUM_RXSC  = 128,
     parameter NUM_RXSA  = 4 * NUM_RXSC,
     parameter TOK_DEPTH = 64,
-    parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1
+    parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1,
+    parameter NUM_CHAN  = 1
 ) (
     input  wire                            clk,
     input  wire                            rst,
+    input  wire                            chan_en,
     output wire                            adv,
     output wire                            adv_next,
     input  wire                            p_valid,
+    input  wire [         `ORB_CHAN_W-1:0] p_chan,
     input  wire [         128*NUM_SEG-1:0] p_data,
     input  wire [             NUM_SEG-1:0] p_sop,
     input  wire [             NUM_SEG-1:0] p_eop,
@@ -26,6 +29,7 @@ module orb_irx_validator #(
     input  wire [         MAX_SOF*128-1:0] p_icv,
     input  wire [          `ORB_TOK_W-1:0] p_tok,
     output wire                            g_in_valid,
+    output wire [         `ORB_CHAN_W-1:0] g_in_chan,
     output wire [         128*NUM_SEG-1:0] g_in_data,
     output wire [             NUM_SEG-1:0] g_in_sop,
     output wire [             NUM_SEG-1:0] g_in_dlast,
@@ -33,12 +37,14 @@ module orb_irx_validator #(
     output wire [ MAX_SOF*`ORB_DESC_W-1:0] g_in_desc,
     output wire [              USER_W-1:0] g_in_user,
     input  wire                            g_out_valid,
+    input  wire [         `ORB_CHAN_W-1:0] g_out_chan,
     input  wire [         128*NUM_SEG-1:0] g_out_data,
     input  wire [              USER_W-1:0] g_out_user,
     input  wire [             NUM_SEG-1:0] g_out_tag_valid,
     input  wire [         MAX_SOF*128-1:0] g_out_tag,
     output wire                            m_irx_valid,
     input  wire                            m_irx_ready,
+    output wire [         `ORB_CHAN_W-1:0] m_irx_chan,
     output wire [         128*NUM_SEG-1:0] m_irx_data,
     output wire [             NUM_SEG-1:0] m_irx_sop,
     output wire [             NUM_SEG-1:0] m_irx_eop,
@@ -73,10 +79,10 @@ module orb_irx_validator #(
   // Pre-check and look-up
   wire [MAX_SOF*`ORB_SA_W-1:0] low_rd_sa;
   wire [MAX_SOF*64-1:0] low_rd_data;
-  wire park_valid;
-  wire [`ORB_SA_W-1:0] park_sa;
-  wire park_low_set;
-  wire [63:0] park_low;
+  wire [NUM_CHAN-1:0] park_valid;
+  wire [NUM_CHAN*`ORB_SA_W-1:0] park_sa;
+  wire [NUM_CHAN-1:0] park_low_set;
+  wire [NUM_CHAN*64-1:0] park_low;
   wire eval_tok_valid;
   wire [`ORB_SA_W-1:0] eval_tok_sa;
   wire [63:0] eval_tok_pn;
@@ -91,6 +97,7 @@ module orb_irx_validator #(
   wire tok_head_set_next;
   wire [`ORB_SA_W-1:0] tok_head_sa;
   wire [63:0] tok_head_pn;
+  wire [`ORB_CHAN_W-1:0] tok_head_chan;
   // Observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire tok_overflow;
@@ -108,12 +115,15 @@ module orb_irx_validator #(
   orb_irx_precheck #(
       .NUM_SEG  (NUM_SEG),
       .MAX_SOF  (MAX_SOF),
-      .TOK_DEPTH(TOK_DEPTH)
+      .TOK_DEPTH(TOK_DEPTH),
+      .NUM_CHAN (NUM_CHAN)
   ) u_precheck (
       .clk              (clk),
       .rst              (rst),
       .adv              (adv),
+      .chan_en          (chan_en),
       .p_valid          (p_valid),
+      .p_chan           (p_chan),
       .p_data           (p_data),
       .p_sop            (p_sop),
       .p_eop            (p_eop),
@@ -144,8 +154,10 @@ module orb_irx_validator #(
       .tok_head_set_next(tok_head_set_next),
       .tok_head_sa      (tok_head_sa),
       .tok_head_pn      (tok_head_pn),
+      .tok_head_chan    (tok_head_chan),
       .tok_overflow     (tok_overflow),
       .q_valid          (g_in_valid),
+      .q_chan           (g_in_chan),
       .q_data           (g_in_data),
       .q_sop            (q_sop),
       .q_eop            (q_eop),
@@ -179,9 +191,10 @@ module orb_irx_validator #(
 
   // Segment walk and tag compare, up to the final stage
   wire b_valid;
+  wire [`ORB_CHAN_W-1:0] b_chan;
   wire b_tok;
-  wire b_open_replay;
-  wire [`ORB_SA_W-1:0] b_open_sa;
+  wire [NUM_CHAN-1:0] b_open_replay;
+  wire [NUM_CHAN*`ORB_SA_W-1:0] b_open_sa;
   wire [MAX_SOF-1:0] b_lane_valid;
   wire [MAX_SOF-1:0] b_lane_open;
   wire [MAX_SOF-1:0] b_lane_replay;
@@ -204,14 +217,16 @@ module orb_irx_validator #(
   wire b_closes_open;
 
   orb_irx_walk #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF),
-      .SLOT_W (SLOT_W)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .SLOT_W  (SLOT_W),
+      .NUM_CHAN(NUM_CHAN)
   ) u_walk (
       .clk          (clk),
       .rst          (rst),
       .adv          (adv),
       .in_valid     (g_out_valid),
+      .in_chan      (g_out_chan),
       .in_data      (g_out_data),
       .in_sop       (g_out_user[U_SOP+:NUM_SEG]),
       .in_eop       (g_out_user[U_EOP+:NUM_SEG]),
@@ -227,6 +242,7 @@ module orb_irx_validator #(
       .in_tag_valid (g_out_tag_valid),
       .in_tag       (g_out_tag),
       .b_valid      (b_valid),
+      .b_chan       (b_chan),
       .b_tok        (b_tok),
       .b_open_replay(b_open_replay),
       .b_open_sa    (b_open_sa),
@@ -290,7 +306,8 @@ module orb_irx_validator #(
 
   orb_irx_replay #(
       .NUM_RXSA(NUM_RXSA),
-      .MAX_SOF (MAX_SOF)
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_CHAN)
   ) u_replay (
       .clk            (clk),
       .rst            (rst),
@@ -299,6 +316,8 @@ module orb_irx_validator #(
       .tok_set_next   (tok_head_set_next),
       .tok_sa         (tok_head_sa),
       .tok_pn         (tok_head_pn),
+      .tok_chan       (tok_head_chan),
+      .chan           (b_chan),
       .open_replay    (b_open_replay),
       .open_sa        (b_open_sa),
       .lane_valid     (b_lane_valid),
@@ -339,6 +358,7 @@ module orb_irx_validator #(
 
   // Outcome, records and frame marking for the strip stage
   wire c_valid;
+  wire [`ORB_CHAN_W-1:0] c_chan;
   wire [128*NUM_SEG-1:0] c_data;
   wire [NUM_SEG-1:0] c_sop;
   wire [NUM_SEG-1:0] c_eop;
@@ -362,6 +382,7 @@ module orb_irx_validator #(
       .rst           (rst),
       .adv           (adv),
       .b_valid       (b_valid),
+      .b_chan        (b_chan),
       .b_lane_valid  (b_lane_valid),
       .b_lane_replay (b_lane_replay),
       .b_lane_in_err (b_lane_in_err),
@@ -387,6 +408,7 @@ module orb_irx_validator #(
       .ret_valid     (ret_valid),
       .ret_sa        (ret_sa),
       .c_valid       (c_valid),
+      .c_chan        (c_chan),
       .c_data        (c_data),
       .c_sop         (c_sop),
       .c_eop         (c_eop),
@@ -403,24 +425,35 @@ module orb_irx_validator #(
   );
 
   wire strip_valid;
+  wire [`ORB_CHAN_W-1:0] strip_chan;
   wire [128*NUM_SEG-1:0] strip_data;
   wire [NUM_SEG-1:0] strip_sop;
   wire [NUM_SEG-1:0] strip_eop;
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] strip_empty;
   wire [NUM_SEG-1:0] strip_err;
+  wire strip2_valid;
+  wire [128*NUM_SEG-1:0] strip2_data;
+  wire [NUM_SEG-1:0] strip2_sop;
+  wire [NUM_SEG-1:0] strip2_eop;
+  wire [`ORB_EMPTY_W*NUM_SEG-1:0] strip2_empty;
+  wire [NUM_SEG-1:0] strip2_err;
   // Observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire strip_overflow;
+  wire strip_res_late;
   wire outbuf_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   orb_irx_strip #(
-      .NUM_SEG(NUM_SEG)
+      .NUM_SEG (NUM_SEG),
+      .NUM_CHAN(NUM_CHAN)
   ) u_strip (
       .clk          (clk),
       .rst          (rst),
       .adv          (adv),
+      .chan_en      (chan_en),
       .in_valid     (c_valid),
+      .in_chan      (c_chan),
       .in_data      (c_data),
       .in_sop       (c_sop),
       .in_eop       (c_eop),
@@ -435,35 +468,53 @@ module orb_irx_validator #(
       .in_res_valid (c_res_valid),
       .in_res_err   (c_res_err),
       .out_valid    (strip_valid),
+      .out_chan     (strip_chan),
       .out_data     (strip_data),
       .out_sop      (strip_sop),
       .out_eop      (strip_eop),
       .out_empty    (strip_empty),
       .out_err      (strip_err),
-      .overflow     (strip_overflow)
+      .out2_valid   (strip2_valid),
+      .out2_data    (strip2_data),
+      .out2_sop     (strip2_sop),
+      .out2_eop     (strip2_eop),
+      .out2_empty   (strip2_empty),
+      .out2_err     (strip2_err),
+      .overflow     (strip_overflow),
+      .res_late     (strip_res_late)
   );
 
   orb_irx_outbuf #(
-      .NUM_SEG(NUM_SEG)
+      .NUM_SEG (NUM_SEG),
+      .NUM_CHAN(NUM_CHAN)
   ) u_outbuf (
-      .clk     (clk),
-      .rst     (rst),
-      .adv     (adv),
-      .adv_next(adv_next),
-      .in_valid(strip_valid),
-      .in_data (strip_data),
-      .in_sop  (strip_sop),
-      .in_eop  (strip_eop),
-      .in_empty(strip_empty),
-      .in_err  (strip_err),
-      .m_valid (m_irx_valid),
-      .m_ready (m_irx_ready),
-      .m_data  (m_irx_data),
-      .m_sop   (m_irx_sop),
-      .m_eop   (m_irx_eop),
-      .m_empty (m_irx_empty),
-      .m_err   (m_irx_err),
-      .overflow(outbuf_overflow)
+      .clk      (clk),
+      .rst      (rst),
+      .chan_en  (chan_en),
+      .adv      (adv),
+      .adv_next (adv_next),
+      .in_valid (strip_valid),
+      .in_chan  (strip_chan),
+      .in_data  (strip_data),
+      .in_sop   (strip_sop),
+      .in_eop   (strip_eop),
+      .in_empty (strip_empty),
+      .in_err   (strip_err),
+      .in2_valid(strip2_valid),
+      .in2_data (strip2_data),
+      .in2_sop  (strip2_sop),
+      .in2_eop  (strip2_eop),
+      .in2_empty(strip2_empty),
+      .in2_err  (strip2_err),
+      .m_valid  (m_irx_valid),
+      .m_ready  (m_irx_ready),
+      .m_chan   (m_irx_chan),
+      .m_data   (m_irx_data),
+      .m_sop    (m_irx_sop),
+      .m_eop    (m_irx_eop),
+      .m_empty  (m_irx_empty),
+      .m_err    (m_irx_err),
+      .overflow (outbuf_overflow)
   );
 
 endmodule

@@ -11,6 +11,7 @@ module orb_irx_verdict #(
     input  wire                              rst,
     input  wire                              adv,
     input  wire                              b_valid,
+    input  wire [           `ORB_CHAN_W-1:0] b_chan,
     input  wire [               MAX_SOF-1:0] b_lane_valid,
     input  wire [               MAX_SOF-1:0] b_lane_replay,
     input  wire [               MAX_SOF-1:0] b_lane_in_err,
@@ -36,6 +37,7 @@ module orb_irx_verdict #(
     output reg  [               MAX_SOF-1:0] ret_valid,
     output reg  [     MAX_SOF*`ORB_SA_W-1:0] ret_sa,
     output reg                               c_valid,
+    output reg  [           `ORB_CHAN_W-1:0] c_chan,
     output reg  [           128*NUM_SEG-1:0] c_data,
     output reg  [               NUM_SEG-1:0] c_sop,
     output reg  [               NUM_SEG-1:0] c_eop,
@@ -56,6 +58,7 @@ module orb_irx_verdict #(
 
   // Frames wait one cycle for the replay evaluate stage
   reg                             e_valid;
+  reg [          `ORB_CHAN_W-1:0] e_chan;
   reg [              MAX_SOF-1:0] e_lane_valid;
   reg [              MAX_SOF-1:0] e_lane_replay;
   reg [              MAX_SOF-1:0] e_lane_in_err;
@@ -95,6 +98,7 @@ module orb_irx_verdict #(
 
   always @(posedge clk) begin
     if (adv) begin
+      e_chan        <= b_chan;
       e_lane_replay <= b_lane_replay;
       e_lane_in_err <= b_lane_in_err;
       e_lane_slot   <= b_lane_slot;
@@ -219,6 +223,7 @@ module orb_irx_verdict #(
 
   always @(posedge clk) begin
     if (adv) begin
+      c_chan  <= e_chan;
       c_data  <= e_data;
       c_empty <= e_empty;
       c_dlast <= e_dlast;

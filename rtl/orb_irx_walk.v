@@ -3,14 +3,16 @@
 `include "orb_macsec_defs.vh"
 
 module orb_irx_walk #(
-    parameter NUM_SEG = 8,
-    parameter MAX_SOF = 2,
-    parameter SLOT_W  = (MAX_SOF > 1) ? 2 : 1
+    parameter NUM_SEG  = 8,
+    parameter MAX_SOF  = 2,
+    parameter SLOT_W   = (MAX_SOF > 1) ? 2 : 1,
+    parameter NUM_CHAN = 1
 ) (
     input  wire                             clk,
     input  wire                             rst,
     input  wire                             adv,
     input  wire                             in_valid,
+    input  wire [          `ORB_CHAN_W-1:0] in_chan,
     input  wire [          128*NUM_SEG-1:0] in_data,
     input  wire [              NUM_SEG-1:0] in_sop,
     input  wire [              NUM_SEG-1:0] in_eop,
@@ -26,9 +28,10 @@ module orb_irx_walk #(
     input  wire [              NUM_SEG-1:0] in_tag_valid,
     input  wire [          MAX_SOF*128-1:0] in_tag,
     output reg                              b_valid,
+    output reg  [          `ORB_CHAN_W-1:0] b_chan,
     output reg                              b_tok,
-    output reg                              b_open_replay,
-    output reg  [            `ORB_SA_W-1:0] b_open_sa,
+    output wire [             NUM_CHAN-1:0] b_open_replay,
+    output wire [   NUM_CHAN*`ORB_SA_W-1:0] b_open_sa,
     output reg  [              MAX_SOF-1:0] b_lane_valid,
     output reg  [              MAX_SOF-1:0] b_lane_open,
     output reg  [              MAX_SOF-1:0] b_lane_replay,
@@ -53,6 +56,8 @@ module orb_irx_walk #(
 
   localparam SLOTS = MAX_SOF + 1;
   localparam DW = `ORB_DESC_W;
+  localparam OW = `ORB_OCTETS_W;
+  localparam CHAN_IDX_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
 
   // Swap an ICV from bus order to block order
   function [127:0] block_order;
@@ -78,6 +83,7 @@ module orb_irx_walk #(
 
   // Register the GCM output
   reg                            a_valid;
+  reg [         `ORB_CHAN_W-1:0] a_chan;
   reg                            a_tok;
   reg [         128*NUM_SEG-1:0] a_data;
   reg [             NUM_SEG-1:0] a_sop_in;
@@ -102,6 +108,11 @@ module orb_irx_walk #(
     end
   end
 
+  // A bubble keeps the channel of the beat before it
+  always @(posedge clk) begin
+    if (adv && in_valid) a_chan <= in_chan;
+  end
+
   always @(posedge clk) begin
     if (adv) begin
       a_data      <= in_data;
@@ -123,29 +134,31 @@ module orb_irx_walk #(
   wire [NUM_SEG-1:0] a_eop = a_valid ? a_eop_in : {NUM_SEG{1'b0}};
   wire [NUM_SEG-1:0] a_dlast = a_valid ? a_dlast_in : {NUM_SEG{1'b0}};
 
-  // Frame open at this stage
-  reg open_valid_reg;
-  reg [DW-1:0] open_desc_reg;
-  reg open_strip_reg;
-  reg open_replay_reg;
-  reg open_icv_ok_reg;
-  reg [`ORB_OCTETS_W-1:0] open_octets_reg;
-  reg [`ORB_OCTETS_W-1:0] open_count_reg;
+  // Frame open at this stage, in the context of the beat's channel
+  localparam CTX_W = 4 + DW + 2 * OW;
+  localparam CTX_VALID = CTX_W - 1;
+  localparam CTX_ICV_OK = CTX_W - 2;
+  reg [CTX_W-1:0] open_ctx_reg;
+  wire open_valid_reg = open_ctx_reg[CTX_VALID];
+  wire open_icv_ok_reg = open_ctx_reg[CTX_ICV_OK];
+  wire open_strip_reg = open_ctx_reg[CTX_W-3];
+  wire open_replay_reg = open_ctx_reg[CTX_W-4];
+  wire [DW-1:0] open_desc_reg = open_ctx_reg[2*OW+:DW];
+  wire [OW-1:0] open_octets_reg = open_ctx_reg[OW+:OW];
+  wire [OW-1:0] open_count_reg = open_ctx_reg[0+:OW];
 
   // Position of each segment in its frame, counted from the frame's start
-  reg [NUM_SEG*`ORB_OCTETS_W-1:0] seg_rel;
-  reg [`ORB_OCTETS_W-1:0] end_rel;
+  reg [NUM_SEG*OW-1:0] seg_rel;
+  reg [OW-1:0] end_rel;
   integer rel_seg;
   integer start_seg;
   always @(*) begin
     for (rel_seg = 0; rel_seg < NUM_SEG; rel_seg = rel_seg + 1) begin
-      seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = open_count_reg + rel_seg[`ORB_OCTETS_W-1:0];
+      seg_rel[rel_seg*OW+:OW] = open_count_reg + rel_seg[OW-1:0];
       for (start_seg = 0; start_seg <= rel_seg; start_seg = start_seg + 1)
-      if (a_sop[start_seg])
-        seg_rel[rel_seg*`ORB_OCTETS_W+:`ORB_OCTETS_W] = rel_seg[`ORB_OCTETS_W-1:0] -
-            start_seg[`ORB_OCTETS_W-1:0];
+      if (a_sop[start_seg]) seg_rel[rel_seg*OW+:OW] = rel_seg[OW-1:0] - start_seg[OW-1:0];
     end
-    end_rel = seg_rel[(NUM_SEG-1)*`ORB_OCTETS_W+:`ORB_OCTETS_W] + 1'b1;
+    end_rel = seg_rel[(NUM_SEG-1)*OW+:OW] + 1'b1;
   end
 
   // Walk the segments, attach tags, ICVs and ends to their frames. A frame is
@@ -156,14 +169,14 @@ module orb_irx_walk #(
   reg [SLOTS-1:0] slot_replay;
   reg [SLOTS-1:0] slot_icv_ok;
   reg [SLOTS-1:0] slot_ends;
-  reg [SLOTS*`ORB_OCTETS_W-1:0] slot_octets;
+  reg [SLOTS*OW-1:0] slot_octets;
   reg [NUM_SEG*SLOT_W-1:0] seg_slot;
   reg [MAX_SOF-1:0] lane_valid;
   reg [MAX_SOF*SLOT_W-1:0] lane_slot;
   reg [MAX_SOF-1:0] lane_in_err;
   reg open_end;
   reg [SLOT_W-1:0] open_end_slot;
-  reg [`ORB_OCTETS_W-5:0] rel;
+  reg [OW-5:0] rel;
   // Only some descriptor fields are read in each block
   /* verilator lint_off UNUSEDSIGNAL */
   reg [DW-1:0] walk_desc;
@@ -181,12 +194,12 @@ module orb_irx_walk #(
     slot_replay = {SLOTS{1'b0}};
     slot_icv_ok = {SLOTS{1'b0}};
     slot_ends = {SLOTS{1'b0}};
-    slot_octets = {SLOTS * `ORB_OCTETS_W{1'b0}};
+    slot_octets = {SLOTS * OW{1'b0}};
     slot_desc[0+:DW] = open_desc_reg;
     slot_strip[0] = open_valid_reg && open_strip_reg;
     slot_replay[0] = open_valid_reg && open_replay_reg;
     slot_icv_ok[0] = open_icv_ok_reg;
-    slot_octets[0+:`ORB_OCTETS_W] = open_octets_reg;
+    slot_octets[0+:OW] = open_octets_reg;
     for (slot = 1; slot < SLOTS; slot = slot + 1) begin
       slot_desc[slot*DW+:DW] = a_desc[(slot-1)*DW+:DW];
       slot_strip[slot]       = a_strip[slot-1];
@@ -210,13 +223,13 @@ module orb_irx_walk #(
       seg_slot[seg*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
       walk_desc = slot_desc[frame*DW+:DW];
       pos = a_pos[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W];
-      rel = seg_rel[seg*`ORB_OCTETS_W+:`ORB_OCTETS_W-4];
+      rel = seg_rel[seg*OW+:OW-4];
 
       if (a_dlast[seg]) begin
         slot_icv_ok[frame] = a_tag_valid[seg] &&
             a_tag_match[((tag_rank<MAX_SOF)?tag_rank : 0)*MAX_SOF+((dlast_rank<MAX_SOF)?dlast_rank : 0)];
-        slot_octets[frame*`ORB_OCTETS_W+:`ORB_OCTETS_W] =
-            {rel[`ORB_OCTETS_W-5:0], 4'd0} + {{(`ORB_OCTETS_W - 4) {1'b0}}, pos} -
+        slot_octets[frame*OW+:OW] =
+            {rel[OW-5:0], 4'd0} + {{(OW - 4) {1'b0}}, pos} -
             (walk_desc[`ORB_D_TAG_LONG] ? 14'd27 : 14'd19);
         dlast_rank = dlast_rank + 1;
       end
@@ -225,9 +238,9 @@ module orb_irx_walk #(
       if (a_eop[seg]) begin
         slot_ends[frame] = 1'b1;
         if (!slot_strip[frame])
-          slot_octets[frame*`ORB_OCTETS_W+:`ORB_OCTETS_W] =
-              {rel[`ORB_OCTETS_W-5:0], 4'd0} + 14'd4 -
-              {{(`ORB_OCTETS_W - 4) {1'b0}}, a_empty[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W]};
+          slot_octets[frame*OW+:OW] =
+              {rel[OW-5:0], 4'd0} + 14'd4 -
+              {{(OW - 4) {1'b0}}, a_empty[seg*`ORB_EMPTY_W+:`ORB_EMPTY_W]};
         if (end_rank < MAX_SOF) begin
           lane_valid[end_rank] = 1'b1;
           lane_slot[end_rank*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
@@ -240,34 +253,99 @@ module orb_irx_walk #(
     open_end_slot = frame[SLOT_W-1:0];
   end
 
+  wire [CTX_W-1:0] ctx_next = {
+    open_end,
+    slot_icv_ok[open_end_slot],
+    slot_strip[open_end_slot],
+    slot_replay[open_end_slot],
+    slot_desc[open_end_slot*DW+:DW],
+    slot_octets[open_end_slot*OW+:OW],
+    end_rel
+  };
+
   // The ICV flag of the open slot feeds the lane flags even while no frame
   // is open, so it is reset with the valid
-  always @(posedge clk) begin
-    if (rst) begin
-      open_valid_reg  <= 1'b0;
-      open_icv_ok_reg <= 1'b0;
-    end else if (adv && a_valid) begin
-      open_valid_reg  <= open_end;
-      open_icv_ok_reg <= slot_icv_ok[open_end_slot];
-    end
-  end
+  genvar chan;
+  generate
+    if (NUM_CHAN > 1) begin : gen_ctx
+      // Keep one context per channel, and load the context of the next beat's
+      // channel a cycle early, forwarded when it follows a beat of its own
+      // channel
+      reg [CTX_W-1:0] store_reg[0:NUM_CHAN-1];
+      wire [CHAN_IDX_W-1:0] a_index = a_chan[CHAN_IDX_W-1:0];
+      wire [CHAN_IDX_W-1:0] in_index = in_chan[CHAN_IDX_W-1:0];
+      wire forward = a_valid && (in_index == a_index);
+      integer entry;
+      always @(posedge clk) begin
+        if (rst) begin
+          open_ctx_reg[CTX_VALID]  <= 1'b0;
+          open_ctx_reg[CTX_ICV_OK] <= 1'b0;
+          for (entry = 0; entry < NUM_CHAN; entry = entry + 1) begin
+            store_reg[entry][CTX_VALID]  <= 1'b0;
+            store_reg[entry][CTX_ICV_OK] <= 1'b0;
+          end
+        end else if (adv) begin
+          if (in_valid) open_ctx_reg <= forward ? ctx_next : store_reg[in_index];
+          else if (a_valid) open_ctx_reg <= ctx_next;
+          if (a_valid) store_reg[a_index] <= ctx_next;
+        end
+      end
 
-  always @(posedge clk) begin
-    if (adv && a_valid) begin
-      open_desc_reg   <= slot_desc[open_end_slot*DW+:DW];
-      open_strip_reg  <= slot_strip[open_end_slot];
-      open_replay_reg <= slot_replay[open_end_slot];
-      open_octets_reg <= slot_octets[open_end_slot*`ORB_OCTETS_W+:`ORB_OCTETS_W];
-      open_count_reg  <= end_rel;
+      // Open frames of every channel for token placement
+      for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin : gen_open
+        reg open_replay_b;
+        reg [`ORB_SA_W-1:0] open_sa_b;
+        // Only the SA field is read here
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CTX_W-1:0] store_ctx = store_reg[chan];
+        wire [DW-1:0] store_desc = store_ctx[2*OW+:DW];
+        /* verilator lint_on UNUSEDSIGNAL */
+        always @(posedge clk) begin
+          if (rst) begin
+            open_replay_b <= 1'b0;
+          end else if (adv) begin
+            open_replay_b <= store_ctx[CTX_VALID] && store_ctx[CTX_W-4];
+          end
+        end
+        always @(posedge clk) begin
+          if (adv) open_sa_b <= store_desc[`ORB_D_SA];
+        end
+        assign b_open_replay[chan] = open_replay_b;
+        assign b_open_sa[chan*`ORB_SA_W+:`ORB_SA_W] = open_sa_b;
+      end
+    end else begin : gen_ctx_one
+      always @(posedge clk) begin
+        if (rst) begin
+          open_ctx_reg[CTX_VALID]  <= 1'b0;
+          open_ctx_reg[CTX_ICV_OK] <= 1'b0;
+        end else if (adv && a_valid) begin
+          open_ctx_reg <= ctx_next;
+        end
+      end
+
+      reg open_replay_b;
+      reg [`ORB_SA_W-1:0] open_sa_b;
+      always @(posedge clk) begin
+        if (rst) begin
+          open_replay_b <= 1'b0;
+        end else if (adv) begin
+          open_replay_b <= open_valid_reg && open_replay_reg;
+        end
+      end
+      always @(posedge clk) begin
+        if (adv) open_sa_b <= open_desc_reg[`ORB_D_SA];
+      end
+      assign b_open_replay = open_replay_b;
+      assign b_open_sa = open_sa_b;
     end
-  end
+  endgenerate
 
   // Per-lane fields for the final stage
   reg [MAX_SOF*DW-1:0] lane_desc;
   reg [MAX_SOF-1:0] lane_open;
   reg [MAX_SOF-1:0] lane_replay;
   reg [MAX_SOF-1:0] lane_icv_ok;
-  reg [MAX_SOF*`ORB_OCTETS_W-1:0] lane_octets;
+  reg [MAX_SOF*OW-1:0] lane_octets;
   reg [SLOT_W-1:0] lane_frame;
   integer lane;
   always @(*) begin
@@ -277,15 +355,13 @@ module orb_irx_walk #(
       lane_open[lane] = (lane_frame == {SLOT_W{1'b0}});
       lane_replay[lane] = slot_replay[lane_frame];
       lane_icv_ok[lane] = slot_icv_ok[lane_frame];
-      lane_octets[lane*`ORB_OCTETS_W+:`ORB_OCTETS_W] =
-          slot_octets[lane_frame*`ORB_OCTETS_W+:`ORB_OCTETS_W];
+      lane_octets[lane*OW+:OW] = slot_octets[lane_frame*OW+:OW];
     end
   end
 
   // Tag length and SA of the slots
-  reg     [    SLOTS-1:0] slot_long;
-  wire    [`ORB_SA_W-1:0] open_sa = open_desc_reg[`ORB_D_SA];
-  integer                 long_slot;
+  reg     [SLOTS-1:0] slot_long;
+  integer             long_slot;
   always @(*) begin
     for (long_slot = 0; long_slot < SLOTS; long_slot = long_slot + 1)
     slot_long[long_slot] = slot_desc[long_slot*DW+`ORB_D_TAG_LONG];
@@ -307,7 +383,6 @@ module orb_irx_walk #(
       b_lane_slot   <= {MAX_SOF * SLOT_W{1'b0}};
       b_sop         <= {NUM_SEG{1'b0}};
       b_eop         <= {NUM_SEG{1'b0}};
-      b_open_replay <= 1'b0;
       b_open_strip  <= 1'b0;
       b_closes_open <= 1'b0;
     end else if (adv) begin
@@ -321,7 +396,6 @@ module orb_irx_walk #(
       b_lane_slot <= lane_slot;
       b_sop <= a_sop;
       b_eop <= a_eop;
-      b_open_replay <= open_valid_reg && open_replay_reg;
       b_open_strip <= open_strip_next;
       b_closes_open <= open_valid_reg && slot_ends[0];
     end
@@ -329,7 +403,7 @@ module orb_irx_walk #(
 
   always @(posedge clk) begin
     if (adv) begin
-      b_open_sa <= open_sa;
+      b_chan <= a_chan;
       b_lane_desc <= lane_desc;
       b_lane_octets <= lane_octets;
       b_data <= a_data;

@@ -4,7 +4,8 @@
 
 module orb_irx_replay_update_sva #(
     parameter int NUM_RXSA = 512,
-    parameter int MAX_SOF  = 2
+    parameter int MAX_SOF  = 2,
+    parameter int NUM_CHAN = 1
 ) (
     input logic                         clk,
     input logic                         rst,
@@ -19,8 +20,9 @@ module orb_irx_replay_update_sva #(
     input logic [          MAX_SOF-1:0] lane_icv_ok,
     input logic [          MAX_SOF-1:0] lane_in_err,
     input logic [MAX_SOF*`ORB_SA_W-1:0] lane_sa,
-    input logic                         park_valid,
-    input logic [        `ORB_SA_W-1:0] park_sa,
+    input logic [      `ORB_CHAN_W-1:0] chan,
+    input logic [         NUM_CHAN-1:0] park_valid,
+    input logic [NUM_CHAN*`ORB_SA_W-1:0] park_sa,
     input logic [NUM_RXSA*64-1:0] low_table,
     input logic [NUM_RXSA*64-1:0] next_table
 );
@@ -41,16 +43,20 @@ module orb_irx_replay_update_sva #(
   end
 
   // Carry the events to the write-back stage. A parked token is released
-  // against the frame that closes at the evaluate stage.
+  // against the frame of its channel that closes at the evaluate stage.
   logic [NUM_RXSA-1:0] eval_good;
   logic [NUM_RXSA-1:0] eval_commit;
   logic eval_close;
+  int eval_chan;
+  logic [`ORB_SA_W-1:0] release_sa;
   logic [NUM_RXSA-1:0] release_commit;
   logic [NUM_RXSA-1:0] wb_good;
   logic [NUM_RXSA-1:0] wb_commit;
   always_comb begin
     release_commit = '0;
-    if (eval_close && park_valid && park_sa < NUM_RXSA) release_commit[park_sa] = 1'b1;
+    release_sa = park_sa[eval_chan*`ORB_SA_W+:`ORB_SA_W];
+    if (eval_close && park_valid[eval_chan] && release_sa < NUM_RXSA)
+      release_commit[release_sa] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -58,12 +64,14 @@ module orb_irx_replay_update_sva #(
       eval_good   <= '0;
       eval_commit <= '0;
       eval_close  <= 1'b0;
+      eval_chan   <= 0;
       wb_good     <= '0;
       wb_commit   <= '0;
     end else if (adv) begin
       eval_good   <= good_frame;
       eval_commit <= tok_commit;
       eval_close  <= lane_valid[0] && lane_open[0];
+      eval_chan   <= (NUM_CHAN > 1) ? int'(chan) % NUM_CHAN : 0;
       wb_good     <= eval_good;
       wb_commit   <= eval_commit | release_commit;
     end
@@ -114,7 +122,8 @@ endmodule
 
 bind orb_irx_replay orb_irx_replay_update_sva #(
     .NUM_RXSA(NUM_RXSA),
-    .MAX_SOF (MAX_SOF)
+    .MAX_SOF (MAX_SOF),
+    .NUM_CHAN(NUM_CHAN)
 ) u_replay_update_sva (
     .clk        (clk),
     .rst        (rst),
@@ -129,6 +138,7 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .lane_icv_ok(lane_icv_ok),
     .lane_in_err(lane_in_err),
     .lane_sa    (lane_sa),
+    .chan       (chan),
     .park_valid (park_valid_reg),
     .park_sa    (park_sa_reg),
     .low_table  (u_low_table.entry_reg),

@@ -1,16 +1,20 @@
 // Ingress validator checker
 
 module orb_irx_validator_checker #(
-    parameter int NUM_SEG = 8,
-    parameter int MAX_SOF = 2
+    parameter int NUM_SEG  = 8,
+    parameter int MAX_SOF  = 2,
+    parameter int NUM_CHAN = 1
 ) (
     input logic                   clk,
     input logic                   rst,
     input logic                   adv,
+    input logic                   chan_en,
     input logic                   p_valid,
+    input logic [            1:0] p_chan,
     input logic [    NUM_SEG-1:0] p_sop,
     input logic                   m_irx_valid,
     input logic                   m_irx_ready,
+    input logic [            1:0] m_irx_chan,
     input logic [128*NUM_SEG-1:0] m_irx_data,
     input logic [    NUM_SEG-1:0] m_irx_sop,
     input logic [    NUM_SEG-1:0] m_irx_eop,
@@ -23,6 +27,7 @@ module orb_irx_validator_checker #(
     input logic                   tok_head_valid,
     input logic                   tok_overflow,
     input logic                   strip_overflow,
+    input logic                   strip_res_late,
     input logic                   outbuf_overflow
 );
 
@@ -43,6 +48,14 @@ module orb_irx_validator_checker #(
   a_outbuf :
   assert property (@(posedge clk) disable iff (rst) !outbuf_overflow);
 
+  // A held beat finds the verdict of its pending frame in the next beat
+  a_strip_res :
+  assert property (@(posedge clk) disable iff (rst) !strip_res_late);
+
+  // Channel 0 only in the base mode
+  a_base_chan :
+  assert property (@(posedge clk) disable iff (rst) !chan_en && m_irx_valid |-> m_irx_chan == 2'd0);
+
   // Every token mark at the final stage finds its token
   a_tok_head :
   assert property (@(posedge clk) disable iff (rst) adv && b_tok |-> tok_head_valid);
@@ -57,31 +70,37 @@ module orb_irx_validator_checker #(
   assert property (@(posedge clk) disable iff (rst)
       MAX_SOF < 2 || b_lane_valid[MAX_SOF-1] == 1'b0 || b_lane_valid[0]);
 
-  // Frame structure on m_irx and start positions against the input
-  int starts_in[$];
-  logic open_out;
+  // Frame structure on m_irx and start positions against the input, per
+  // channel
+  int starts_in[4][$];
+  logic [3:0] open_out;
   logic bad_sop;
   logic bad_eop;
   logic bad_position;
   logic bad_extra;
   always_ff @(posedge clk) begin
     logic open;
+    int in_chan;
+    int out_chan;
     bad_sop <= 1'b0;
     bad_eop <= 1'b0;
     bad_position <= 1'b0;
     bad_extra <= 1'b0;
+    in_chan  = chan_en ? int'(p_chan) : 0;
+    out_chan = int'(m_irx_chan);
     if (rst) begin
-      open_out <= 1'b0;
-      starts_in.delete();
+      open_out <= '0;
+      for (int c = 0; c < 4; c++) starts_in[c].delete();
     end else begin
-      if (adv && p_valid) for (int k = 0; k < NUM_SEG; k++) if (p_sop[k]) starts_in.push_back(k);
+      if (adv && p_valid)
+        for (int k = 0; k < NUM_SEG; k++) if (p_sop[k]) starts_in[in_chan].push_back(k);
       if (m_irx_valid && m_irx_ready) begin
-        open = open_out;
+        open = open_out[out_chan];
         for (int k = 0; k < NUM_SEG; k++) begin
           if (m_irx_sop[k]) begin
             if (open) bad_sop <= 1'b1;
-            if (starts_in.size() == 0) bad_extra <= 1'b1;
-            else if (starts_in.pop_front() != k) bad_position <= 1'b1;
+            if (starts_in[out_chan].size() == 0) bad_extra <= 1'b1;
+            else if (starts_in[out_chan].pop_front() != k) bad_position <= 1'b1;
             open = 1'b1;
           end
           if (m_irx_eop[k]) begin
@@ -89,7 +108,7 @@ module orb_irx_validator_checker #(
             open = 1'b0;
           end
         end
-        open_out <= open;
+        open_out[out_chan] <= open;
       end
     end
   end
@@ -106,16 +125,20 @@ module orb_irx_validator_checker #(
 endmodule
 
 bind orb_irx_validator orb_irx_validator_checker #(
-    .NUM_SEG(NUM_SEG),
-    .MAX_SOF(MAX_SOF)
+    .NUM_SEG (NUM_SEG),
+    .MAX_SOF (MAX_SOF),
+    .NUM_CHAN(NUM_CHAN)
 ) u_checker (
     .clk            (clk),
     .rst            (rst),
     .adv            (adv),
+    .chan_en        (chan_en),
     .p_valid        (p_valid),
+    .p_chan         (p_chan),
     .p_sop          (p_sop),
     .m_irx_valid    (m_irx_valid),
     .m_irx_ready    (m_irx_ready),
+    .m_irx_chan     (m_irx_chan),
     .m_irx_data     (m_irx_data),
     .m_irx_sop      (m_irx_sop),
     .m_irx_eop      (m_irx_eop),
@@ -128,5 +151,6 @@ bind orb_irx_validator orb_irx_validator_checker #(
     .tok_head_valid (tok_head_valid),
     .tok_overflow   (tok_overflow),
     .strip_overflow (strip_overflow),
+    .strip_res_late (strip_res_late),
     .outbuf_overflow(outbuf_overflow)
 );

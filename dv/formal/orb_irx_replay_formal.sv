@@ -62,6 +62,8 @@ module orb_irx_replay_formal #(
       .tok_set_next   (tok_set_next),
       .tok_sa         (tok_sa),
       .tok_pn         (tok_pn),
+      .tok_chan       (2'd0),
+      .chan           (2'd0),
       .open_replay    (open_replay),
       .open_sa        (open_sa),
       .lane_valid     (lane_valid),

@@ -5,6 +5,10 @@ SCEN     ?= mixed
 SEED     ?= default
 FRAMES   ?= 2000
 GCM_LAT  ?= 48
+CHANS    ?= 1
+ORDER    ?= random
+STOP     ?= 0
+SUITE    ?= any
 
 ifeq ($(BUILD),small)
 PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_RXSA=128
@@ -30,7 +34,8 @@ RANDOM_INIT = $(call random_init,$(SEED))
 
 .PHONY: run build clean
 run: build
-	$(OBJ)/Vtb_irx_validator $(RANDOM_INIT) +seed=$(SEED) +scen=$(SCEN) +frames=$(FRAMES) | tee $(OBJ).log
+	$(OBJ)/Vtb_irx_validator $(RANDOM_INIT) +seed=$(SEED) +scen=$(SCEN) +frames=$(FRAMES) \
+	  +chans=$(CHANS) +order=$(ORDER) +stop=$(STOP) +suite=$(SUITE) | tee $(OBJ).log
 	@grep -q '^PASS' $(OBJ).log
 
 build: $(OBJ)/Vtb_irx_validator

@@ -14,6 +14,7 @@ module tb_irx_validator;
   localparam int DW = `ORB_DESC_W;
   localparam int USER_W = 12 * NS + MS * (DW + 130) + 1;
   localparam int SA_COUNT = 8;
+  localparam int NUM_CHAN = (MAX_SOF > 1) ? 4 : 1;
   localparam longint WATCHDOG = 2000000;
 
   typedef logic [DW-1:0] desc_t;
@@ -21,6 +22,7 @@ module tb_irx_validator;
   // Secured frame as seen by the validator and its expected result
   class Frame;
     int id;
+    int chan;
     byte unsigned bytes[$];
     byte unsigned plain[$];
     desc_t desc;
@@ -59,6 +61,7 @@ module tb_irx_validator;
     logic [MS*DW-1:0] desc;
     logic [MS*128-1:0] icv;
     logic [`ORB_TOK_W-1:0] tok;
+    logic [`ORB_CHAN_W-1:0] chan;
     int nsop;
     int neop;
     int ndlast;
@@ -70,7 +73,9 @@ module tb_irx_validator;
 
   // DUT signals
   wire adv;
+  logic chan_en = 1'b0;
   logic p_valid;
+  logic [`ORB_CHAN_W-1:0] p_chan;
   logic [128*NS-1:0] p_data;
   logic [NS-1:0] p_sop, p_eop, p_err, p_dlast;
   logic [4*NS-1:0] p_empty, p_dlast_pos;
@@ -78,6 +83,9 @@ module tb_irx_validator;
   logic [MS*128-1:0] p_icv;
   logic [`ORB_TOK_W-1:0] p_tok;
   wire g_in_valid;
+  wire [`ORB_CHAN_W-1:0] g_in_chan;
+  logic [`ORB_CHAN_W-1:0] g_out_chan;
+  wire [`ORB_CHAN_W-1:0] m_chan;
   wire [128*NS-1:0] g_in_data;
   wire [NS-1:0] g_in_sop, g_in_dlast;
   wire [4*NS-1:0] g_in_dlast_pos;
@@ -104,12 +112,15 @@ module tb_irx_validator;
       .MAX_SOF  (MS),
       .NUM_RXSA (NUM_RXSA),
       .TOK_DEPTH(64),
-      .USER_W   (USER_W)
+      .USER_W   (USER_W),
+      .NUM_CHAN (NUM_CHAN)
   ) dut (
       .clk            (clk),
       .rst            (rst),
+      .chan_en        (chan_en),
       .adv            (adv),
       .p_valid        (p_valid),
+      .p_chan         (p_chan),
       .p_data         (p_data),
       .p_sop          (p_sop),
       .p_eop          (p_eop),
@@ -121,6 +132,7 @@ module tb_irx_validator;
       .p_icv          (p_icv),
       .p_tok          (p_tok),
       .g_in_valid     (g_in_valid),
+      .g_in_chan      (g_in_chan),
       .g_in_data      (g_in_data),
       .g_in_sop       (g_in_sop),
       .g_in_dlast     (g_in_dlast),
@@ -128,12 +140,14 @@ module tb_irx_validator;
       .g_in_desc      (g_in_desc),
       .g_in_user      (g_in_user),
       .g_out_valid    (g_out_valid),
+      .g_out_chan     (g_out_chan),
       .g_out_data     (g_out_data),
       .g_out_user     (g_out_user),
       .g_out_tag_valid(g_out_tag_valid),
       .g_out_tag      (g_out_tag),
       .m_irx_valid    (m_valid),
       .m_irx_ready    (m_ready),
+      .m_irx_chan     (m_chan),
       .m_irx_data     (m_data),
       .m_irx_sop      (m_sop),
       .m_irx_eop      (m_eop),
@@ -162,11 +176,11 @@ module tb_irx_validator;
   endfunction
 
   // GCM core model: fixed delay under adv, tags from the IV PN it is given
-  localparam int PIPE_W = 1 + 128 * NS + USER_W + NS + MS * 128;
+  localparam int PIPE_W = `ORB_CHAN_W + 1 + 128 * NS + USER_W + NS + MS * 128;
   logic [PIPE_W-1:0] gcm_pipe[GCM_LAT];
   logic [MS*128-1:0] gcm_tags;
   logic [NS-1:0] gcm_tag_valid;
-  desc_t gcm_open_desc;
+  desc_t gcm_open_desc[4];
   desc_t gcm_desc_next;
   always_comb begin
     int starts;
@@ -174,7 +188,7 @@ module tb_irx_validator;
     desc_t d;
     gcm_tags = '0;
     gcm_tag_valid = '0;
-    d = gcm_open_desc;
+    d = gcm_open_desc[g_in_chan];
     starts = 0;
     ends = 0;
     for (int k = 0; k < NS; k++) begin
@@ -195,11 +209,11 @@ module tb_irx_validator;
   always @(posedge clk) begin
     if (rst) begin
       for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i] <= '0;
-      gcm_open_desc <= '0;
+      for (int c = 0; c < 4; c++) gcm_open_desc[c] <= '0;
     end else if (adv) begin
-      gcm_pipe[0] <= {g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_tags};
+      gcm_pipe[0] <= {g_in_chan, g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_tags};
       for (int i = 1; i < GCM_LAT; i++) gcm_pipe[i] <= gcm_pipe[i-1];
-      if (g_in_valid) gcm_open_desc <= gcm_desc_next;
+      if (g_in_valid) gcm_open_desc[g_in_chan] <= gcm_desc_next;
       for (int k = 0; k < NS; k++)
       if (gcm_tag_valid[k] && $test$plusargs("trace")) $display("gcm tag seg %0d t=%0t", k, $time);
       for (int s = 0; s < MS; s++)
@@ -215,7 +229,8 @@ module tb_irx_validator;
     end
   end
 
-  assign {g_out_valid, g_out_data, g_out_user, g_out_tag_valid, g_out_tag} = gcm_pipe[GCM_LAT-1];
+  assign {g_out_chan, g_out_valid, g_out_data, g_out_user, g_out_tag_valid, g_out_tag} =
+      gcm_pipe[GCM_LAT-1];
 
   // Scenario
   string seed_name;
@@ -229,6 +244,18 @@ module tb_irx_validator;
   logic [`ORB_TOK_W-1:0] tok_word[$];
   int cursor;
   int failures = 0;
+
+  // Channelized runs: stimulus per channel, then interleaved per beat
+  int chans;
+  int cur_chan;
+  string order;
+  bit stop_chan;
+  Frame chan_frames[4][$];
+  beat_t chan_items[4][$];
+  int all_sa[$];
+  int stop_len;
+  int cov_stop = 0;
+  int cov_cross_tok = 0;
 
   // Per-SA policy and sequential model state
   int sa_id[SA_COUNT];
@@ -265,6 +292,7 @@ module tb_irx_validator;
     b.desc = '0;
     b.icv = '0;
     b.tok = '0;
+    b.chan = '0;
     b.nsop = 0;
     b.neop = 0;
     b.ndlast = 0;
@@ -294,6 +322,7 @@ module tb_irx_validator;
     t[`ORB_T_VALID] = 1'b1;
     t[`ORB_T_OP] = set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN;
     t[`ORB_T_INDEX] = `ORB_SA_W'(sa);
+    t[`ORB_T_CHAN] = `ORB_CHAN_W'(cur_chan);
     t[`ORB_T_DATA] = `ORB_TOK_DATA_W'(pn);
     tok_beat.push_back(b);
     tok_word.push_back(t);
@@ -381,6 +410,7 @@ module tb_irx_validator;
   bit xpn_wrap;
   bit pn_top;
   int cov_top = 0;
+  string suite_sel;
 
   function automatic void setup_scenario();
     long_pct = 5;
@@ -428,7 +458,7 @@ module tb_irx_validator;
         other_pct = 2;
         gap_max = 0;
       end
-      "lowpn_long": begin
+      "lowpn_long", "lowpn_open": begin
         long_pct  = 60;
         small_pct = 20;
         sa_used   = 2;
@@ -488,6 +518,7 @@ module tb_irx_validator;
       end
       default: ;
     endcase
+    if (suite_sel == "xpn") force_xpn = 1;
   endfunction
 
   // Build one frame of the given SA with the current policy
@@ -505,6 +536,7 @@ module tb_irx_validator;
     longint unsigned pn;
     f = new();
     f.id = id;
+    f.chan = cur_chan;
     sa_index = urange(0, sa_used - 1);
     sa = sa_id[sa_index];
     validate = 2'(urange(0, 2));
@@ -637,7 +669,10 @@ module tb_irx_validator;
     cursor = 0;
     for (int i = 0; i < SA_COUNT; i++) begin
       sa_id[i] = (i * 37 + int'(seed % 11)) % NUM_RXSA;
+      // Receive SA index bits 8:7 name the channel
+      if (chans > 1) sa_id[i] = (i * 37 + int'(seed % 11)) % 128 + 128 * cur_chan;
       sa_suite[i] = force_xpn ? 2'(2 + urange(0, 1)) : 2'(urange(0, 3));
+      if (suite_sel == "pn32") sa_suite[i] = 2'(urange(0, 1));
     end
     for (int i = 0; i < sa_used; i++) begin
       longint unsigned init;
@@ -648,6 +683,7 @@ module tb_irx_validator;
       if (sa_suite[i] >= `ORB_SUITE_XPN128 && !xpn_wrap && ($urandom % 2))
         init = 64'h0000_0003_FFFF_FF00 + longint'(urange(0, 255));
       gen_next[sa] = init;
+      all_sa.push_back(sa);
       place_token(1'b1, sa, init);
     end
     for (int n = 0; n < n_frames; n++) begin
@@ -666,8 +702,9 @@ module tb_irx_validator;
       frames.push_back(f);
       place_frame(f, urange(0, gap_max));
 
-      // Two commits of the SA on beats inside its long frame
-      if (scen == "lowpn_twice" && f.replay && ($urandom % 100 < 60)) begin
+      // Commits of the SA on beats inside its long frame, one or two
+      if ((scen == "lowpn_twice" || scen == "lowpn_open") && f.replay &&
+          ($urandom % 100 < 60)) begin
         int first;
         int last;
         int b1;
@@ -679,7 +716,8 @@ module tb_irx_validator;
           b2 = urange(b1 + 1, last - 1);
           sa = int'(f.desc[`ORB_D_SA]);
           place_token_at(b1, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
-          place_token_at(b2, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
+          if (scen == "lowpn_twice" || ($urandom % 2))
+            place_token_at(b2, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
         end
       end
     end
@@ -723,6 +761,7 @@ module tb_irx_validator;
           bubble = empty_beat();
           bubble.valid = 1'b0;
           bubble.data = {NS{128'hDEAD}};
+          bubble.chan = `ORB_CHAN_W'(cur_chan);
           bubble.tok = tok_word[last];
           items.push_back(bubble);
         end
@@ -733,6 +772,7 @@ module tb_irx_validator;
         beat_t bubble;
         bubble = empty_beat();
         bubble.valid = 1'b0;
+        bubble.chan = `ORB_CHAN_W'(cur_chan);
         if (last >= 0 && ($urandom % 2)) begin
           bubble.tok = tok_word[last];
           last = -1;
@@ -740,8 +780,110 @@ module tb_irx_validator;
         items.push_back(bubble);
       end
       if (last >= 0) beats[b].tok = tok_word[last];
+      beats[b].chan = `ORB_CHAN_W'(cur_chan);
       items.push_back(beats[b]);
     end
+  endtask
+
+  // Build every channel's stimulus on its own, against its own model
+  task automatic build_channels();
+    for (int c = 0; c < chans; c++) begin
+      cur_chan = c;
+      frames.delete();
+      events.delete();
+      beats.delete();
+      tok_beat.delete();
+      tok_word.delete();
+      items.delete();
+      build();
+      make_items();
+      chan_frames[c] = frames;
+      chan_items[c] = items;
+    end
+    frames.delete();
+    items.delete();
+  endtask
+
+  // Whether a channel's beat leaves a frame open at its end
+  function automatic bit leaves_open(beat_t b, bit open);
+    for (int k = 0; k < NS; k++) begin
+      if (b.sop[k]) open = 1'b1;
+      if (b.eop[k]) open = 1'b0;
+    end
+    return open;
+  endfunction
+
+  // Interleave the channels per beat: round robin, at random or in runs of 1
+  // to 8. A token on a bubble may move onto the next beat of another channel.
+  // With a stop, one channel halts in mid-frame while the others run.
+  task automatic interleave();
+    int pos[4];
+    bit open[4];
+    int c;
+    int run;
+    int stopped;
+    int stop_at;
+    int stop_left;
+    bit holding;
+    beat_t held;
+    c = 0;
+    run = 0;
+    stopped = -1;
+    stop_left = 0;
+    holding = 1'b0;
+    stop_at = urange(0, chans - 1);
+    for (int k = 0; k < 4; k++) begin
+      pos[k]  = 0;
+      open[k] = 1'b0;
+    end
+    forever begin
+      int live[$];
+      beat_t it;
+      for (int k = 0; k < chans; k++) if (pos[k] < chan_items[k].size() && k != stopped) live.push_back(k);
+      if (live.size() == 0) begin
+        if (stopped < 0) break;
+        stopped = -1;
+        continue;
+      end
+      if (order == "rr") begin
+        do c = (c + 1) % chans; while (!(c inside {live}));
+      end else if (order == "runs") begin
+        if (run == 0 || !(c inside {live})) begin
+          c   = live[urange(0, live.size() - 1)];
+          run = urange(1, 8);
+        end
+        run--;
+      end else c = live[urange(0, live.size() - 1)];
+      it = chan_items[c][pos[c]];
+      pos[c]++;
+      if (it.valid) open[c] = leaves_open(it, open[c]);
+
+      // Carry a token of one channel on a beat of another
+      if (holding) begin
+        if (it.valid && it.tok == '0 && held.chan != it.chan) begin
+          it.tok = held.tok;
+          cov_cross_tok++;
+        end else items.push_back(held);
+        holding = 1'b0;
+      end
+      if (!it.valid && it.tok != '0 && chans > 1 && ($urandom % 2)) begin
+        held = it;
+        holding = 1'b1;
+      end else items.push_back(it);
+
+      // Halt a channel after a beat that leaves a frame open
+      if (stop_chan && stopped < 0 && stop_at >= 0 && c == stop_at && open[c] &&
+          pos[c] > chan_items[c].size() / 3) begin
+        stopped = c;
+        stop_left = stop_len;
+        stop_at = -1;
+        cov_stop++;
+      end else if (stopped >= 0) begin
+        stop_left--;
+        if (stop_left <= 0) stopped = -1;
+      end
+    end
+    if (holding) items.push_back(held);
   endtask
 
   // Drive items, advancing only when the validator takes them
@@ -754,6 +896,7 @@ module tb_irx_validator;
       it.valid = 1'b0;
     end
     p_valid <= it.valid;
+    p_chan <= it.chan;
     p_data <= it.data;
     p_sop <= it.valid ? it.sop : NS'($urandom);
     p_eop <= it.valid ? it.eop : NS'($urandom);
@@ -776,70 +919,108 @@ module tb_irx_validator;
     m_ready <= ($urandom % 100) < ready_pct;
   end
 
-  // Output monitor
-  int out_frames = 0;
-  int out_open = 0;
-  int out_start;
-  byte unsigned out_bytes[$];
-  bit out_err_seen;
+  // Output monitor, per channel
+  int out_frames[4];
+  int out_open[4];
+  int out_start[4];
+  byte unsigned out_bytes[4][$];
+  function automatic int total_out();
+    return out_frames[0] + out_frames[1] + out_frames[2] + out_frames[3];
+  endfunction
+  function automatic int total_frames();
+    return chan_frames[0].size() + chan_frames[1].size() + chan_frames[2].size() +
+        chan_frames[3].size();
+  endfunction
   always @(posedge clk) begin
     if (!rst && m_valid && m_ready) begin
+      int c;
+      c = int'(m_chan);
+      if (chans == 1 && c != 0) fail($sformatf("output beat of channel %0d in the base mode", c));
+      if (c >= chans) c = 0;
       for (int k = 0; k < NS; k++) begin
         if (m_sop[k]) begin
-          if (out_open) fail($sformatf("sop with frame open, frame %0d", out_frames));
-          out_open  = 1;
-          out_start = k;
-          out_bytes.delete();
+          if (out_open[c])
+            fail($sformatf("sop with frame open, channel %0d frame %0d", c, out_frames[c]));
+          out_open[c]  = 1;
+          out_start[c] = k;
+          out_bytes[c].delete();
         end
-        if (out_open) begin
+        if (out_open[c]) begin
           int n;
           n = m_eop[k] ? 16 - int'(m_empty[4*k+:4]) : 16;
-          for (int j = 0; j < n; j++) out_bytes.push_back(m_data[128*k+8*j+:8]);
-        end else if (m_eop[k]) fail("eop without sop");
-        if (m_eop[k] && out_open) begin
+          for (int j = 0; j < n; j++) out_bytes[c].push_back(m_data[128*k+8*j+:8]);
+        end else if (m_eop[k]) fail($sformatf("eop without sop, channel %0d", c));
+        if (m_eop[k] && out_open[c]) begin
           Frame f;
-          out_open = 0;
-          if (out_frames >= frames.size()) fail("extra output frame");
+          out_open[c] = 0;
+          if (out_frames[c] >= chan_frames[c].size())
+            fail($sformatf("extra output frame on channel %0d", c));
           else begin
-            f = frames[out_frames];
-            if (out_start != f.start_seg)
+            f = chan_frames[c][out_frames[c]];
+            if (out_start[c] != f.start_seg)
               fail($sformatf(
-                   "frame %0d starts at segment %0d, expected %0d", f.id, out_start, f.start_seg));
+                   "channel %0d frame %0d starts at segment %0d, expected %0d",
+                   c,
+                   f.id,
+                   out_start[c],
+                   f.start_seg
+                   ));
             if (m_err[k] != f.err)
               fail($sformatf(
-                   "frame %0d err %0b, expected %0b (outcome %0d)", f.id, m_err[k], f.err, f.outcome
+                   "channel %0d frame %0d err %0b, expected %0b (outcome %0d)",
+                   c,
+                   f.id,
+                   m_err[k],
+                   f.err,
+                   f.outcome
                    ));
             else if (!f.err) begin
-              if (out_bytes.size() != f.plain.size())
+              if (out_bytes[c].size() != f.plain.size())
                 fail($sformatf(
-                     "frame %0d length %0d, expected %0d", f.id, out_bytes.size(), f.plain.size()));
-              else if (out_bytes != f.plain) fail($sformatf("frame %0d data differs", f.id));
+                     "channel %0d frame %0d length %0d, expected %0d",
+                     c,
+                     f.id,
+                     out_bytes[c].size(),
+                     f.plain.size()
+                     ));
+              else if (out_bytes[c] != f.plain)
+                fail($sformatf("channel %0d frame %0d data differs", c, f.id));
             end
           end
-          out_frames++;
+          out_frames[c]++;
         end
       end
     end
   end
 
-  // Record and retirement monitors
+  // Record and retirement monitors, per channel by the SA's channel bits
   int cov_policy[12];
-  int rec_count = 0;
-  int ret_count = 0;
-  int ret_expect[$];
+  int rec_count[4];
+  int ret_count[4];
+  int ret_expect[4][$];
+  function automatic int chan_of_sa(logic [`ORB_SA_W-1:0] sa);
+    return (chans > 1) ? int'(sa[8:7]) : 0;
+  endfunction
+  function automatic int total_rec();
+    return rec_count[0] + rec_count[1] + rec_count[2] + rec_count[3];
+  endfunction
   always @(posedge clk) begin
     if (!rst) begin
       for (int lane = 0; lane < MS; lane++) begin
         if (rec_valid[lane]) begin
           logic [`ORB_REC_W-1:0] r;
+          int c;
           r = rec[lane*`ORB_REC_W+:`ORB_REC_W];
-          if (rec_count >= frames.size()) fail("extra record");
+          c = chan_of_sa(r[`ORB_REC_SA]);
+          if (rec_count[c] >= chan_frames[c].size())
+            fail($sformatf("extra record on channel %0d", c));
           else begin
             Frame f;
-            f = frames[rec_count];
+            f = chan_frames[c][rec_count[c]];
             if (r[`ORB_REC_OUTCOME] != f.outcome)
               fail($sformatf(
-                   "frame %0d outcome %0d, expected %0d (suite %0d pn %0h len %0d long %0d start %0d)",
+                   "channel %0d frame %0d outcome %0d, expected %0d (suite %0d pn %0h len %0d long %0d start %0d)",
+                   c,
                    f.id,
                    r[`ORB_REC_OUTCOME],
                    f.outcome,
@@ -851,7 +1032,7 @@ module tb_irx_validator;
                    ));
             if (r[`ORB_REC_SA] != f.desc[`ORB_D_SA] || r[`ORB_REC_SC] != f.desc[`ORB_D_SC] ||
                 r[`ORB_REC_SECY] != f.desc[`ORB_D_SECY])
-              fail($sformatf("frame %0d record indices differ", f.id));
+              fail($sformatf("channel %0d frame %0d record indices differ", c, f.id));
             if (f.replay)
               cov_policy[int'(f.desc[`ORB_D_VALIDATE])*4+int'(f.desc[`ORB_D_CONF])*2+
                          int'(f.desc[`ORB_D_CHANGED])]++;
@@ -862,18 +1043,21 @@ module tb_irx_validator;
               fail($sformatf(
                    "frame %0d octets %0d, expected %0d", f.id, r[`ORB_REC_OCTETS], f.octets));
           end
-          rec_count++;
+          rec_count[c]++;
         end
         if (ret_valid[lane]) begin
-          if (ret_count >= ret_expect.size()) fail("extra slot retirement");
-          else if (int'(ret_sa[lane*`ORB_SA_W+:`ORB_SA_W]) != ret_expect[ret_count])
+          int c;
+          c = chan_of_sa(ret_sa[lane*`ORB_SA_W+:`ORB_SA_W]);
+          if (ret_count[c] >= ret_expect[c].size())
+            fail($sformatf("extra slot retirement on channel %0d", c));
+          else if (int'(ret_sa[lane*`ORB_SA_W+:`ORB_SA_W]) != ret_expect[c][ret_count[c]])
             fail($sformatf(
                  "retirement %0d for SA %0d, expected %0d",
-                 ret_count,
+                 ret_count[c],
                  ret_sa[lane*`ORB_SA_W+:`ORB_SA_W],
-                 ret_expect[ret_count]
+                 ret_expect[c][ret_count[c]]
                  ));
-          ret_count++;
+          ret_count[c]++;
         end
       end
     end
@@ -908,10 +1092,17 @@ module tb_irx_validator;
   int cov_wrap = 0;
   int cov_park_twice = 0;
   int cov_pair_wrap = 0;
+  int cov_multi_park = 0;
+  int cov_multi_open = 0;
+  int cov_park_other = 0;
   always @(posedge clk) begin
     if (!rst && adv) begin
+      if ($countones(dut.u_replay.park_valid_reg) > 1) cov_multi_park++;
+      if ($countones(dut.b_open_replay) > 1) cov_multi_open++;
+      if (dut.u_replay.tok_park && !dut.u_replay.tok_park_here) cov_park_other++;
       if (dut.u_replay.tok_park) cov_park++;
-      if (dut.u_replay.tok_park && dut.u_replay.park_valid_reg) cov_park_twice++;
+      if (dut.u_replay.tok_park && dut.u_replay.park_valid_reg[dut.u_replay.eval_tok_chan])
+        cov_park_twice++;
       if (dut.u_replay.park_apply) cov_park_apply++;
       for (int lane = 0; lane < MS; lane++) begin
         if (dut.u_replay.eval_valid[lane] && dut.u_replay.eval_replay[lane]) begin
@@ -948,15 +1139,34 @@ module tb_irx_validator;
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
     if (!$value$plusargs("scen=%s", scen)) scen = "mixed";
     if (!$value$plusargs("frames=%d", n_frames)) n_frames = 2000;
+    if (!$value$plusargs("chans=%d", chans)) chans = 1;
+    if (!$value$plusargs("suite=%s", suite_sel)) suite_sel = "any";
+    if (!$value$plusargs("order=%s", order)) order = "random";
+    if (!$value$plusargs("stop=%d", stop_len)) stop_len = 0;
+    stop_chan = stop_len > 0;
+    if (chans > NUM_CHAN) chans = NUM_CHAN;
+    if (chans < 1) chans = 1;
+    chan_en = chans > 1;
     seed = hash_name({seed_name, "/", scen});
     void'($urandom(seed));
     $display("irx_validator: NUM_SEG=%0d MAX_SOF=%0d GCM_LAT=%0d scenario %s seed %s (%0d)", NS,
              MS, GCM_LAT, scen, seed_name, seed);
-    build();
-    make_items();
-    foreach (frames[i]) if (frames[i].gcm_en) ret_expect.push_back(int'(frames[i].desc[`ORB_D_SA]));
-    $display("built %0d frames, %0d tokens, %0d beats, %0d cycle items", frames.size(),
-             tok_beat.size(), beats.size(), items.size());
+    cur_chan = 0;
+    if (chans == 1) begin
+      build();
+      make_items();
+      chan_frames[0] = frames;
+      $display("built %0d frames, %0d tokens, %0d beats, %0d cycle items", frames.size(),
+               tok_beat.size(), beats.size(), items.size());
+    end else begin
+      build_channels();
+      interleave();
+      $display("built %0d frames on %0d channels, %0d cycle items, order %s, stop %0d",
+               total_frames(), chans, items.size(), order, stop_len);
+    end
+    for (int c = 0; c < chans; c++)
+    foreach (chan_frames[c][i])
+    if (chan_frames[c][i].gcm_en) ret_expect[c].push_back(int'(chan_frames[c][i].desc[`ORB_D_SA]));
     item_index = 0;
     m_ready = 1'b1;
     sa_rd_addr = '0;
@@ -972,47 +1182,53 @@ module tb_irx_validator;
       rst <= 1'b1;
       repeat (3) @(posedge clk);
       $display("cycle %0d: reset after %0d items, %0d frames out, %0d records", cycle, item_index,
-               out_frames, rec_count);
-      if (out_frames == 0) fail("no frame left before the reset");
+               total_out(), total_rec());
+      if (total_out() == 0) fail("no frame left before the reset");
       item_index <= 0;
       drive(0);
-      out_frames = 0;
-      out_open = 0;
-      rec_count = 0;
-      ret_count = 0;
+      for (int c = 0; c < 4; c++) begin
+        out_frames[c] = 0;
+        out_open[c] = 0;
+        rec_count[c] = 0;
+        ret_count[c] = 0;
+      end
       first_item_cycle = -1;
       rst <= 1'b0;
     end
-    while (out_frames < frames.size() && cycle < WATCHDOG) begin
+    while (total_out() < total_frames() && cycle < WATCHDOG) begin
       repeat (1000) @(posedge clk);
       $display("cycle %0d: %0d of %0d items taken, %0d frames out, %0d records, %0d errors", cycle,
-               item_index, items.size(), out_frames, rec_count, failures);
+               item_index, items.size(), total_out(), total_rec(), failures);
     end
     if (cycle >= WATCHDOG) fail("watchdog: traffic did not drain");
     repeat (GCM_LAT + 20) @(posedge clk);
-    if (rec_count != frames.size())
-      fail($sformatf("%0d records for %0d frames", rec_count, frames.size()));
-    if (ret_count != ret_expect.size())
-      fail($sformatf("%0d retirements, expected %0d", ret_count, ret_expect.size()));
+    for (int c = 0; c < chans; c++) begin
+      if (rec_count[c] != chan_frames[c].size())
+        fail($sformatf(
+             "channel %0d: %0d records for %0d frames", c, rec_count[c], chan_frames[c].size()));
+      if (ret_count[c] != ret_expect[c].size())
+        fail($sformatf(
+             "channel %0d: %0d retirements, expected %0d", c, ret_count[c], ret_expect[c].size()));
+    end
 
     // Compare the replay state of every SA in use
-    for (int i = 0; i < sa_used; i++) begin
-      sa_rd_addr <= `ORB_SA_W'(sa_id[i]);
+    foreach (all_sa[i]) begin
+      sa_rd_addr <= `ORB_SA_W'(all_sa[i]);
       @(posedge clk);
       @(posedge clk);
-      if (sa_rd_next_pn != model_next[sa_id[i]] || sa_rd_lowest_pn != model_low[sa_id[i]])
+      if (sa_rd_next_pn != model_next[all_sa[i]] || sa_rd_lowest_pn != model_low[all_sa[i]])
         fail($sformatf(
              "SA %0d state next %0h low %0h, expected next %0h low %0h",
-             sa_id[i],
+             all_sa[i],
              sa_rd_next_pn,
              sa_rd_lowest_pn,
-             model_next[sa_id[i]],
-             model_low[sa_id[i]]
+             model_next[all_sa[i]],
+             model_low[all_sa[i]]
              ));
     end
     begin
       int counts[16];
-      foreach (frames[i]) counts[frames[i].outcome]++;
+      for (int c = 0; c < chans; c++) foreach (chan_frames[c][i]) counts[chan_frames[c][i].outcome]++;
       $display(
           "outcomes: ok %0d delayed %0d unchecked %0d late %0d invalid %0d notvalid %0d in_err %0d other %0d",
           counts[1], counts[2], counts[3], counts[4], counts[5], counts[6], counts[15],
@@ -1024,7 +1240,8 @@ module tb_irx_validator;
         cov_wrap, cov_hold, cov_deep_hold);
 
     // Each directed scenario must reach the case it is named after
-    if (scen == "lowpn_long" && cov_park_apply == 0) fail("no token was parked and applied");
+    if ((scen == "lowpn_long" || scen == "lowpn_open") && cov_park_apply == 0)
+      fail("no token was parked and applied");
     if (scen == "same_sa_pairs" && MS > 1 && cov_pair_update == 0)
       fail("no same-SA pair ended in one beat");
     if (scen == "late_frames" && (cov_pre_late == 0 || cov_final_late == 0))
@@ -1038,6 +1255,15 @@ module tb_irx_validator;
       fail("no second commit during one open frame");
     if (scen == "pairs_wrap" && MS > 1 && cov_pair_wrap == 0)
       fail("no same-SA pair ended in one beat across the lower-half wrap");
+    if (chans > 1) begin
+      $display(
+          "coverage: parks of two or more channels %0d, open frames of two or more channels %0d, tokens parked behind another channel's beat %0d, tokens moved onto another channel's beat %0d, stops %0d",
+          cov_multi_park, cov_multi_open, cov_park_other, cov_cross_tok, cov_stop);
+      if (cov_multi_open == 0) fail("no two channels had frames open at the final stage at once");
+      if ((scen == "lowpn_open" || scen == "lowpn_twice") && cov_multi_park == 0)
+        fail("no two channels had a parked token at once");
+      if (stop_chan && cov_stop == 0) fail("no channel stopped in mid-frame");
+    end
     if (scen == "reset_mid") begin
       $display("first item taken %0d cycles after reset", first_item_cycle);
       if (first_item_cycle < 0 || first_item_cycle > 2) fail("first item not taken right after reset");
