@@ -475,6 +475,49 @@ The token mark that rides the GCM core's sideband is reset in the core and
 in the register that takes the core's output, so a token can enter in the
 first cycle after reset.
 
+Channels in the validator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every beat keeps its channel from ``p_chan`` to ``m_irx_chan``. The
+validator sends it to the GCM core as ``g_in_chan`` and takes it back as
+``g_out_chan`` with the beat. With ``chan_en`` low the validator forces the
+beat's and the token's channel to 0, so every unit uses its channel 0
+context, and the output buffer gives ``m_irx_chan`` 0. A token's channel is
+``tok[`ORB_T_CHAN]``. It is queued with the token and read with it at the
+final stage.
+
+=================== =========================================================
+Unit                State kept per channel
+=================== =========================================================
+Pre-check           Whether the open frame takes the GCM path (for ``dlast``)
+Walk                The open frame's descriptor, strip, replay and ICV
+                    flags, octet count and segment position. The context of
+                    the next beat's channel is loaded a cycle early, and is
+                    forwarded when it follows a beat of its own channel.
+Replay              The parked token (``lowestPN`` and ``nextPN`` with their
+                    set flags, and its SA)
+Strip               The channel's held beat
+=================== =========================================================
+
+The walk gives the final stage the open frame of every channel, and the read
+stage selects the one of the token's channel. A token parks behind the open
+frame of its own channel, whichever channel the beat that carries it has,
+and a frame end releases only its own channel's parked token. The pre-check
+reads the parked token of the beat's channel. The token queue and the
+stages in flight are matched by SA alone, because a receive SA index holds
+its channel in bits 8:7.
+
+In channelized mode the strip holds a beat of channel ``c`` whose last
+segment needs the next beat (a strip frame open at its end) until the next
+beat of ``c`` arrives, and lets beats of other channels pass. That beat
+completes the held one and gives it the verdict of a frame whose output ends
+in it. It then leaves in the same cycle unless it holds a strip frame open
+itself, so the strip can give two beats of one channel in a cycle, the held
+one first. The output buffer takes both, and has eight entries in the
+large build. It lowers ``adv_next`` at a count above 6 in channelized mode
+and above 2 in the base mode, where the strip keeps its queue of three beats
+and the buffer behaves as in a build without channels.
+
 Ingress front hold domain
 -------------------------
 

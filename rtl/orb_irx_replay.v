@@ -148,8 +148,8 @@ module orb_irx_replay #(
   reg [63:0] eval_tok_pn_reg;
   reg eval_open_replay;
   reg [SA_W-1:0] eval_open_sa;
-  reg [CHAN_IDX_W-1:0] eval_tok_chan;
-  reg [CHAN_IDX_W-1:0] eval_chan;
+  wire [CHAN_IDX_W-1:0] eval_tok_chan;
+  wire [CHAN_IDX_W-1:0] eval_chan;
   reg [MAX_SOF-1:0] eval_valid;
   reg eval_open;
   reg [MAX_SOF-1:0] eval_replay;
@@ -283,16 +283,26 @@ module orb_irx_replay #(
     end
   end
 
-  // Open frame of the token's own channel
+  // Open frame of the token's own channel, and the channels at the evaluate
+  // stage
   wire [CHAN_IDX_W-1:0] read_tok_chan;
-  wire [CHAN_IDX_W-1:0] read_chan;
   generate
     if (NUM_CHAN > 1) begin : gen_read_chan
+      reg [CHAN_IDX_W-1:0] eval_tok_chan_reg;
+      reg [CHAN_IDX_W-1:0] eval_chan_reg;
       assign read_tok_chan = tok_chan[CHAN_IDX_W-1:0];
-      assign read_chan = chan[CHAN_IDX_W-1:0];
+      always @(posedge clk) begin
+        if (adv) begin
+          eval_tok_chan_reg <= read_tok_chan;
+          eval_chan_reg <= chan[CHAN_IDX_W-1:0];
+        end
+      end
+      assign eval_tok_chan = eval_tok_chan_reg;
+      assign eval_chan = eval_chan_reg;
     end else begin : gen_read_one
       assign read_tok_chan = 1'b0;
-      assign read_chan = 1'b0;
+      assign eval_tok_chan = 1'b0;
+      assign eval_chan = 1'b0;
     end
   endgenerate
 
@@ -303,8 +313,6 @@ module orb_irx_replay #(
       eval_tok_pn_reg <= tok_pn;
       eval_open_replay <= open_replay[read_tok_chan];
       eval_open_sa <= open_sa[read_tok_chan*SA_W+:SA_W];
-      eval_tok_chan <= read_tok_chan;
-      eval_chan <= read_chan;
       eval_open <= lane_open[0];
       eval_replay <= lane_replay;
       eval_late <= lane_late;

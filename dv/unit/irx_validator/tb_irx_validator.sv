@@ -1095,6 +1095,23 @@ module tb_irx_validator;
   int cov_multi_park = 0;
   int cov_multi_open = 0;
   int cov_park_other = 0;
+  int cov_release_pair = 0;
+  int cov_hold_max = 0;
+  int hold_age[4];
+  if (NUM_CHAN > 1) begin : gen_strip_cov
+    always @(posedge clk) begin
+      if (rst) for (int c = 0; c < 4; c++) hold_age[c] <= 0;
+      else begin
+        if (dut.strip2_valid) cov_release_pair++;
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          if (dut.u_strip.gen_chan.hold_valid[c]) begin
+            hold_age[c] <= hold_age[c] + 1;
+            if (hold_age[c] + 1 > cov_hold_max) cov_hold_max = hold_age[c] + 1;
+          end else hold_age[c] <= 0;
+        end
+      end
+    end
+  end
   always @(posedge clk) begin
     if (!rst && adv) begin
       if ($countones(dut.u_replay.park_valid_reg) > 1) cov_multi_park++;
@@ -1259,6 +1276,11 @@ module tb_irx_validator;
       $display(
           "coverage: parks of two or more channels %0d, open frames of two or more channels %0d, tokens parked behind another channel's beat %0d, tokens moved onto another channel's beat %0d, stops %0d",
           cov_multi_park, cov_multi_open, cov_park_other, cov_cross_tok, cov_stop);
+      $display("coverage: strip released two beats in a cycle %0d times, longest hold %0d cycles",
+               cov_release_pair, cov_hold_max);
+      if (cov_release_pair == 0) fail("the strip never released two beats in a cycle");
+      if (stop_chan && cov_hold_max < stop_len / 4)
+        fail("no beat waited in the strip through the stop");
       if (cov_multi_open == 0) fail("no two channels had frames open at the final stage at once");
       if ((scen == "lowpn_open" || scen == "lowpn_twice") && cov_multi_park == 0)
         fail("no two channels had a parked token at once");
