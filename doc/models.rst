@@ -103,7 +103,7 @@ PN space                    0 to 7, with a 1-bit lower half for XPN
 PNs sent                    0 to 1, authentic or forged
 Commits                     0 to 1
 replayWindow                1
-States                      3.2 million (125 s on six threads)
+States                      3.2 million (36 s on eight threads)
 =========================== ================================================
 
 Two constants select the variants below. The model decides these points:

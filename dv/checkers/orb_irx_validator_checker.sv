@@ -80,8 +80,8 @@ module orb_irx_validator_checker #(
   logic bad_extra;
   always_ff @(posedge clk) begin
     logic open;
-    int in_chan;
-    int out_chan;
+    int   in_chan;
+    int   out_chan;
     bad_sop <= 1'b0;
     bad_eop <= 1'b0;
     bad_position <= 1'b0;
