@@ -7,16 +7,22 @@ module orb_stream_checker #(
 ) (
     input logic clk,
     input logic rst,
+    input logic chan_mode,
     input logic valid,
     input logic ready,
     input logic [128*NUM_SEG-1:0] data,
     input logic [NUM_SEG-1:0] sop,
     input logic [NUM_SEG-1:0] eop,
     input logic [4*NUM_SEG-1:0] empty,
-    input logic [NUM_SEG-1:0] err
+    input logic [NUM_SEG-1:0] err,
+    input logic [1:0] chan
 );
 
-  logic open_reg;
+  // Each channel is a stream of its own, and channel 0 is the only one with the mode off
+  logic [3:0] open_reg;
+  logic [3:0] seen_sop_reg;
+  logic [1:0] lane;
+  logic mode;
   logic open_after;
   logic order_ok;
   logic empty_ok;
@@ -25,7 +31,6 @@ module orb_stream_checker #(
   logic side_ok;
   /* verilator lint_on UNUSEDSIGNAL */
   logic started;
-  logic seen_sop_reg;
   int cut_starts;
 
   // Failures are counted for the testbench, and only the first few reported
@@ -36,11 +41,15 @@ module orb_stream_checker #(
   int cuts = 0;
 
   // Walk the segments of the beat in wire order
+  // The mode in effect is the one of the last reset cycle
+  always_ff @(posedge clk) if (rst) mode <= chan_mode;
+  assign lane = mode === 1'b1 && !$isunknown(chan) ? chan : 2'd0;
+
   always_comb begin
     logic open;
     logic seen;
-    open = open_reg;
-    seen = seen_sop_reg;
+    open = open_reg[lane];
+    seen = seen_sop_reg[lane];
     order_ok = 1'b1;
     empty_ok = 1'b1;
     side_ok = 1'b1;
@@ -67,14 +76,14 @@ module orb_stream_checker #(
   // checked for eop outside a frame once it has sent a sop.
   always_ff @(posedge clk) begin
     if (rst) begin
-      open_reg <= 1'b0;
-      seen_sop_reg <= 1'b0;
+      open_reg <= '0;
+      seen_sop_reg <= '0;
       started <= 1'b0;
     end else begin
       started <= 1'b1;
       if (valid && ready) begin
-        open_reg <= open_after;
-        if (sop != '0) seen_sop_reg <= 1'b1;
+        open_reg[lane] <= open_after;
+        if (sop != '0) seen_sop_reg[lane] <= 1'b1;
         cuts <= cuts + cut_starts;
       end
     end
@@ -83,7 +92,7 @@ module orb_stream_checker #(
   // Hold the beat while it waits
   property p_hold;
     @(posedge clk) disable iff (rst) valid && !ready |=> valid && $stable(
-        {data, sop, eop, empty, err}
+        {data, sop, eop, empty, err, chan}
     );
   endproperty
   a_hold :

@@ -28,11 +28,17 @@ module orb_tb_dut #(
     assign m_irx.err[7:NUM_SEG] = '0;
   end
 
+  // The small build has no channels
+  if (BUILD != 400) begin : g_no_chan
+    assign m_etx.chan = '0;
+    assign m_irx.chan = '0;
+  end
+
   if (BUILD == 400) begin : g_400g
     orb_macsec_400g u_dut (
         .clk(sys.clk),
         .rst(sys.rst),
-        .chan_mode(1'b0),
+        .chan_mode(sys.chan_mode),
         .s_etx_valid(s_etx.valid),
         .s_etx_ready(s_etx.ready),
         .s_etx_data(s_etx.data[W-1:0]),
@@ -40,7 +46,7 @@ module orb_tb_dut #(
         .s_etx_eop(s_etx.eop[NUM_SEG-1:0]),
         .s_etx_empty(s_etx.empty[4*NUM_SEG-1:0]),
         .s_etx_err(s_etx.err[NUM_SEG-1:0]),
-        .s_etx_chan(2'd0),
+        .s_etx_chan(s_etx.chan),
         .m_etx_valid(m_etx.valid),
         .m_etx_ready(m_etx.ready),
         .m_etx_data(m_etx.data[W-1:0]),
@@ -48,7 +54,7 @@ module orb_tb_dut #(
         .m_etx_eop(m_etx.eop[NUM_SEG-1:0]),
         .m_etx_empty(m_etx.empty[4*NUM_SEG-1:0]),
         .m_etx_err(m_etx.err[NUM_SEG-1:0]),
-        .m_etx_chan(),
+        .m_etx_chan(m_etx.chan),
         .s_irx_valid(s_irx.valid),
         .s_irx_ready(s_irx.ready),
         .s_irx_data(s_irx.data[W-1:0]),
@@ -56,7 +62,7 @@ module orb_tb_dut #(
         .s_irx_eop(s_irx.eop[NUM_SEG-1:0]),
         .s_irx_empty(s_irx.empty[4*NUM_SEG-1:0]),
         .s_irx_err(s_irx.err[NUM_SEG-1:0]),
-        .s_irx_chan(2'd0),
+        .s_irx_chan(s_irx.chan),
         .m_irx_valid(m_irx.valid),
         .m_irx_ready(m_irx.ready),
         .m_irx_data(m_irx.data[W-1:0]),
@@ -64,7 +70,7 @@ module orb_tb_dut #(
         .m_irx_eop(m_irx.eop[NUM_SEG-1:0]),
         .m_irx_empty(m_irx.empty[4*NUM_SEG-1:0]),
         .m_irx_err(m_irx.err[NUM_SEG-1:0]),
-        .m_irx_chan(),
+        .m_irx_chan(m_irx.chan),
         .s_axil_awvalid(axil.awvalid),
         .s_axil_awready(axil.awready),
         .s_axil_awaddr(axil.awaddr),
@@ -86,6 +92,30 @@ module orb_tb_dut #(
         .s_axil_rresp(axil.rresp),
         .irq(sys.irq)
     );
+
+    // Channel rules at the ports
+    bind orb_macsec_400g orb_chan_checker #(
+        .NUM_SEG(`ORB_L_NUM_SEG)
+    ) u_chan_check (
+        .clk(clk),
+        .rst(rst),
+        .chan_mode(chan_mode),
+        .s_etx_valid(s_etx_valid),
+        .s_etx_ready(s_etx_ready),
+        .s_etx_chan(s_etx_chan),
+        .m_etx_valid(m_etx_valid),
+        .m_etx_ready(m_etx_ready),
+        .m_etx_chan(m_etx_chan),
+        .s_irx_valid(s_irx_valid),
+        .s_irx_ready(s_irx_ready),
+        .s_irx_sop(s_irx_sop),
+        .s_irx_chan(s_irx_chan),
+        .m_irx_valid(m_irx_valid),
+        .m_irx_ready(m_irx_ready),
+        .m_irx_sop(m_irx_sop),
+        .m_irx_chan(m_irx_chan)
+    );
+    assign sys.chan_failures = u_dut.u_chan_check.failures;
   end else begin : g_100g
     orb_macsec_100g u_dut (
         .clk(sys.clk),
@@ -139,6 +169,7 @@ module orb_tb_dut #(
         .s_axil_rresp(axil.rresp),
         .irq(sys.irq)
     );
+    assign sys.chan_failures = 0;
   end
 
   // Bus rules on the four streams
@@ -148,13 +179,15 @@ module orb_tb_dut #(
   ) u_s_etx_check (
       .clk(sys.clk),
       .rst(sys.rst),
+      .chan_mode(sys.chan_mode),
       .valid(s_etx.valid),
       .ready(s_etx.ready),
       .data(s_etx.data[W-1:0]),
       .sop(s_etx.sop[NUM_SEG-1:0]),
       .eop(s_etx.eop[NUM_SEG-1:0]),
       .empty(s_etx.empty[4*NUM_SEG-1:0]),
-      .err(s_etx.err[NUM_SEG-1:0])
+      .err(s_etx.err[NUM_SEG-1:0]),
+      .chan(s_etx.chan)
   );
 
   orb_stream_checker #(
@@ -163,13 +196,15 @@ module orb_tb_dut #(
   ) u_m_etx_check (
       .clk(sys.clk),
       .rst(sys.rst),
+      .chan_mode(sys.chan_mode),
       .valid(m_etx.valid),
       .ready(m_etx.ready),
       .data(m_etx.data[W-1:0]),
       .sop(m_etx.sop[NUM_SEG-1:0]),
       .eop(m_etx.eop[NUM_SEG-1:0]),
       .empty(m_etx.empty[4*NUM_SEG-1:0]),
-      .err(m_etx.err[NUM_SEG-1:0])
+      .err(m_etx.err[NUM_SEG-1:0]),
+      .chan(m_etx.chan)
   );
 
   orb_stream_checker #(
@@ -177,13 +212,15 @@ module orb_tb_dut #(
   ) u_s_irx_check (
       .clk(sys.clk),
       .rst(sys.rst),
+      .chan_mode(sys.chan_mode),
       .valid(s_irx.valid),
       .ready(s_irx.ready),
       .data(s_irx.data[W-1:0]),
       .sop(s_irx.sop[NUM_SEG-1:0]),
       .eop(s_irx.eop[NUM_SEG-1:0]),
       .empty(s_irx.empty[4*NUM_SEG-1:0]),
-      .err(s_irx.err[NUM_SEG-1:0])
+      .err(s_irx.err[NUM_SEG-1:0]),
+      .chan(s_irx.chan)
   );
 
   orb_stream_checker #(
@@ -192,13 +229,15 @@ module orb_tb_dut #(
   ) u_m_irx_check (
       .clk(sys.clk),
       .rst(sys.rst),
+      .chan_mode(sys.chan_mode),
       .valid(m_irx.valid),
       .ready(m_irx.ready),
       .data(m_irx.data[W-1:0]),
       .sop(m_irx.sop[NUM_SEG-1:0]),
       .eop(m_irx.eop[NUM_SEG-1:0]),
       .empty(m_irx.empty[4*NUM_SEG-1:0]),
-      .err(m_irx.err[NUM_SEG-1:0])
+      .err(m_irx.err[NUM_SEG-1:0]),
+      .chan(m_irx.chan)
   );
 
   // Bus rule failures for the end of the test

@@ -12,24 +12,25 @@ interface orb_stream_if (
   logic [7:0] eop;
   logic [31:0] empty;
   logic [7:0] err;
+  logic [1:0] chan;
 
   clocking source_cb @(posedge clk);
     default input #1step output #0;
     input ready;
     input cycle;
-    output valid, data, sop, eop, empty, err;
+    output valid, data, sop, eop, empty, err, chan;
   endclocking
 
   clocking sink_cb @(posedge clk);
     default input #1step output #0;
-    input valid, data, sop, eop, empty, err;
+    input valid, data, sop, eop, empty, err, chan;
     input cycle;
     output ready;
   endclocking
 
   clocking monitor_cb @(posedge clk);
     default input #1step;
-    input valid, ready, data, sop, eop, empty, err;
+    input valid, ready, data, sop, eop, empty, err, chan;
     input cycle;
   endclocking
 endinterface
@@ -79,7 +80,9 @@ interface orb_sys_if (
 );
   logic rst;
   logic irq;
+  logic chan_mode = 1'b0;
   int bus_failures;
+  int chan_failures;
   int etx_cuts;
 
   clocking cb @(posedge clk);
