@@ -11,6 +11,12 @@ package orb_model_pkg;
   localparam int MAX_RXSC = 128;
   localparam int MAX_RULE = 64;
 
+  // Channels of the large build and the part of each table that one channel owns
+  localparam int NUM_CHAN = 4;
+  localparam int PART_SECY = 16;
+  localparam int PART_RXSC = 32;
+  localparam int PART_RULE = 16;
+
   // Frame on a stream
   class orb_frame;
     bytes_t data;
@@ -20,6 +26,8 @@ package orb_model_pkg;
     int start_seg;
     int id;
     bit cut;
+    int chan;
+    longint release_cycle = -1;
 
     function orb_frame copy();
       orb_frame other = new();
@@ -30,6 +38,8 @@ package orb_model_pkg;
       other.start_seg = start_seg;
       other.id = id;
       other.cut = cut;
+      other.chan = chan;
+      other.release_cycle = release_cycle;
       return other;
     endfunction
 
@@ -276,6 +286,9 @@ package orb_model_pkg;
 
     longint unsigned cut_frames;
 
+    // Channel whose part of the tables this model uses, or -1 for the whole tables of the base mode
+    int chan;
+
     orb_action pending[$];
     int outcome_hits[2][16];
     int export_fd;
@@ -286,11 +299,21 @@ package orb_model_pkg;
       this.num_rxsc = num_rxsc;
       this.num_rule = num_rule;
       export_fd = 0;
+      chan = -1;
       reset();
     endfunction
 
+    // SecY index that a frame of this model's channel uses for a SecY named by a rule, port or SC
+    function int part_secy(int index);
+      return chan < 0 ? index : PART_SECY * chan + index % PART_SECY;
+    endfunction
+
+    virtual function policy_t secy_policy(int index);
+      return secy[index];
+    endfunction
+
     // Return every table to its reset state
-    function void reset();
+    virtual function void reset();
       policy_t blank_policy;
       rule_t blank_rule;
       sa_t blank_sa;
@@ -323,7 +346,7 @@ package orb_model_pkg;
     endfunction
 
     // Queue a change that takes effect after its stamp
-    function void schedule(orb_action action);
+    virtual function void schedule(orb_action action);
       int at = pending.size();
       while (at > 0 && pending[at-1].stamp > action.stamp) at--;
       pending.insert(at, action);
@@ -334,7 +357,7 @@ package orb_model_pkg;
       while (pending.size() > 0 && pending[0].stamp < cycle) apply(pending.pop_front());
     endfunction
 
-    function void apply_all();
+    virtual function void apply_all();
       while (pending.size() > 0) apply(pending.pop_front());
     endfunction
 
@@ -378,7 +401,9 @@ package orb_model_pkg;
       bit [47:0] sa = get48(f, 6);
       bit [15:0] etype = get_be(f, 12, 2);
       bit [15:0] tci = vlan_present ? 16'(get_be(f, 14, 2)) : 16'h0;
-      for (int i = 0; i < num_rule; i++) begin
+      int first = chan < 0 ? 0 : PART_RULE * chan;
+      int last = chan < 0 ? num_rule : first + PART_RULE;
+      for (int i = first; i < last; i++) begin
         rule_t r = rules[i];
         bit match = r.valid;
         match &= ((da ^ r.da) & r.da_mask) == 0;
@@ -391,16 +416,16 @@ package orb_model_pkg;
         end
         if (match) begin
           action = r.action;
-          secy_index = r.secy;
+          secy_index = part_secy(r.secy);
           return;
         end
       end
       action = port.etx_action;
-      secy_index = port.etx_secy;
+      secy_index = part_secy(port.etx_secy);
     endfunction
 
     // Egress processing of one plain frame, or of a frame cut by a sop inside it
-    function orb_result egress(orb_frame input_frame);
+    virtual function orb_result egress(orb_frame input_frame);
       orb_result res = new();
       orb_frame frame = input_frame;
       bit [1:0] action;
@@ -519,7 +544,7 @@ package orb_model_pkg;
     endfunction
 
     // SA state as a snapshot reads it once the changes up to a cycle are applied
-    function void sa_snapshot(bit ingress, int slot, longint cycle, output bit [31:0] state,
+    virtual function void sa_snapshot(bit ingress, int slot, longint cycle, output bit [31:0] state,
                               output bit [63:0] next_pn, output bit [63:0] lowest_pn);
       sa_t sa;
       apply_until(cycle);
@@ -541,12 +566,14 @@ package orb_model_pkg;
 
     // Find a valid receive SC by SCI
     function int find_rxsc(bit [63:0] sci);
-      for (int i = 0; i < num_rxsc; i++) if (rxsc[i].valid && !rxsc[i].off && rxsc[i].sci == sci) return i;
+      int first = chan < 0 ? 0 : PART_RXSC * chan;
+      int last = chan < 0 ? num_rxsc : first + PART_RXSC;
+      for (int i = first; i < last; i++) if (rxsc[i].valid && !rxsc[i].off && rxsc[i].sci == sci) return i;
       return -1;
     endfunction
 
     // Ingress processing of one secured frame
-    function orb_result ingress(orb_frame frame);
+    virtual function orb_result ingress(orb_frame frame);
       orb_result res = new();
       bytes_t f = frame.data;
       int len = f.size();
@@ -574,7 +601,7 @@ package orb_model_pkg;
 
       // Read the default SecY only once the changes before this frame are applied
       apply_until(frame.start_cycle);
-      dsecy = port.irx_secy;
+      dsecy = part_secy(port.irx_secy);
       res.sc = -1;
       res.sa = -1;
       res.secy = dsecy;
@@ -608,7 +635,7 @@ package orb_model_pkg;
       else if (es_bit) sci = {get48(f, 6), 16'h0001};
       else sci = port.implicit_sci;
       sc_index = bad ? -1 : find_rxsc(sci);
-      suite = sc_index >= 0 ? secy[rxsc[sc_index].secy].suite : secy[dsecy].suite;
+      suite = sc_index >= 0 ? secy[part_secy(rxsc[sc_index].secy)].suite : secy[dsecy].suite;
 
       // Check the SecTAG
       if (v_bit || (es_bit && sc_bit) || (sc_bit && scb_bit)) bad = 1;
@@ -638,7 +665,7 @@ package orb_model_pkg;
         res.outcome = `ORB_IRX_UNKNOWN_SCI;
         return finish_irx(res, frame, dsecy, `ORB_CNT_IN_PKTS_UNKNOWN_SCI, -1, -1, -1, -1);
       end
-      res.secy = rxsc[sc_index].secy;
+      res.secy = part_secy(rxsc[sc_index].secy);
       res.sc = sc_index;
       policy = secy[res.secy];
       slot = 4 * sc_index + an;
@@ -761,7 +788,7 @@ package orb_model_pkg;
     endfunction
 
     // Expected value of a counter, cleared as the hardware does on read
-    function longint unsigned read_counter(bit ingress, int kind, int index, int counter);
+    virtual function longint unsigned read_counter(bit ingress, int kind, int index, int counter);
       longint unsigned value;
       if (!ingress) begin
         case (kind)
@@ -795,6 +822,79 @@ package orb_model_pkg;
         endcase
       end
       return value;
+    endfunction
+  endclass
+
+  // Model of the channelized mode: one SecY model per channel, each on its own part of the tables
+  class orb_chan_model extends orb_secy_model;
+    orb_secy_model parts[NUM_CHAN];
+
+    function new(string name, int num_secy, int num_rxsc, int num_rule);
+      super.new(name, num_secy, num_rxsc, num_rule);
+      foreach (parts[c]) begin
+        parts[c] = new($sformatf("%s.chan%0d", name, c), num_secy, num_rxsc, num_rule);
+        parts[c].chan = c;
+      end
+    endfunction
+
+    virtual function void reset();
+      super.reset();
+      foreach (parts[c]) if (parts[c] != null) parts[c].reset();
+    endfunction
+
+    // Channel that owns the entry an action writes
+    function int owner(orb_action action);
+      case (action.kind)
+        ACT_SECY, ACT_TXSC_AN: return action.index / PART_SECY;
+        ACT_RULE: return action.index / PART_RULE;
+        ACT_PORT: return action.index % NUM_CHAN;
+        ACT_LOWPN: return action.index / (4 * PART_RXSC);
+        ACT_RXSC, ACT_RXSC_OFF: return action.index / PART_RXSC;
+        ACT_SA_INVAL, ACT_SA_INSTALL:
+          return action.ingress ? action.index / (4 * PART_RXSC) : action.index / (4 * PART_SECY);
+        default: return -1;
+      endcase
+    endfunction
+
+    // Thresholds are shared, and every other change goes to its channel alone
+    virtual function void schedule(orb_action action);
+      int c = owner(action);
+      if (c < 0) foreach (parts[i]) parts[i].schedule(action);
+      else parts[c].schedule(action);
+    endfunction
+
+    virtual function void apply_all();
+      foreach (parts[c]) parts[c].apply_all();
+    endfunction
+
+    virtual function policy_t secy_policy(int index);
+      return parts[index / PART_SECY].secy[index];
+    endfunction
+
+    virtual function orb_result egress(orb_frame input_frame);
+      orb_result res = parts[input_frame.chan].egress(input_frame);
+      return count_etx(res);
+    endfunction
+
+    virtual function orb_result ingress(orb_frame frame);
+      orb_result res = parts[frame.chan].ingress(frame);
+      return count_irx(res);
+    endfunction
+
+    virtual function void sa_snapshot(bit ingress, int slot, longint cycle, output bit [31:0] state,
+                                      output bit [63:0] next_pn, output bit [63:0] lowest_pn);
+      int c = ingress ? slot / (4 * PART_RXSC) : slot / (4 * PART_SECY);
+      parts[c].sa_snapshot(ingress, slot, cycle, state, next_pn, lowest_pn);
+    endfunction
+
+    virtual function longint unsigned read_counter(bit ingress, int kind, int index, int counter);
+      int c;
+      case (kind)
+        `ORB_KIND_SECY: c = index / PART_SECY;
+        `ORB_KIND_SC: c = ingress ? index / PART_RXSC : index / PART_SECY;
+        default: c = ingress ? index / (4 * PART_RXSC) : index / (4 * PART_SECY);
+      endcase
+      return parts[c].read_counter(ingress, kind, index, counter);
     endfunction
   endclass
 
