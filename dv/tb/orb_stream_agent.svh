@@ -7,6 +7,20 @@ virtual class orb_stream_hook;
   endfunction
 endclass
 
+// Frames of one channel waiting on a source, and the frame being cut
+class orb_stream_lane;
+  orb_frame queue[$];
+  orb_frame current;
+  int current_pos;
+  bit cut_open;
+endclass
+
+typedef enum {
+  ORDER_ROUND_ROBIN,
+  ORDER_RANDOM,
+  ORDER_RUNS
+} chan_order_t;
+
 class orb_stream_source;
   string name;
   virtual orb_stream_if vif;
@@ -35,6 +49,28 @@ class orb_stream_source;
   // A cut frame stays open on the bus, so no idle segment may follow it before the next sop
   bit cut_open;
 
+  // Channels sharing the bus. The fields above hold the lane of the active channel, and
+  // lanes[] the others.
+  int num_chan;
+  chan_order_t order;
+  int active;
+  orb_stream_lane lanes[4];
+  bit stalled[4];
+  bit stall_request[4];
+  int script[$];
+  int run_left;
+  bit [1:0] beat_chan;
+  longint chan_beats[4];
+
+  // Random channel numbers on a bus of one channel, which the base mode must ignore
+  bit chan_noise;
+
+  // Frames whose first beat waits for a later beat of its channel before it can proceed:
+  // on ingress a beat that ends inside a frame, on egress a start short of 64 bytes
+  bit release_on_64;
+  orb_frame release_wait[4][$];
+  orb_frame beat_release[$];
+
   // Measurements
   longint beats;
   longint frames;
@@ -53,6 +89,11 @@ class orb_stream_source;
     gap_percent = 0;
     idle_seg_percent = 0;
     hold = 0;
+    num_chan = 1;
+    order = ORDER_ROUND_ROBIN;
+    release_on_64 = 0;
+    chan_noise = 0;
+    foreach (lanes[c]) lanes[c] = new();
     clear();
   endfunction
 
@@ -63,6 +104,20 @@ class orb_stream_source;
     current = null;
     current_pos = 0;
     cut_open = 0;
+    active = 0;
+    beat_chan = 0;
+    run_left = 0;
+    script.delete();
+    beat_release.delete();
+    foreach (lanes[c]) begin
+      lanes[c].queue.delete();
+      lanes[c].current = null;
+      lanes[c].current_pos = 0;
+      lanes[c].cut_open = 0;
+      stalled[c] = 0;
+      stall_request[c] = 0;
+      release_wait[c].delete();
+    end
     clear_stats();
   endfunction
 
@@ -75,10 +130,70 @@ class orb_stream_source;
     sample_cycles = 0;
     first_cycle = -1;
     last_cycle = -1;
+    foreach (chan_beats[c]) chan_beats[c] = 0;
   endfunction
 
   function void push(orb_frame frame);
-    queue.push_back(frame);
+    if (frame.chan == active) queue.push_back(frame);
+    else lanes[frame.chan].queue.push_back(frame);
+  endfunction
+
+  // Swap the lane of a channel into the working fields
+  function void select(int chan);
+    if (chan == active) return;
+    lanes[active].queue = queue;
+    lanes[active].current = current;
+    lanes[active].current_pos = current_pos;
+    lanes[active].cut_open = cut_open;
+    queue = lanes[chan].queue;
+    current = lanes[chan].current;
+    current_pos = lanes[chan].current_pos;
+    cut_open = lanes[chan].cut_open;
+    lanes[chan].queue.delete();
+    active = chan;
+  endfunction
+
+  // Frames queued or open on one channel
+  function int pending(int chan);
+    if (chan == active) return queue.size() + (current != null);
+    return lanes[chan].queue.size() + (lanes[chan].current != null);
+  endfunction
+
+  function bit frame_open(int chan);
+    return chan == active ? current != null : lanes[chan].current != null;
+  endfunction
+
+  // Stop a channel after its next beat that ends inside a frame, and let it go on
+  function void stop_mid_frame(int chan);
+    stall_request[chan] = 1;
+  endfunction
+
+  function void resume(int chan);
+    stall_request[chan] = 0;
+    stalled[chan] = 0;
+  endfunction
+
+  // Channel of the next beat, or -1 for none
+  function int choose_channel();
+    int ready[$];
+    if (script.size() > 0) return script.pop_front();
+    for (int c = 0; c < num_chan; c++) if (!stalled[c] && pending(c) > 0) ready.push_back(c);
+    if (ready.size() == 0) return -1;
+    case (order)
+      ORDER_RANDOM: return ready[$urandom_range(ready.size() - 1)];
+      ORDER_RUNS: begin
+        if (run_left > 0 && !stalled[active] && pending(active) > 0) begin
+          run_left--;
+          return active;
+        end
+        run_left = $urandom_range(7);
+        return ready[$urandom_range(ready.size() - 1)];
+      end
+      default: begin
+        foreach (ready[i]) if (ready[i] > active) return ready[i];
+        return ready[0];
+      end
+    endcase
   endfunction
 
   // Drop the beat under offer and go on with count bytes of a frame whose sop was never sent
@@ -94,6 +209,7 @@ class orb_stream_source;
   endfunction
 
   function bit idle();
+    for (int c = 0; c < num_chan; c++) if (c != active && pending(c) > 0) return 0;
     return queue.size() == 0 && current == null && !beat_valid;
   endfunction
 
@@ -137,6 +253,26 @@ class orb_stream_source;
       end
     end
     beat_valid = carried;
+    beat_chan = chan_noise ? 2'($urandom) : 2'(active);
+    if (carried) note_release();
+
+    // Stop a channel that asked for it once it is inside a frame
+    if (stall_request[active] && current != null) begin
+      stalled[active] = 1;
+      stall_request[active] = 0;
+    end
+  endfunction
+
+  // Frames whose first beat can proceed once this beat is accepted
+  function void note_release();
+    bit wait_next;
+    if (release_on_64) wait_next = current != null && beat_starts.size() > 0 &&
+        beat_starts[$] == current && current_pos < 64;
+    else wait_next = current != null || cut_open;
+    beat_release = release_wait[active];
+    release_wait[active].delete();
+    if (wait_next) release_wait[active] = beat_starts;
+    else foreach (beat_starts[i]) beat_release.push_back(beat_starts[i]);
   endfunction
 
   function void drive();
@@ -146,6 +282,7 @@ class orb_stream_source;
     vif.source_cb.eop <= beat_valid ? beat_eop : 8'h0;
     vif.source_cb.empty <= beat_empty;
     vif.source_cb.err <= beat_err;
+    vif.source_cb.chan <= beat_chan;
   endfunction
 
   task run();
@@ -167,8 +304,11 @@ class orb_stream_source;
         beats++;
         if (first_cycle < 0) first_cycle = vif.source_cb.cycle;
         last_cycle = vif.source_cb.cycle;
+        chan_beats[beat_chan]++;
         if (hook != null) hook.beat_event(name, beat_starts.size(), $countones(beat_eop));
         foreach (beat_ends[i]) beat_ends[i].end_cycle = vif.source_cb.cycle;
+        foreach (beat_release[i]) beat_release[i].release_cycle = vif.source_cb.cycle;
+        beat_release.delete();
         foreach (beat_starts[i]) begin
           beat_starts[i].start_cycle = vif.source_cb.cycle;
           frames++;
@@ -177,9 +317,16 @@ class orb_stream_source;
         beat_valid = 0;
       end
 
-      // Offer the next beat
-      if (!beat_valid && !hold && (gap_percent == 0 || $urandom_range(99) >= gap_percent))
-        build_beat();
+      // Offer the next beat, choosing its channel when the bus is shared
+      if (!beat_valid && !hold && (gap_percent == 0 || $urandom_range(99) >= gap_percent)) begin
+        if (num_chan > 1) begin
+          int chan = choose_channel();
+          if (chan >= 0) begin
+            select(chan);
+            build_beat();
+          end
+        end else build_beat();
+      end
       drive();
     end
   endtask
@@ -194,7 +341,8 @@ class orb_stream_sink;
   int ready_percent;
   bit ready_now;
   bit passive;
-  orb_frame open_frame;
+  int num_chan;
+  orb_frame open_frames[4];
   int errors;
   int max_starts;
   int max_ends;
@@ -207,6 +355,7 @@ class orb_stream_sink;
   longint sample_cycles;
   longint first_cycle;
   longint last_cycle;
+  longint chan_beats[4];
   bit measure;
 
   function new(string name, virtual orb_stream_if vif, int num_seg);
@@ -218,7 +367,8 @@ class orb_stream_sink;
     errors = 0;
     max_starts = 0;
     max_ends = 0;
-    open_frame = null;
+    num_chan = 1;
+    drop_open();
     clear_stats();
   endfunction
 
@@ -230,6 +380,7 @@ class orb_stream_sink;
     sample_cycles = 0;
     first_cycle = -1;
     last_cycle = -1;
+    foreach (chan_beats[c]) chan_beats[c] = 0;
   endfunction
 
   function void protocol_error(string text);
@@ -239,13 +390,16 @@ class orb_stream_sink;
 
   // Discard a frame left open, as a receiver does after a reset
   function void drop_open();
-    open_frame = null;
+    foreach (open_frames[c]) open_frames[c] = null;
   endfunction
 
-  // Assemble frames from one accepted beat
+  // Assemble frames from one accepted beat, each channel on its own
   function void take_beat();
     int starts = 0;
     int ends = 0;
+    int chan = num_chan > 1 ? int'(vif.monitor_cb.chan) : 0;
+    orb_frame open_frame = open_frames[chan];
+    chan_beats[chan]++;
     for (int k = 0; k < num_seg; k++) begin
       bit sop = vif.monitor_cb.sop[k];
       bit eop = vif.monitor_cb.eop[k];
@@ -255,6 +409,7 @@ class orb_stream_sink;
           protocol_error($sformatf("sop in segment %0d with frame %0d open", k, frames));
         end
         open_frame = new();
+        open_frame.chan = chan;
         open_frame.start_seg = k;
         open_frame.start_cycle = vif.monitor_cb.cycle;
       end
@@ -283,6 +438,7 @@ class orb_stream_sink;
         end
       end
     end
+    open_frames[chan] = open_frame;
     if (hook != null) hook.beat_event(name, starts, ends);
     if (starts > max_starts) max_starts = starts;
     if (ends > max_ends) max_ends = ends;
