@@ -36,14 +36,19 @@ class orb_env extends orb_stream_hook;
   orb_axil_master axil;
   orb_host host;
   orb_secy_model model;
+  orb_secy_model base_model;
+  orb_chan_model chan_model;
   orb_stream_hook partner;
 
-  // Scoreboard queues
-  orb_result etx_expected[$];
-  longint etx_in_cycle[$];
-  orb_result irx_expected[$];
-  longint irx_in_cycle[$];
-  int irx_in_seg[$];
+  // Channelized mode in effect, with its number of channels
+  bit chan_mode;
+  int num_chan;
+
+  // Scoreboard queues per channel, with the input frame of each expected result
+  orb_result etx_expected[NUM_CHAN][$];
+  orb_frame etx_in_frames[NUM_CHAN][$];
+  orb_result irx_expected[NUM_CHAN][$];
+  orb_frame irx_in_frames[NUM_CHAN][$];
   int errors;
   int etx_in;
   int etx_out;
@@ -65,6 +70,8 @@ class orb_env extends orb_stream_hook;
   int an_switch_hits[3];
   int latency_max[2];
   int latency_limit_hits[2];
+  int latency_chan_max[2][NUM_CHAN];
+  bit latency_from_release;
   longint last_progress;
   int dump_fd;
 
@@ -72,6 +79,7 @@ class orb_env extends orb_stream_hook;
   policy_t secy_cfg[MAX_SECY];
   rxsc_t rxsc_cfg[MAX_RXSC];
   port_t port_cfg;
+  port_t chan_port[NUM_CHAN];
   bit [1:0] tx_an[MAX_SECY];
   sa_t tx_keys[4*MAX_SECY];
   sa_t rx_keys[4*MAX_RXSC];
@@ -102,7 +110,11 @@ class orb_env extends orb_stream_hook;
     etx_sink.hook = this;
     irx_sink.hook = this;
     axil = new(axil_if);
-    model = new(name, num_secy, num_rxsc, num_rule);
+    base_model = new(name, num_secy, num_rxsc, num_rule);
+    chan_model = new(name, num_secy, num_rxsc, num_rule);
+    model = base_model;
+    chan_mode = 0;
+    num_chan = 1;
     host = new(name, axil, sys, model);
     cov = new();
     host.cov = cov;
@@ -121,7 +133,71 @@ class orb_env extends orb_stream_hook;
     if (errors <= 30) $display("[%0d] %s: FAIL %s", sys.cb.cycle, name, text);
   endfunction
 
+  // Take the model, agents and scoreboard of one mode; the engine takes it at its next reset
+  function void set_mode(bit chan);
+    chan_mode = chan;
+    num_chan = chan ? NUM_CHAN : 1;
+    model = chan ? chan_model : base_model;
+    host.model = model;
+    axil.model = model;
+    etx_source.num_chan = num_chan;
+    irx_source.num_chan = num_chan;
+    etx_sink.num_chan = num_chan;
+    irx_sink.num_chan = num_chan;
+    etx_source.release_on_64 = 1;
+    etx_source.select(0);
+    irx_source.select(0);
+    host.chan_mode = chan;
+  endfunction
+
+  function int etx_outstanding();
+    int total = 0;
+    foreach (etx_expected[c]) total += etx_expected[c].size();
+    return total;
+  endfunction
+
+  function int irx_outstanding();
+    int total = 0;
+    foreach (irx_expected[c]) total += irx_expected[c].size();
+    return total;
+  endfunction
+
+  function void forget_frames();
+    foreach (etx_expected[c]) begin
+      etx_expected[c].delete();
+      etx_in_frames[c].delete();
+      irx_expected[c].delete();
+      irx_in_frames[c].delete();
+    end
+  endfunction
+
+  // Receive SC that mirrors a SecY: the same index, or the same place in the channel's part
+  function int sc_of_secy(int secy_index);
+    if (!chan_mode) return secy_index;
+    return PART_RXSC * (secy_index / PART_SECY) + secy_index % PART_SECY;
+  endfunction
+
+  function int chan_of_secy(int secy_index);
+    return chan_mode ? secy_index / PART_SECY : 0;
+  endfunction
+
+  function int chan_of_sc(int sc);
+    return chan_mode ? sc / PART_RXSC : 0;
+  endfunction
+
+  // SecY whose policy the frames of a receive SC use, within the SC's part
+  function int sc_secy(int sc);
+    if (!chan_mode) return rxsc_cfg[sc].secy;
+    return PART_SECY * chan_of_sc(sc) + rxsc_cfg[sc].secy % PART_SECY;
+  endfunction
+
+  // Port settings that a frame of a channel uses
+  function port_t port_of(int chan);
+    return chan_mode ? chan_port[chan] : port_cfg;
+  endfunction
+
   function void forget_config();
+    foreach (chan_port[c]) chan_port[c] = '{default: 0};
     foreach (secy_cfg[i]) secy_cfg[i] = '{default: 0};
     foreach (rxsc_cfg[i]) rxsc_cfg[i] = '{default: 0};
     foreach (tx_an[i]) tx_an[i] = 0;
@@ -150,7 +226,7 @@ class orb_env extends orb_stream_hook;
   task track_in_flight();
     forever begin
       @(sys.cb);
-      cov.in_flight = etx_expected.size() + irx_expected.size();
+      cov.in_flight = etx_outstanding() + irx_outstanding();
     end
   endtask
 
@@ -197,8 +273,8 @@ class orb_env extends orb_stream_hook;
         cover_input_an_switch(0, res, frame);
         if (res.drop) etx_drops++;
         else begin
-          etx_expected.push_back(res);
-          etx_in_cycle.push_back(frame.start_cycle);
+          etx_expected[frame.chan].push_back(res);
+          etx_in_frames[frame.chan].push_back(frame);
         end
         if (partner != null && (res.outcome == `ORB_ETX_PROTECTED || res.outcome == `ORB_ETX_ENCRYPTED))
           partner.frame_event("plain", frame);
@@ -207,30 +283,32 @@ class orb_env extends orb_stream_hook;
         res = model.ingress(frame);
         res.note = frame.hex(32);
         irx_in++;
-        cov.ingress(res.outcome, model.secy[res.secy].suite, frame.start_seg, frame.err,
-                    model.secy[res.secy].validate);
+        cov.ingress(res.outcome, model.secy_policy(res.secy).suite, frame.start_seg, frame.err,
+                    model.secy_policy(res.secy).validate);
         if (res.xpn_wrap && (res.outcome == `ORB_IRX_OK || res.outcome == `ORB_IRX_DELAYED)) cov.hit(0);
         if (res.outcome == `ORB_IRX_OK && frame.data.size() > 15 && frame.data[15] != 0) cov.hit(4);
         cover_input_an_switch(1, res, frame);
-        irx_expected.push_back(res);
-        irx_in_cycle.push_back(frame.start_cycle);
-        irx_in_seg.push_back(frame.start_seg);
+        irx_expected[frame.chan].push_back(res);
+        irx_in_frames[frame.chan].push_back(frame);
       end
       "m_etx": begin
+        orb_frame in_frame;
         longint in_cycle;
         etx_out++;
-        if (etx_expected.size() == 0) begin
-          fail($sformatf("m_etx: extra frame of %0d bytes: %s", frame.data.size(), frame.hex()));
+        if (etx_expected[frame.chan].size() == 0) begin
+          fail($sformatf("m_etx: extra frame of %0d bytes on channel %0d: %s", frame.data.size(),
+                         frame.chan, frame.hex()));
           return;
         end
-        res = etx_expected.pop_front();
-        in_cycle = etx_in_cycle[0];
+        res = etx_expected[frame.chan].pop_front();
+        in_frame = etx_in_frames[frame.chan].pop_front();
+        in_cycle = in_frame.start_cycle;
         if (etx_log) begin
           etx_log_sc.push_back(res.sc);
           etx_log_in.push_back(in_cycle);
           etx_log_out.push_back(frame.end_cycle);
         end
-        note_latency(0, frame.start_cycle - etx_in_cycle.pop_front());
+        note_latency(0, frame.chan, frame.start_cycle - latency_base(in_frame));
         if (res.err && res.undefined.size() == 0) etx_err_compared++;
         if (frame.err != res.err || !defined_bytes_match(res, frame.data))
           fail($sformatf("m_etx frame %0d accepted in cycle %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
@@ -242,21 +320,24 @@ class orb_env extends orb_stream_hook;
         if (dump_fd != 0) dump_frame(res, frame);
       end
       "m_irx": begin
+        orb_frame in_frame;
         int in_seg;
         longint in_cycle;
         irx_out++;
-        if (irx_expected.size() == 0) begin
-          fail($sformatf("m_irx: extra frame of %0d bytes: %s", frame.data.size(), frame.hex()));
+        if (irx_expected[frame.chan].size() == 0) begin
+          fail($sformatf("m_irx: extra frame of %0d bytes on channel %0d: %s", frame.data.size(),
+                         frame.chan, frame.hex()));
           return;
         end
-        res = irx_expected.pop_front();
-        in_seg = irx_in_seg.pop_front();
-        in_cycle = irx_in_cycle[0];
+        res = irx_expected[frame.chan].pop_front();
+        in_frame = irx_in_frames[frame.chan].pop_front();
+        in_seg = in_frame.start_seg;
+        in_cycle = in_frame.start_cycle;
         if (irx_log) begin
-          irx_log_in.push_back(irx_in_cycle[0]);
+          irx_log_in.push_back(in_cycle);
           irx_log_out.push_back(frame.end_cycle);
         end
-        note_latency(1, frame.start_cycle - irx_in_cycle.pop_front());
+        note_latency(1, frame.chan, frame.start_cycle - latency_base(in_frame));
         if (res.discard) irx_discards++;
         if (frame.start_seg != in_seg)
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
@@ -290,7 +371,7 @@ class orb_env extends orb_stream_hook;
     int secure_len;
     string line;
     if (res.outcome != `ORB_ETX_PROTECTED && res.outcome != `ORB_ETX_ENCRYPTED) return;
-    policy = model.secy[res.secy];
+    policy = model.secy_policy(res.secy);
     secure_len = res.data.size() - (policy.include_sci ? 44 : 36);
     line = $sformatf("an=%0d pn=%0d sc=%0d es=%0d scb=%0d e=%0d c=%0d sl=%0d sci=%016x frame=",
                      res.sa % 4, res.pn[31:0], policy.include_sci,
@@ -325,9 +406,21 @@ class orb_env extends orb_stream_hook;
     return text;
   endfunction
 
-  function void note_latency(int direction, longint cycles);
+  // Latency counts from the first segment, or in the channelized mode from the beat that lets the first beat proceed
+  function longint latency_base(orb_frame frame);
+    return latency_from_release && frame.release_cycle >= 0 ? frame.release_cycle : frame.start_cycle;
+  endfunction
+
+  function void note_latency(int direction, int chan, longint cycles);
     if (cycles > latency_max[direction]) latency_max[direction] = int'(cycles);
+    if (cycles > latency_chan_max[direction][chan]) latency_chan_max[direction][chan] = int'(cycles);
     if (cycles > 96) latency_limit_hits[direction]++;
+  endfunction
+
+  function void clear_latency();
+    latency_max = '{0, 0};
+    latency_limit_hits = '{0, 0};
+    foreach (latency_chan_max[d, c]) latency_chan_max[d][c] = 0;
   endfunction
 
   // Egress outcomes, AN switches inside one beat, exhaustion in flight, cut frames
@@ -342,9 +435,9 @@ class orb_env extends orb_stream_hook;
       cuts_sent++;
     end
     if (res.outcome == `ORB_ETX_DROP_EXHAUSTED)
-      foreach (etx_expected[i]) if (etx_expected[i].sa == res.sa) cov.hit(2);
+      foreach (etx_expected[frame.chan][i]) if (etx_expected[frame.chan][i].sa == res.sa) cov.hit(2);
     if (secured) begin
-      policy_t policy = model.secy[res.secy];
+      policy_t policy = model.secy_policy(res.secy);
       if (policy.conf && policy.offset == `ORB_OFS_50 && frame.data.size() - 12 < 50) cov.hit(3);
     end
   endfunction
@@ -381,7 +474,7 @@ class orb_env extends orb_stream_hook;
   function void cover_egress(orb_result res, orb_frame frame);
     policy_t policy;
     if (res.outcome != `ORB_ETX_PROTECTED && res.outcome != `ORB_ETX_ENCRYPTED) return;
-    policy = model.secy[res.secy];
+    policy = model.secy_policy(res.secy);
     cov.egress(policy.suite, policy.conf ? policy.offset + 1 : 0,
                policy.include_sci ? 0 : policy.use_es ? 1 : 2, frame.data.size() - 12 < 48,
                frame.start_seg);
@@ -390,18 +483,18 @@ class orb_env extends orb_stream_hook;
   // Wait until every queued frame has left, or fail after a quiet period
   task drain(int quiet_limit = 3000);
     last_progress = sys.cb.cycle;
-    while (!etx_source.idle() || !irx_source.idle() || etx_expected.size() > 0 ||
-           irx_expected.size() > 0 || deferred_frames.size() > 0) begin
+    while (!etx_source.idle() || !irx_source.idle() || etx_outstanding() > 0 ||
+           irx_outstanding() > 0 || deferred_frames.size() > 0) begin
       @(sys.cb);
       if (sys.cb.cycle - last_progress > quiet_limit) begin
         fail($sformatf("no progress for %0d cycles: %0d egress and %0d ingress frames outstanding, sources idle %0d %0d",
-                       quiet_limit, etx_expected.size(), irx_expected.size(),
+                       quiet_limit, etx_outstanding(), irx_outstanding(),
                        etx_source.idle(), irx_source.idle()));
-        etx_expected.delete();
-        etx_in_cycle.delete();
-        irx_expected.delete();
-        irx_in_cycle.delete();
-        irx_in_seg.delete();
+        if (chan_mode)
+          foreach (etx_expected[c])
+            $display("%s: channel %0d: %0d egress and %0d ingress frames outstanding", name, c,
+                     etx_expected[c].size(), irx_expected[c].size());
+        forget_frames();
         etx_source.clear();
         irx_source.clear();
         break;
@@ -451,14 +544,15 @@ class orb_env extends orb_stream_hook;
     host.install(0, 4 * index + an, key, pn, cycles);
     host.set_encoding_an(index, an, response_cycle);
     tx_an[index] = an;
-    if (index < num_rxsc) begin
+    if (sc_of_secy(index) < num_rxsc) begin
+      int sc_index = sc_of_secy(index);
       sc = '{valid: 1, off: 0, secy: 6'(index), sci: policy.sci};
-      rxsc_cfg[index] = sc;
-      host.set_rxsc(index, sc);
-      rx_keys[4*index+an] = key;
-      host.install(1, 4 * index + an, key, pn, cycles);
-      rx_installed[4*index+an] = 1;
-      peer_pn[4*index+an] = pn;
+      rxsc_cfg[sc_index] = sc;
+      host.set_rxsc(sc_index, sc);
+      rx_keys[4*sc_index+an] = key;
+      host.install(1, 4 * sc_index + an, key, pn, cycles);
+      rx_installed[4*sc_index+an] = 1;
+      peer_pn[4*sc_index+an] = pn;
     end
   endtask
 
@@ -479,12 +573,15 @@ class orb_env extends orb_stream_hook;
     host.set_rule(index, r);
   endtask
 
-  task setup_port(int etx_secy, int irx_secy, bit [1:0] action = `ORB_ACT_PROTECT);
-    port_cfg.etx_action = action;
-    port_cfg.etx_secy = 6'(etx_secy);
-    port_cfg.irx_secy = 6'(irx_secy);
-    port_cfg.implicit_sci = secy_cfg[irx_secy].sci;
-    host.set_port(port_cfg);
+  task setup_port(int etx_secy, int irx_secy, bit [1:0] action = `ORB_ACT_PROTECT, int chan = 0);
+    port_t port = '{default: 0};
+    port.etx_action = action;
+    port.etx_secy = 6'(etx_secy);
+    port.irx_secy = 6'(irx_secy);
+    port.implicit_sci = secy_cfg[irx_secy].sci;
+    if (chan_mode) chan_port[chan] = port;
+    else port_cfg = port;
+    host.set_port(port, chan);
   endtask
 
   // Plain frame with a DA from the pool
@@ -525,17 +622,26 @@ class orb_env extends orb_stream_hook;
     return len > max_len ? max_len : len;
   endfunction
 
+  // The implicit SCI of the SC's channel selects the SC, so a SecTAG may leave the SCI out
+  function bit implicit_form_ok(int sc);
+    port_t port = port_of(chan_of_sc(sc));
+    if (!chan_mode) return sc == port.irx_secy && rxsc_cfg[sc].sci == port.implicit_sci;
+    return sc == sc_of_secy(PART_SECY * chan_of_sc(sc) + port.irx_secy % PART_SECY) &&
+        rxsc_cfg[sc].sci == port.implicit_sci;
+  endfunction
+
   // Secured frame as a peer sends it to receive SC sc
   function orb_frame make_secured(int sc, bit [1:0] an, int len, irx_kind_t kind, int form = -1);
     orb_frame plain;
     orb_frame frame;
-    policy_t policy = secy_cfg[rxsc_cfg[sc].secy];
+    policy_t policy = secy_cfg[sc_secy(sc)];
     int slot = 4 * sc + an;
     bit [63:0] pn;
     sa_t key = rx_keys[slot];
 
     // Untagged and EAPOL frames carry no SecTAG
     plain = make_plain(len, sc, $urandom_range(4) == 0, kind == IRX_EAPOL);
+    plain.chan = chan_of_sc(sc);
     if (kind == IRX_UNTAGGED || kind == IRX_EAPOL) begin
       cov.generated(kind, 0);
       return plain;
@@ -543,7 +649,7 @@ class orb_env extends orb_stream_hook;
 
     // Choose the SecTAG form the receive SC can recognise
     if (form < 0) begin
-      if (sc == port_cfg.irx_secy && rxsc_cfg[sc].sci == port_cfg.implicit_sci) form = $urandom_range(2);
+      if (implicit_form_ok(sc)) form = $urandom_range(2);
       else if (rxsc_cfg[sc].sci[15:0] == 16'h0001) form = $urandom_range(1) ? 0 : 1;
       else form = 0;
     end
@@ -566,6 +672,7 @@ class orb_env extends orb_stream_hook;
     if (kind == IRX_PN_ZERO) pn = 0;
 
     frame = new();
+    frame.chan = chan_of_sc(sc);
     frame.data = protect_frame(plain.data, policy, an, key, pn);
     case (kind)
       IRX_BAD_ICV: begin
@@ -595,7 +702,7 @@ class orb_env extends orb_stream_hook;
                                      bit bad_icv);
     orb_frame plain = make_plain(len, sc);
     orb_frame frame = new();
-    policy_t policy = secy_cfg[rxsc_cfg[sc].secy];
+    policy_t policy = secy_cfg[sc_secy(sc)];
     int slot = 4 * sc + an;
     bit [63:0] pn = peer_pn[slot];
     peer_pn[slot] = pn + 1;
@@ -603,6 +710,7 @@ class orb_env extends orb_stream_hook;
     policy.use_es = 0;
     policy.use_scb = 0;
     policy.sci = rxsc_cfg[sc].sci;
+    frame.chan = chan_of_sc(sc);
     frame.data = protect_frame_ec(plain.data, policy, an, rx_keys[slot], pn, e_bit, c_bit);
     if (bad_icv) begin
       int at = frame.data.size() - 1 - $urandom_range(15);
@@ -691,11 +799,7 @@ class orb_env extends orb_stream_hook;
   function void forget_engine();
     deferred_frames.delete();
     deferred_streams.delete();
-    etx_expected.delete();
-    etx_in_cycle.delete();
-    irx_expected.delete();
-    irx_in_cycle.delete();
-    irx_in_seg.delete();
+    forget_frames();
     etx_sink.drop_open();
     irx_sink.drop_open();
     last_in_frame[0] = null;

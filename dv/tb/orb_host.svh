@@ -139,6 +139,7 @@ class orb_host;
   int install_max_cycles;
   int install_count;
   int counter_reads;
+  bit chan_mode;
   longint install_done_cycle;
   longint unsigned partial[string];
   int mismatches[string];
@@ -264,7 +265,8 @@ class orb_host;
     model.schedule(action);
   endtask
 
-  task set_port(input port_t port);
+  // A port commit names its channel in the index, which the base mode ignores
+  task set_port(input port_t port, input int chan = 0);
     longint accept_cycle;
     longint response_cycle;
     bit [31:0] word = 0;
@@ -274,8 +276,9 @@ class orb_host;
     axil.write_simple(`ORB_REG_PORT_ETX_DEFAULT, word);
     axil.write_simple(`ORB_REG_PORT_IRX_SECY, {26'h0, port.irx_secy});
     write64(`ORB_REG_PORT_IMPLICIT_SCI_LO, `ORB_REG_PORT_IMPLICIT_SCI_HI, port.implicit_sci);
-    commit(`ORB_TOK_PORT, 0, accept_cycle, response_cycle);
+    commit(`ORB_TOK_PORT, chan, accept_cycle, response_cycle);
     action.kind = ACT_PORT;
+    action.index = chan;
     action.port = port;
     action.stamp = response_cycle;
     model.schedule(action);
@@ -406,6 +409,68 @@ class orb_host;
     axil.write_simple(`ORB_REG_IRQ_STATUS, 32'(1) << done_bit);
     axil.read(`ORB_REG_IRQ_CAUSE, word);
     if (word != 0) fail($sformatf("IRQ_CAUSE %h after clearing the install-done bit", word));
+  endtask
+
+  // Channel of an SA slot in the channelized mode
+  function int slot_chan(bit ingress, int slot);
+    return ingress ? slot / (4 * PART_RXSC) : slot / (4 * PART_SECY);
+  endfunction
+
+  task read_inst_status(input bit ingress, output bit [31:0] word);
+    axil.read((ingress ? `ORB_REG_IRX_INSTALL_BASE : `ORB_REG_ETX_INSTALL_BASE) + `ORB_INST_STATUS, word);
+  endtask
+
+  // Wait until the install of a channel no longer shows as pending, and put its slot in use in
+  // the model. Other channels' installs may complete meanwhile, so irq cannot tell which one did;
+  // the cycles counted run to the status read that first shows it done, which is at or after
+  // the real end, and frames of the slot are kept away until then.
+  task install_wait(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
+                    input longint accept_cycle, output int cycles, input int limit = 20000);
+    bit [31:0] word;
+    orb_action valid = new();
+    int chan = slot_chan(ingress, slot);
+    forever begin
+      read_inst_status(ingress, word);
+      if (!word[`ORB_INST_STATUS_BUSY] && word[4+chan])
+        fail($sformatf("%s INST_STATUS %h shows channel %0d pending without BUSY",
+                       choose(ingress, "ingress", "egress"), word, chan));
+      if (cov != null && $countones(word[7:4]) > 1) cov.chan_hit(3);
+      if (!word[4+chan]) break;
+      if (axil.last_read_accept - accept_cycle > limit) begin
+        fail($sformatf("%s install of slot %0d still pending after %0d cycles (INST_STATUS %h)",
+                       choose(ingress, "ingress", "egress"), slot, limit, word));
+        break;
+      end
+    end
+    install_done_cycle = axil.last_read_accept;
+    cycles = int'(install_done_cycle - accept_cycle);
+    install_count++;
+    if (cycles > install_max_cycles) install_max_cycles = cycles;
+    valid.kind = ACT_SA_INSTALL;
+    valid.ingress = ingress;
+    valid.index = slot;
+    valid.sa = sa;
+    valid.pn = pn;
+    valid.stamp = install_done_cycle - 1;
+    model.schedule(valid);
+  endtask
+
+  // Clear the install-done bit of a direction after every install of a group is done
+  task clear_install_done(input bit ingress);
+    bit [31:0] word;
+    int done_bit = ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE;
+    axil.read(`ORB_REG_IRQ_STATUS, word);
+    if (!word[done_bit]) fail($sformatf("install-done bit %0d clear after the installs (IRQ_STATUS %h)", done_bit, word));
+    axil.write_simple(`ORB_REG_IRQ_STATUS, 32'(1) << done_bit);
+  endtask
+
+  // Install one key of a channel and wait for it by the status of the channel
+  task chan_install(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
+                    output int cycles);
+    longint accept_cycle;
+    install_begin(ingress, slot, sa, pn, accept_cycle);
+    install_wait(ingress, slot, sa, pn, accept_cycle, cycles);
+    clear_install_done(ingress);
   endtask
 
   task disable_sa(input bit ingress, input int slot);
