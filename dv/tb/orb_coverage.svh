@@ -20,6 +20,8 @@ class orb_coverage;
   int corner;
   int etx_outcome;
   int secy_frames;
+  int chan_order_kind;
+  int chan_event_kind;
 
   // Secured egress frames
   covergroup cg_egress;
@@ -129,7 +131,24 @@ class orb_coverage;
     x_stream_ends: cross cp_stream, cp_ends;
   endgroup
 
+  // Orders of the channels on the inputs of the channelized mode
+  covergroup cg_chan_order;
+    cp_order: coverpoint chan_order_kind {bins round_robin = {0}; bins random = {1}; bins runs = {2};}
+  endgroup
+
+  // Stopped channels and the work held for them
+  covergroup cg_chan_event;
+    cp_event: coverpoint chan_event_kind {
+      bins stalled_channel = {0};
+      bins commit_of_stalled_channel = {1};
+      bins install_of_stalled_channel = {2};
+      bins installs_pending_on_several_channels = {3};
+    }
+  endgroup
+
   function new();
+    cg_chan_order = new();
+    cg_chan_event = new();
     cg_egress = new();
     cg_ingress = new();
     cg_generated = new();
@@ -195,6 +214,16 @@ class orb_coverage;
   function void commit(int op);
     commit_op = op;
     cg_commit.sample();
+  endfunction
+
+  function void chan_order(int order);
+    chan_order_kind = order;
+    cg_chan_order.sample();
+  endfunction
+
+  function void chan_hit(int kind);
+    chan_event_kind = kind;
+    cg_chan_event.sample();
   endfunction
 
   function void commit_frames(int op, int frames);

@@ -87,8 +87,12 @@ class orb_tests;
     end
   endfunction
 
-  // Reset, wait for the counter sweep and enable the install interrupts
+  // Reset, wait for the counter sweep and enable the install interrupts. The tests named chan_
+  // run the large build in the channelized mode.
   task bring_up();
+    bit chan = test_name.len() > 5 && test_name.substr(0, 4) == "chan_";
+    sys.chan_mode = chan;
+    env.set_mode(chan);
     sys.rst = 1;
     if (peer != null) peer_sys.rst = 1;
     env.host.axil.idle();
@@ -128,9 +132,30 @@ class orb_tests;
       "reset_held": test_reset_held();
       "outcomes": test_outcomes();
       "short_ends": test_short_ends();
-      default: check(0, {"unknown test ", test_name});
+      default: run_chan_test();
     endcase
     finish();
+  endtask
+
+  // Tests of the channelized mode, which only the large build has
+  task run_chan_test();
+    if (num_seg != 8) begin
+      check(0, {"the small build has no channelized mode for test ", test_name});
+      return;
+    end
+    case (test_name)
+      "chan_smoke": test_chan_smoke();
+      "chan_perf": test_chan_perf();
+      "chan_latency": test_chan_latency();
+      "chan_rollover": test_chan_rollover();
+      "chan_random": test_chan_random();
+      "chan_corners": test_chan_corners();
+      "chan_stall_tokens": test_chan_stall_tokens();
+      "chan_isolation": test_chan_isolation();
+      "chan_lowpn": test_chan_lowpn();
+      "chan_mode": test_chan_mode();
+      default: check(0, {"unknown test ", test_name});
+    endcase
   endtask
 
   task finish();
@@ -145,9 +170,19 @@ class orb_tests;
     env.summary();
     env.report_coverage();
     $display("%s: ended at cycle %0d", env.test_name, sys.cb.cycle);
-    total = failures + env.total_errors() + sys.bus_failures;
+    total = failures + env.total_errors() + sys.bus_failures + sys.chan_failures;
     if (sys.bus_failures != 0)
       $display("%s: %0d bus rule failures on the engine's ports", env.test_name, sys.bus_failures);
+    if (sys.chan_failures != 0)
+      $display("%s: %0d channel rule failures on the engine's ports", env.test_name, sys.chan_failures);
+    if (env.chan_mode)
+      $display("%s: beats per channel: s_etx %0d %0d %0d %0d, m_etx %0d %0d %0d %0d, s_irx %0d %0d %0d %0d, m_irx %0d %0d %0d %0d",
+               env.test_name, env.etx_source.chan_beats[0], env.etx_source.chan_beats[1],
+               env.etx_source.chan_beats[2], env.etx_source.chan_beats[3], env.etx_sink.chan_beats[0],
+               env.etx_sink.chan_beats[1], env.etx_sink.chan_beats[2], env.etx_sink.chan_beats[3],
+               env.irx_source.chan_beats[0], env.irx_source.chan_beats[1], env.irx_source.chan_beats[2],
+               env.irx_source.chan_beats[3], env.irx_sink.chan_beats[0], env.irx_sink.chan_beats[1],
+               env.irx_sink.chan_beats[2], env.irx_sink.chan_beats[3]);
     if (peer != null) begin
       peer.summary();
       total += peer.total_errors() + link.errors + peer_sys.bus_failures;
@@ -1447,7 +1482,7 @@ class orb_tests;
       end
       check(stalled >= 40, "s_irx never stalled behind m_irx_ready held low");
       $display("%s: pass %0d: s_irx stalled with %0d ingress frames held, reset with %s offered",
-               env.test_name, pass, env.irx_expected.size(), shapes[shape]);
+               env.test_name, pass, env.irx_outstanding(), shapes[shape]);
 
       // Reset, shaping the beats that wait at the inputs in its last cycle
       sys.set_reset(1);
@@ -1619,7 +1654,7 @@ class orb_tests;
     $display("%s: port, SecY and receive SC commits with frames in flight", env.test_name);
     for (int k = 0; k < 3; k++) begin
       for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(1, 0, 300, IRX_GOOD));
-      while (env.irx_expected.size() == 0) @(sys.cb);
+      while (env.irx_outstanding() == 0) @(sys.cb);
       case (k)
         0: env.setup_port(0, 1);
         1: env.host.set_secy(1, env.secy_cfg[1]);
@@ -1631,7 +1666,7 @@ class orb_tests;
     // Disable the transmit SA of SecY 1 with many frames in flight, then install it again
     $display("%s: SA disable with frames in flight", env.test_name);
     for (int i = 0; i < 12; i++) env.etx_source.push(env.make_plain(64, 1));
-    while (env.etx_expected.size() < 6) @(sys.cb);
+    while (env.etx_outstanding() < 6) @(sys.cb);
     env.host.disable_sa(0, 4);
     env.drain();
     key = env.random_key(env.secy_cfg[1].suite);
@@ -1820,4 +1855,5 @@ class orb_tests;
     end
     $display("%s: %0d frames queued behind a frame ending in the segment before", env.test_name, pairs_sent);
   endtask
+`include "orb_chan_tests.svh"
 endclass

@@ -15,13 +15,17 @@ VFLAGS = --binary --output-split-cfuncs 1000 --timing --assert --coverage-user -
 	$(EXTRA_VFLAGS)
 
 MODEL_SRC = $(REPO)/dv/common/orb_openssl_dpi.c $(REPO)/dv/model/orb_model_pkg.sv
-TB_SRC = $(REPO)/dv/tb/orb_tb_if.sv $(REPO)/dv/tb/orb_tb_pkg.sv $(REPO)/dv/checkers/orb_stream_checker.sv
+TB_SRC = $(REPO)/dv/tb/orb_tb_if.sv $(REPO)/dv/tb/orb_tb_pkg.sv $(REPO)/dv/checkers/orb_stream_checker.sv \
+	$(REPO)/dv/checkers/orb_chan_checker.sv
 TB_DEPS = $(wildcard $(REPO)/dv/tb/*.sv $(REPO)/dv/tb/*.svh $(REPO)/dv/model/*.sv $(REPO)/dv/checkers/*.sv $(REPO)/dv/common/*)
 
-# Engine testbench, one binary per build (and per pairing) shared by every test
+# Engine testbench, one binary per build (and per pairing) shared by every test. The tests of
+# the channelized mode build the same testbench in a folder of their own, because their list
+# runs beside the others.
 BUILD ?= 400
 PAIR ?= 0
-TOP_NAME = tb_$(BUILD)g$(if $(filter 1,$(PAIR)),_pair,)
+CHAN ?= 0
+TOP_NAME = tb_$(BUILD)g$(if $(filter 1,$(PAIR)),_pair,)$(if $(filter 1,$(CHAN)),_chan,)
 TOP_OBJ = $(BUILD_ROOT)/$(TOP_NAME)
 TOP_BIN = $(TOP_OBJ)/Vorb_tb_top
 RTL_FILELIST ?= $(REPO)/rtl/orb_macsec_$(BUILD)g.f
