@@ -3,6 +3,10 @@
   string order_names[3] = '{"round robin", "random order", "runs of 1 to 8 beats"};
   int chan_secys;
 
+  // Channels that carry traffic, four unless +CHANNELS gives fewer. A run on channel 0 alone
+  // checks the testbench against an engine without the mode.
+  int chans = NUM_CHAN;
+
   // SecY k of a channel, and the receive SC that mirrors it
   function int chan_secy(int chan, int k);
     return PART_SECY * chan + k;
@@ -32,12 +36,17 @@
     return env.make_secured(sc, an, len, kind, form);
   endfunction
 
-  // Program count SecYs on every channel, each mirrored by a receive SC, with a DA rule each
-  task chan_setup(int count, bit [1:0] suite = 2'd3, bit fixed_suite = 0, bit [63:0] pn = 1);
+  // Program count SecYs on every channel, each mirrored by a receive SC, with a DA rule each.
+  // SecY 1 of channel c takes suite c when asked.
+  task chan_setup(int count, bit [1:0] suite = 2'd3, bit fixed_suite = 0, bit suite_by_chan = 0);
     chan_secys = count;
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       for (int k = 0; k < count; k++) begin
         policy_t p = env.random_policy();
+        if (suite_by_chan && k == 1) begin
+          p.suite = 2'(c);
+          p.conf = 1;
+        end
         if (fixed_suite) begin
           p.suite = suite;
           p.conf = 1;
@@ -45,17 +54,17 @@
           p.use_es = 0;
           p.window = 64;
         end
-        env.setup_secy(chan_secy(c, k), p, 0, pn);
+        env.setup_secy(chan_secy(c, k), p, 0);
         env.set_da_rule(chan_secy(c, k), chan_secy(c, k), `ORB_ACT_PROTECT);
       end
       env.setup_port(chan_secy(c, 0), chan_secy(c, 0), `ORB_ACT_PROTECT, c);
     end
-    $display("%s: %0d SecYs and receive SCs on each of the %0d channels", env.test_name, count, NUM_CHAN);
+    $display("%s: %0d SecYs and receive SCs on each of the %0d channels", env.test_name, count, chans);
   endtask
 
   // Compare the counters of the SecYs, SCs and SAs of every channel with the model
   task chan_check_counters(int count);
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       for (int k = 0; k < count; k++) begin
         int secy = chan_secy(c, k);
         int sc = chan_sc(c, k);
@@ -88,7 +97,7 @@
 
   task start_chan_feeding(int size, int error_percent = 0);
     chan_feed_errors = error_percent;
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       chan_fed[c] = 1;
       chan_feed_len[c] = size == 1 ? (c == 0 ? 64 : c == 1 ? 65 : c == 2 ? 1518 : 9216) : size;
     end
@@ -96,7 +105,7 @@
     chan_feeding = 1;
     fork
       while (chan_feeding) begin
-        for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int c = 0; c < chans; c++) begin
           if (!chan_fed[c]) continue;
           while (env.etx_source.pending(c) < 3) begin
             env.etx_source.push(chan_plain(c, etx_feed_count[c] % chan_secys, feed_length(c)));
@@ -135,12 +144,12 @@
   function void report_chan_latency(string label, bit enforce, int skip_chan = -1);
     string text = "";
     for (int d = 0; d < 2; d++)
-      for (int c = 0; c < NUM_CHAN; c++)
+      for (int c = 0; c < chans; c++)
         text = {text, $sformatf(" %s%0d:%0d", d == 0 ? "etx" : "irx", c, env.latency_chan_max[d][c])};
     $display("%s: %s: first-segment latency per channel%s (limit 96)", env.test_name, label, text);
     if (!enforce) return;
     for (int d = 0; d < 2; d++)
-      for (int c = 0; c < NUM_CHAN; c++)
+      for (int c = 0; c < chans; c++)
         if (c != skip_chan)
           check(env.latency_chan_max[d][c] <= 96,
                 $sformatf("%s: %s latency of channel %0d is %0d cycles", label, d == 0 ? "egress" : "ingress", c,
@@ -149,7 +158,7 @@
 
   task automatic chan_traffic(int frames_per_chan, int max_len, int error_percent = 0);
     for (int i = 0; i < frames_per_chan; i++) begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < chans; c++) begin
         int k = $urandom_range(chan_secys - 1);
         irx_kind_t kind = IRX_GOOD;
         env.etx_source.push(chan_plain(c, k, env.random_length(max_len)));
@@ -169,7 +178,7 @@
     // Frames under the reset configuration pass unchanged on every channel
     $display("%s: frames under the reset configuration", env.test_name);
     for (int i = 0; i < 4; i++)
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < chans; c++) begin
         env.etx_source.push(chan_plain(c, i, 60 + 50 * i));
         begin
           orb_frame frame = chan_plain(c, i, 60 + 50 * i);
@@ -180,14 +189,7 @@
     chan_check_counters(1);
 
     // Two SecYs per channel, each channel on its own suite
-    chan_setup(2);
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      policy_t p = env.secy_cfg[chan_secy(c, 1)];
-      p.suite = 2'(c);
-      p.conf = 1;
-      env.secy_cfg[chan_secy(c, 1)] = p;
-      env.host.set_secy(chan_secy(c, 1), p);
-    end
+    chan_setup(2, 0, 0, 1);
     for (int order = 0; order < 3; order++) begin
       $display("%s: frames on all channels in %s", env.test_name, order_names[order]);
       set_order(chan_order_t'(order));
@@ -274,7 +276,7 @@
     int cycles;
     worst = 0;
     for (int direction = 1; direction >= 0; direction--) begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < chans; c++) begin
         int secy = chan_secy(c, k);
         int slot;
         an[c] = env.tx_an[secy] + 1;
@@ -282,7 +284,7 @@
         if (direction) keys[c] = env.random_key(env.secy_cfg[secy].suite);
         env.host.install_begin(direction[0], slot, keys[c], 1, accept_cycle[c]);
       end
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < chans; c++) begin
         int secy = chan_secy(c, k);
         int slot = direction ? 4 * chan_sc(c, k) + an[c] : 4 * secy + an[c];
         env.host.install_wait(direction[0], slot, keys[c], 1, accept_cycle[c], cycles);
@@ -295,7 +297,7 @@
       end
       env.host.clear_install_done(direction[0]);
     end
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       env.host.set_encoding_an(chan_secy(c, k), an[c], response_cycle);
       env.tx_an[chan_secy(c, k)] = an[c];
     end
@@ -328,7 +330,7 @@
 
   // One reconfiguration event of a random channel, returning its kind
   task automatic chan_reconfigure_one(output int kind);
-    int c = $urandom_range(NUM_CHAN - 1);
+    int c = $urandom_range(chans - 1);
     int k = $urandom_range(chan_secys - 1);
     int secy = chan_secy(c, k);
     int sc = chan_sc(c, k);
@@ -446,7 +448,7 @@
       env.irx_source.hold = 1;
       repeat (2) @(sys.cb);
       env.clear_latency();
-      for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int c = 0; c < chans; c++) begin
         env.etx_source.push(chan_plain(c, 0, 16 * (num_seg - 1)));
         env.etx_source.push(chan_plain(c, 1, tail_len));
         env.irx_source.push(chan_secured(c, 0, 16 * (num_seg - 1) - 32));
@@ -464,7 +466,7 @@
     repeat (2) @(sys.cb);
     env.irx_source.clear_stats();
     env.irx_source.measure = 1;
-    for (int c = 0; c < NUM_CHAN; c++) env.irx_source.push(chan_secured(c, 0, 16 * (num_seg + num_seg / 2) - 32));
+    for (int c = 0; c < chans; c++) env.irx_source.push(chan_secured(c, 0, 16 * (num_seg + num_seg / 2) - 32));
     for (int i = 0; i < 41; i++) env.irx_source.push(chan_secured(0, i % 2, 8 * num_seg - 32));
     order = '{0, 1, 2, 3, 0, 1, 2, 3};
     repeat (20) order.push_back(0);
@@ -659,7 +661,7 @@
     check(word[4+stalled], $sformatf("INST_STATUS %h does not show channel %0d pending", word, stalled));
 
     // The other channels install, switch AN and commit meanwhile
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       int secy = chan_secy(c, 1);
       bit [1:0] an = env.tx_an[secy] + 1;
       sa_t other = env.random_key(env.secy_cfg[secy].suite);
@@ -710,7 +712,7 @@
   task test_chan_lowpn();
     longint response_cycle;
     int pair[2];
-    for (int c = 0; c < NUM_CHAN; c++) begin
+    for (int c = 0; c < chans; c++) begin
       policy_t p = env.random_policy();
       p.suite = c % 2 == 0 ? `ORB_SUITE_AES128 : `ORB_SUITE_XPN128;
       p.replay = 1;

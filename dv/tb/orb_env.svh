@@ -145,6 +145,10 @@ class orb_env extends orb_stream_hook;
     etx_sink.num_chan = num_chan;
     irx_sink.num_chan = num_chan;
     etx_source.release_on_64 = 1;
+
+    // A beat of the channelized mode holds at most MAX_SOF starts
+    etx_source.max_starts = chan ? max_sof : 0;
+    irx_source.max_starts = chan ? max_sof : 0;
     etx_source.select(0);
     irx_source.select(0);
     host.chan_mode = chan;

@@ -429,13 +429,19 @@ class orb_host;
     bit [31:0] word;
     orb_action valid = new();
     int chan = slot_chan(ingress, slot);
+    bit busy_alone = 0;
     forever begin
       read_inst_status(ingress, word);
       if (!word[`ORB_INST_STATUS_BUSY] && word[4+chan])
         fail($sformatf("%s INST_STATUS %h shows channel %0d pending without BUSY",
                        choose(ingress, "ingress", "egress"), word, chan));
       if (cov != null && $countones(word[7:4]) > 1) cov.chan_hit(3);
-      if (!word[4+chan]) break;
+      if (word[`ORB_INST_STATUS_BUSY] && word[7:4] == 0 && !busy_alone) begin
+        fail($sformatf("%s INST_STATUS %h shows BUSY without a pending channel",
+                       choose(ingress, "ingress", "egress"), word));
+        busy_alone = 1;
+      end
+      if (!word[4+chan] && !(word[`ORB_INST_STATUS_BUSY] && word[7:4] == 0)) break;
       if (axil.last_read_accept - accept_cycle > limit) begin
         fail($sformatf("%s install of slot %0d still pending after %0d cycles (INST_STATUS %h)",
                        choose(ingress, "ingress", "egress"), slot, limit, word));

@@ -65,6 +65,9 @@ class orb_stream_source;
   // Random channel numbers on a bus of one channel, which the base mode must ignore
   bit chan_noise;
 
+  // Frame starts allowed in one beat, 0 for any number
+  int max_starts;
+
   // Frames whose first beat waits for a later beat of its channel before it can proceed:
   // on ingress a beat that ends inside a frame, on egress a start short of 64 bytes
   bit release_on_64;
@@ -93,6 +96,7 @@ class orb_stream_source;
     order = ORDER_ROUND_ROBIN;
     release_on_64 = 0;
     chan_noise = 0;
+    max_starts = 0;
     foreach (lanes[c]) lanes[c] = new();
     clear();
   endfunction
@@ -227,6 +231,7 @@ class orb_stream_source;
       int count;
       if (current == null) begin
         if (queue.size() == 0) break;
+        if (max_starts > 0 && beat_starts.size() >= max_starts) break;
         if (!cut_open && idle_seg_percent > 0 && $urandom_range(99) < idle_seg_percent) continue;
         current = queue.pop_front();
         cut_open = 0;

@@ -143,6 +143,7 @@ class orb_tests;
       check(0, {"the small build has no channelized mode for test ", test_name});
       return;
     end
+    if (!$value$plusargs("CHANNELS=%d", chans)) chans = NUM_CHAN;
     case (test_name)
       "chan_smoke": test_chan_smoke();
       "chan_perf": test_chan_perf();
