@@ -542,11 +542,19 @@
     chan_check_counters(2);
   endtask
 
-  // Wait until a channel of both sources has stopped inside a frame
+  // Let a channel's queued frames go, then stop it inside a long frame on both inputs
   task stall_channel(int chan);
+    longint start = sys.cb.cycle;
+    chan_fed[chan] = 0;
+    while (env.etx_source.pending(chan) > 0 || env.irx_source.pending(chan) > 0) @(sys.cb);
+    env.etx_source.push(chan_plain(chan, 0, 9000));
+    env.irx_source.push(chan_secured(chan, 0, 9000 - 32));
     env.etx_source.stop_mid_frame(chan);
     env.irx_source.stop_mid_frame(chan);
-    while (!env.etx_source.stalled[chan] || !env.irx_source.stalled[chan]) @(sys.cb);
+    while ((!env.etx_source.stalled[chan] || !env.irx_source.stalled[chan]) && sys.cb.cycle - start < 20000)
+      @(sys.cb);
+    check(env.etx_source.stalled[chan] && env.irx_source.stalled[chan],
+          $sformatf("channel %0d did not stop inside a frame", chan));
     env.cov.chan_hit(0);
     $display("%s: channel %0d stopped inside a frame at cycle %0d", env.test_name, chan, sys.cb.cycle);
   endtask
@@ -566,7 +574,6 @@
     set_order(ORDER_ROUND_ROBIN);
     start_chan_feeding(-1);
     repeat (300) @(sys.cb);
-    chan_fed[stalled] = 0;
     stall_channel(stalled);
     fork
       begin
@@ -633,11 +640,9 @@
     repeat (300) @(sys.cb);
 
     // Stop the channel inside a frame, fed no further
-    chan_fed[stalled] = 0;
     env.clear_latency();
     env.irx_source.clear_stats();
     env.irx_source.measure = 1;
-    while (env.irx_source.pending(stalled) > 1) @(sys.cb);
     stall_channel(stalled);
     stall_cycle = sys.cb.cycle;
 
@@ -783,4 +788,80 @@
     chan_traffic(8, 1518);
     env.drain();
     chan_check_counters(2);
+  endtask
+
+  // Program SecY k of a channel on the near engine and its mirror on the far one
+  task chan_pair_secy(int chan, int k, policy_t policy, bit [1:0] an);
+    int secy = chan_secy(chan, k);
+    int sc = peer.sc_of_secy(secy);
+    sa_t key;
+    int cycles;
+    longint response_cycle;
+    rxsc_t rxsc;
+    if (policy.use_es && !policy.include_sci) policy.sci = {env.sa_pool[secy], 16'h0001};
+    env.secy_cfg[secy] = policy;
+    peer.secy_cfg[secy] = policy;
+    env.host.set_secy(secy, policy);
+    peer.host.set_secy(secy, policy);
+    key = env.random_key(policy.suite);
+    rxsc = '{valid: 1, off: 0, secy: 6'(secy), sci: policy.sci};
+    peer.rxsc_cfg[sc] = rxsc;
+    peer.host.set_rxsc(sc, rxsc);
+    peer.host.install(1, 4 * sc + an, key, 1, cycles);
+    env.host.install(0, 4 * secy + an, key, 1, cycles);
+    env.host.set_encoding_an(secy, an, response_cycle);
+    env.tx_an[secy] = an;
+  endtask
+
+  // Two engines back to back in the channelized mode, with one rollover per round
+  task test_chan_pair();
+    int count = 3;
+    int rounds = size > 0 ? size : 4;
+    if (peer == null) begin
+      check(0, "chan_pair needs the pair build");
+      return;
+    end
+    env.etx_source.gap_percent = 5;
+    peer.irx_sink.ready_percent = 90;
+    for (int c = 0; c < chans; c++) begin
+      for (int k = 0; k < count; k++) begin
+        policy_t p = env.random_policy();
+        if (k != 0 && !p.use_es) p.include_sci = 1;
+        chan_pair_secy(c, k, p, 0);
+        env.set_da_rule(chan_secy(c, k), chan_secy(c, k), `ORB_ACT_PROTECT);
+      end
+      env.setup_port(chan_secy(c, 0), chan_secy(c, 0), `ORB_ACT_PROTECT, c);
+      peer.setup_port(chan_secy(c, 0), chan_secy(c, 0), `ORB_ACT_PROTECT, c);
+    end
+    chan_secys = count;
+    for (int r = 0; r < rounds; r++) begin
+      int c = $urandom_range(chans - 1);
+      int secy = chan_secy(c, $urandom_range(count - 1));
+      bit [1:0] an = env.tx_an[secy] + 1;
+      sa_t key = env.random_key(env.secy_cfg[secy].suite);
+      int cycles;
+      longint response_cycle;
+      set_order(chan_order_t'(r % 3));
+      $display("%s: pair round %0d in %s at cycle %0d", env.test_name, r, order_names[r%3], sys.cb.cycle);
+      for (int i = 0; i < 40; i++)
+        env.etx_source.push(chan_plain($urandom_range(chans - 1), $urandom_range(count - 1), env.random_length(2000)));
+      peer.host.install(1, 4 * peer.sc_of_secy(secy) + an, key, 1, cycles);
+      env.host.install(0, 4 * secy + an, key, 1, cycles);
+      env.host.set_encoding_an(secy, an, response_cycle);
+      env.tx_an[secy] = an;
+      env.drain(6000);
+      peer.drain(6000);
+    end
+    $display("%s: events: key installs with AN switch %0d, total %0d", env.test_name, rounds, rounds);
+    for (int c = 0; c < chans; c++)
+      for (int k = 0; k < count; k++) begin
+        int secy = chan_secy(c, k);
+        int sc = peer.sc_of_secy(secy);
+        env.host.check_entity(0, `ORB_KIND_SECY, secy);
+        env.host.check_entity(0, `ORB_KIND_SC, secy);
+        for (int an = 0; an < 4; an++) env.host.check_entity(0, `ORB_KIND_SA, 4 * secy + an);
+        peer.host.check_entity(1, `ORB_KIND_SECY, secy);
+        peer.host.check_entity(1, `ORB_KIND_SC, sc);
+        for (int an = 0; an < 4; an++) peer.host.check_entity(1, `ORB_KIND_SA, 4 * sc + an);
+      end
   endtask

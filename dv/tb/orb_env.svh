@@ -138,6 +138,7 @@ class orb_env extends orb_stream_hook;
     chan_mode = chan;
     num_chan = chan ? NUM_CHAN : 1;
     model = chan ? chan_model : base_model;
+    model.reset();
     host.model = model;
     axil.model = model;
     etx_source.num_chan = num_chan;

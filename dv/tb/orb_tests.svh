@@ -4,23 +4,23 @@
 class orb_pair_link extends orb_stream_hook;
   orb_env near;
   orb_env far;
-  bytes_t plain[$];
+  bytes_t plain[4][$];
   int compared;
   int errors;
 
   virtual function void frame_event(string stream, orb_frame frame);
     case (stream)
-      "plain": plain.push_back(frame.data);
+      "plain": plain[frame.chan].push_back(frame.data);
       "link": far.frame_event("s_irx", frame.copy());
       "peer_plain": begin
         bytes_t expected;
         if (frame.err) return;
-        if (plain.size() == 0) begin
+        if (plain[frame.chan].size() == 0) begin
           errors++;
-          $display("FAIL pair: plain frame out with none sent");
+          $display("FAIL pair: plain frame out on channel %0d with none sent", frame.chan);
           return;
         end
-        expected = plain.pop_front();
+        expected = plain[frame.chan].pop_front();
         compared++;
         if (expected != frame.data) begin
           errors++;
@@ -93,6 +93,10 @@ class orb_tests;
     bit chan = test_name.len() > 5 && test_name.substr(0, 4) == "chan_";
     sys.chan_mode = chan;
     env.set_mode(chan);
+    if (peer != null) begin
+      peer_sys.chan_mode = chan;
+      peer.set_mode(chan);
+    end
     sys.rst = 1;
     if (peer != null) peer_sys.rst = 1;
     env.host.axil.idle();
@@ -155,6 +159,7 @@ class orb_tests;
       "chan_isolation": test_chan_isolation();
       "chan_lowpn": test_chan_lowpn();
       "chan_mode": test_chan_mode();
+      "chan_pair": test_chan_pair();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask
@@ -188,7 +193,8 @@ class orb_tests;
       peer.summary();
       total += peer.total_errors() + link.errors + peer_sys.bus_failures;
       $display("%s: %0d frames compared end to end, %0d plain frames left over", env.test_name,
-               link.compared, link.plain.size());
+               link.compared, link.plain[0].size() + link.plain[1].size() + link.plain[2].size() +
+               link.plain[3].size());
     end
     // Finish normally so that the coverage data is written; the run script reads the verdict
     if (total == 0) $display("PASS");
