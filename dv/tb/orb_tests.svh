@@ -4,23 +4,23 @@
 class orb_pair_link extends orb_stream_hook;
   orb_env near;
   orb_env far;
-  bytes_t plain[$];
+  bytes_t plain[4][$];
   int compared;
   int errors;
 
   virtual function void frame_event(string stream, orb_frame frame);
     case (stream)
-      "plain": plain.push_back(frame.data);
+      "plain": plain[frame.chan].push_back(frame.data);
       "link": far.frame_event("s_irx", frame.copy());
       "peer_plain": begin
         bytes_t expected;
         if (frame.err) return;
-        if (plain.size() == 0) begin
+        if (plain[frame.chan].size() == 0) begin
           errors++;
-          $display("FAIL pair: plain frame out with none sent");
+          $display("FAIL pair: plain frame out on channel %0d with none sent", frame.chan);
           return;
         end
-        expected = plain.pop_front();
+        expected = plain[frame.chan].pop_front();
         compared++;
         if (expected != frame.data) begin
           errors++;
@@ -87,8 +87,16 @@ class orb_tests;
     end
   endfunction
 
-  // Reset, wait for the counter sweep and enable the install interrupts
+  // Reset, wait for the counter sweep and enable the install interrupts. The tests named chan_
+  // run the large build in the channelized mode.
   task bring_up();
+    bit chan = test_name.len() > 5 && test_name.substr(0, 4) == "chan_";
+    sys.chan_mode = chan;
+    env.set_mode(chan);
+    if (peer != null) begin
+      peer_sys.chan_mode = chan;
+      peer.set_mode(chan);
+    end
     sys.rst = 1;
     if (peer != null) peer_sys.rst = 1;
     env.host.axil.idle();
@@ -128,9 +136,32 @@ class orb_tests;
       "reset_held": test_reset_held();
       "outcomes": test_outcomes();
       "short_ends": test_short_ends();
-      default: check(0, {"unknown test ", test_name});
+      default: run_chan_test();
     endcase
     finish();
+  endtask
+
+  // Tests of the channelized mode, which only the large build has
+  task run_chan_test();
+    if (num_seg != 8) begin
+      check(0, {"the small build has no channelized mode for test ", test_name});
+      return;
+    end
+    if (!$value$plusargs("CHANNELS=%d", chans)) chans = NUM_CHAN;
+    case (test_name)
+      "chan_smoke": test_chan_smoke();
+      "chan_perf": test_chan_perf();
+      "chan_latency": test_chan_latency();
+      "chan_rollover": test_chan_rollover();
+      "chan_random": test_chan_random();
+      "chan_corners": test_chan_corners();
+      "chan_stall_tokens": test_chan_stall_tokens();
+      "chan_isolation": test_chan_isolation();
+      "chan_lowpn": test_chan_lowpn();
+      "chan_mode": test_chan_mode();
+      "chan_pair": test_chan_pair();
+      default: check(0, {"unknown test ", test_name});
+    endcase
   endtask
 
   task finish();
@@ -145,14 +176,25 @@ class orb_tests;
     env.summary();
     env.report_coverage();
     $display("%s: ended at cycle %0d", env.test_name, sys.cb.cycle);
-    total = failures + env.total_errors() + sys.bus_failures;
+    total = failures + env.total_errors() + sys.bus_failures + sys.chan_failures;
     if (sys.bus_failures != 0)
       $display("%s: %0d bus rule failures on the engine's ports", env.test_name, sys.bus_failures);
+    if (sys.chan_failures != 0)
+      $display("%s: %0d channel rule failures on the engine's ports", env.test_name, sys.chan_failures);
+    if (env.chan_mode)
+      $display("%s: beats per channel: s_etx %0d %0d %0d %0d, m_etx %0d %0d %0d %0d, s_irx %0d %0d %0d %0d, m_irx %0d %0d %0d %0d",
+               env.test_name, env.etx_source.chan_beats[0], env.etx_source.chan_beats[1],
+               env.etx_source.chan_beats[2], env.etx_source.chan_beats[3], env.etx_sink.chan_beats[0],
+               env.etx_sink.chan_beats[1], env.etx_sink.chan_beats[2], env.etx_sink.chan_beats[3],
+               env.irx_source.chan_beats[0], env.irx_source.chan_beats[1], env.irx_source.chan_beats[2],
+               env.irx_source.chan_beats[3], env.irx_sink.chan_beats[0], env.irx_sink.chan_beats[1],
+               env.irx_sink.chan_beats[2], env.irx_sink.chan_beats[3]);
     if (peer != null) begin
       peer.summary();
       total += peer.total_errors() + link.errors + peer_sys.bus_failures;
       $display("%s: %0d frames compared end to end, %0d plain frames left over", env.test_name,
-               link.compared, link.plain.size());
+               link.compared, link.plain[0].size() + link.plain[1].size() + link.plain[2].size() +
+               link.plain[3].size());
     end
     // Finish normally so that the coverage data is written; the run script reads the verdict
     if (total == 0) $display("PASS");
@@ -1447,7 +1489,7 @@ class orb_tests;
       end
       check(stalled >= 40, "s_irx never stalled behind m_irx_ready held low");
       $display("%s: pass %0d: s_irx stalled with %0d ingress frames held, reset with %s offered",
-               env.test_name, pass, env.irx_expected.size(), shapes[shape]);
+               env.test_name, pass, env.irx_outstanding(), shapes[shape]);
 
       // Reset, shaping the beats that wait at the inputs in its last cycle
       sys.set_reset(1);
@@ -1619,7 +1661,7 @@ class orb_tests;
     $display("%s: port, SecY and receive SC commits with frames in flight", env.test_name);
     for (int k = 0; k < 3; k++) begin
       for (int i = 0; i < 2; i++) env.irx_source.push(env.make_secured(1, 0, 300, IRX_GOOD));
-      while (env.irx_expected.size() == 0) @(sys.cb);
+      while (env.irx_outstanding() == 0) @(sys.cb);
       case (k)
         0: env.setup_port(0, 1);
         1: env.host.set_secy(1, env.secy_cfg[1]);
@@ -1631,7 +1673,7 @@ class orb_tests;
     // Disable the transmit SA of SecY 1 with many frames in flight, then install it again
     $display("%s: SA disable with frames in flight", env.test_name);
     for (int i = 0; i < 12; i++) env.etx_source.push(env.make_plain(64, 1));
-    while (env.etx_expected.size() < 6) @(sys.cb);
+    while (env.etx_outstanding() < 6) @(sys.cb);
     env.host.disable_sa(0, 4);
     env.drain();
     key = env.random_key(env.secy_cfg[1].suite);
@@ -1820,4 +1862,5 @@ class orb_tests;
     end
     $display("%s: %0d frames queued behind a frame ending in the segment before", env.test_name, pairs_sent);
   endtask
+`include "orb_chan_tests.svh"
 endclass
