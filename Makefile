@@ -48,7 +48,7 @@ elab:
 	done
 
 model:
-	@scripts/run_model.sh model/orb_replay.m model/orb_interlock.m
+	@scripts/run_model.sh model/orb_replay.m model/orb_interlock.m model/orb_chan_input.m
 
 formal:
 	@python3 dv/formal/run_formal.py all

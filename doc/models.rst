@@ -1,13 +1,13 @@
 Protocol models
 ===============
 
-Two protocols of the block are model-checked with Rumur before their RTL:
-the ingress replay pipeline and the key slot interlock. Both models are
-cycle by cycle and small enough to finish within five minutes. Run them with
+Three protocols of the block are model-checked with Rumur before their RTL:
+the ingress replay pipeline, the key slot interlock and the channelized input
+stage. The models are cycle by cycle and small enough to finish within five minutes. Run them with
 ``make model`` (it needs the ``rumur`` package and a C compiler, and fails
 when a model reports an error or runs past five minutes). The model files
 are in ``model/``. Rumur's deadlock check is left at its default
-(stuttering) for both models, so a state from which no rule changes the
+(stuttering) for every model, so a state from which no rule changes the
 state is an error too.
 
 Replay pipeline
@@ -108,3 +108,89 @@ R9), and a retirement point that misses frames of one slot (R10).
 
 The model leaves out the memory copies and read steering (a write is atomic
 in the model), frames dropped before selection, and receive SC changes.
+
+Channelized input stage
+-----------------------
+
+``model/orb_chan_input.m`` has the beat storage, the token queues and the
+release rule of the input stage in channelized mode, with four channels and
+the data left out. The beats of all channels share one pool of six entries.
+Each entry keeps its channel and its rank among the stored beats of that
+channel, and the order of the pool list stands for the age matrix of the RTL.
+A beat carries one flag, set when it cannot leave before the next beat of its
+channel has arrived. On ingress the flag means that the beat ends inside a
+frame. On egress it means that a frame starts in the beat without its first
+64 bytes, which the model draws as a frame open at the end of the beat with a
+start in its last three segments. Both rules are start states of the same
+model, because the egress input stage uses the same queues.
+
+Each cycle the model may take one beat of any channel with any flag, one
+token of any channel, or neither, or hold the front. ``ready`` comes from the
+pool fill at the start of the cycle and ``tok_ready`` from the token queues
+alone, so neither depends on the channel that arrives. A channel's oldest beat
+may leave when the channel has a second beat or its newest beat does not
+wait. Among those, the oldest beat leaves, one per cycle. Every token waits
+in a queue of two for its own channel and counts the beats of its channel
+stored ahead of it. A token is due when that count is zero. The due token of
+the leaving beat's channel goes with the beat, ahead of its frames, and
+otherwise any due token may go on its own.
+
+The model asserts that every beat and token leaves in its channel's order of
+acceptance, that no token passes an earlier beat of its channel and no beat a
+token, that nothing is lost or duplicated, that the ranks agree with the
+arrival order, and that a releasable beat is never left waiting while nothing
+leaves, so a channel that stops with a waiting beat holds back only its own
+beats. No bound is needed on when a channel's next beat follows: every
+channel can stop at any point for as long as it likes, and ``ready`` never
+falls.
+
+=========================== ================================================
+Parameter                   Value
+=========================== ================================================
+Channels                    4, a symmetric set
+Beat pool                   6 entries
+Token queue                 2 per channel, at most 2 tokens stored in all
+States                      0.1 million (about 50 s on eight threads)
+=========================== ================================================
+
+The model settled these points, which the input stage follows:
+
+* Six entries are the least that keep ``ready`` high. At most one beat per
+  channel waits for a later beat, so once five beats are stored one of them
+  can leave, and the registered credit needs one more entry. With five
+  entries the model drives four channels to a waiting beat each, adds a beat,
+  and ``ready`` falls. This is also why queues of three beats per channel
+  fail (design review C5), and the testbench drives that sequence
+  (``irx_input_chan_c5``). With a limit of five beats per channel in place
+  of the shared pool, the model fails in the same way after 14 cycles: four
+  channels hold a waiting beat, each gets its next beat, and one channel then
+  sends clean beats while the older beats leave first, until its queue holds
+  five. Separate queues therefore need six beats each, 24 in all, against six
+  entries for the pool.
+* A beat must not pass a second token of its channel that is due with the
+  first. Two tokens of one channel accepted with no beat of the channel
+  between them become due together, and only one token leaves per cycle, so
+  the channel's next beat waits one cycle. When every other stored beat is
+  waiting for its channel's next beat, that cycle releases nothing, and the
+  model found ``ready`` falling with six entries after four such steps. No
+  pool size removes this under tokens in every cycle, so the ``ready``
+  property holds until such a wait has happened, and the testbench drives the
+  case (``irx_input_chan_tokens``), checking order and that ``ready``
+  recovers.
+* The token that the leaving beat's channel has due must leave with that
+  beat. With the choice left free, the model finds a beat that leaves ahead
+  of its channel's due token.
+
+Three faults planted in copies of the model were found, each within a
+second: a release that ignores a second due token, a token count that leaves
+out the beat accepted in the same cycle, and a token choice that does not
+prefer the leaving beat's channel. A pool of five entries fails within a
+second as described above.
+
+The model leaves out the splitting of a beat with more than ``MAX_SOF``
+starts, ends or ``dlast`` segments (a split holds the release for a cycle,
+which lets ``ready`` fall as in the base design, and well-formed frames of 64
+bytes or more never split on the large bus), the patch of a held beat whose
+frame a new start cuts short (the patch clears the flag of a beat that has a
+next beat anyway), reset, and more than two tokens at once, which keeps the
+run within five minutes.
