@@ -78,15 +78,19 @@ module orb_irx #(
   wire [`ORB_TOK_W-1:0] i_tok;
   wire [`ORB_CHAN_W-1:0] i_chan;
 
+  // Four channels in the large build, one in the small build
   orb_irx_input #(
-      .NUM_SEG(NUM_SEG),
-      .MAX_SOF(MAX_SOF)
+      .NUM_SEG (NUM_SEG),
+      .MAX_SOF (MAX_SOF),
+      .NUM_CHAN(NUM_SEG >= `ORB_L_NUM_SEG ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
   ) u_input (
       .clk        (clk),
       .rst        (rst),
       .adv_next   (front_adv_next),
       .init_busy  (init_busy),
+      .chan_en    (chan_en),
       .s_irx_valid(s_irx_valid),
+      .s_irx_chan (s_irx_chan),
       .s_irx_ready(s_irx_ready),
       .s_irx_data (s_irx_data),
       .s_irx_sop  (s_irx_sop),
@@ -97,6 +101,7 @@ module orb_irx #(
       .tok_ready  (tok_ready),
       .tok        (tok),
       .i_valid    (i_valid),
+      .i_chan     (i_chan),
       .i_data     (i_data),
       .i_next     (i_next),
       .i_sop      (i_sop),

@@ -3,15 +3,18 @@
 `include "orb_macsec_defs.vh"
 
 module orb_irx_input #(
-    parameter NUM_SEG = `ORB_L_NUM_SEG,
-    parameter MAX_SOF = `ORB_L_MAX_SOF
+    parameter NUM_SEG  = `ORB_L_NUM_SEG,
+    parameter MAX_SOF  = `ORB_L_MAX_SOF,
+    parameter NUM_CHAN = 1
 ) (
     input wire clk,
     input wire rst,
     input wire adv_next,
     input wire init_busy,
+    input wire chan_en,
 
     input  wire                            s_irx_valid,
+    input  wire [         `ORB_CHAN_W-1:0] s_irx_chan,
     output wire                            s_irx_ready,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] s_irx_data,
     input  wire [             NUM_SEG-1:0] s_irx_sop,
@@ -24,6 +27,7 @@ module orb_irx_input #(
     input  wire [`ORB_TOK_W-1:0] tok,
 
     output wire                            i_valid,
+    output wire [         `ORB_CHAN_W-1:0] i_chan,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] i_data,
     output wire [          `ORB_SEG_W-1:0] i_next,
     output wire [             NUM_SEG-1:0] i_sop,
@@ -43,19 +47,28 @@ module orb_irx_input #(
   localparam DEPTH = LOOK + 1;
   // One spare slot lets ready come from the fill count alone
   localparam SLOTS = DEPTH + 1;
+  // The channels share one pool. At most one beat per channel waits for its
+  // next beat, so one more beat can always leave, and the credit needs one
+  // spare entry on top.
+  localparam POOL = (NUM_CHAN > 1 && NUM_CHAN + 2 > SLOTS) ? NUM_CHAN + 2 : SLOTS;
+  localparam TOK_SLOTS = (NUM_CHAN > 1) ? 2 : 1;
   localparam WSEG = DEPTH * NUM_SEG;
-  localparam SLOT_W = $clog2(SLOTS);
   localparam SEG_W = `ORB_SEG_W;
   localparam BEAT_W = SEG_W * NUM_SEG;
-  localparam CNT_W = $clog2(SLOTS) + 1;
+  localparam CHAN_W = `ORB_CHAN_W;
+  localparam CNT_W = $clog2(POOL) + 1;
+  localparam RANK_W = $clog2(POOL);
+  localparam TCNT_W = $clog2(TOK_SLOTS + 1);
   localparam PTR_W = $clog2(NUM_SEG + 1);
   localparam [PTR_W-1:0] MAX_CNT = MAX_SOF[PTR_W-1:0];
   localparam [PTR_W-1:0] LAST_CUT = NUM_SEG[PTR_W-1:0];
   localparam [CNT_W-1:0] FULL_CNT = DEPTH[CNT_W-1:0];
-  localparam [CNT_W-1:0] LIMIT_CNT = SLOTS[CNT_W-1:0];
-  localparam [SLOT_W:0] RING = SLOTS[SLOT_W:0];
+  localparam [CNT_W-1:0] BASE_LIMIT = SLOTS[CNT_W-1:0];
+  localparam [CNT_W-1:0] POOL_LIMIT = POOL[CNT_W-1:0];
+  localparam [TCNT_W-1:0] TOK_LIMIT = TOK_SLOTS[TCNT_W-1:0];
+  localparam [TCNT_W-1:0] TOK_ONE = 1;
 
-  // Copy the hold enable for the ring and for the output registers
+  // Copy the hold enable for the pool and for the output registers
   wire [1:0] adv_copy;
   wire adv = adv_copy[0];
   wire adv_out = adv_copy[1];
@@ -70,33 +83,46 @@ module orb_irx_input #(
       .q  (adv_copy)
   );
 
-  // Held beats in a ring, read from the head slot onwards
-  reg [SLOTS*BEAT_W-1:0] slot_data_reg;
-  reg [SLOTS*NUM_SEG-1:0] slot_use_reg;
-  reg [SLOTS*NUM_SEG-1:0] slot_sop_reg;
-  reg [SLOTS*NUM_SEG-1:0] slot_eop_reg;
-  reg [SLOTS*NUM_SEG-1:0] slot_err_reg;
-  reg [SLOTS*NUM_SEG*4-1:0] slot_empty_reg;
-  reg [SLOTS-1:0] slot_open_reg;
-  reg [SLOT_W-1:0] head_slot_reg;
-  reg [CNT_W-1:0] win_count_reg;
-  reg arr_open_reg;
+  // Channel of the arriving beat and token, 0 in the base mode
+  wire chan_on = (NUM_CHAN > 1) && chan_en;
+  wire [CHAN_W-1:0] arr_chan = chan_on ? s_irx_chan : {CHAN_W{1'b0}};
+  wire [CHAN_W-1:0] tok_chan = chan_on ? tok[`ORB_T_CHAN] : {CHAN_W{1'b0}};
+
+  // Pool of held beats, each with its channel, its rank among the held beats
+  // of that channel and its age against every other slot
+  reg [POOL*BEAT_W-1:0] slot_data_reg;
+  reg [POOL*NUM_SEG-1:0] slot_use_reg;
+  reg [POOL*NUM_SEG-1:0] slot_sop_reg;
+  reg [POOL*NUM_SEG-1:0] slot_eop_reg;
+  reg [POOL*NUM_SEG-1:0] slot_err_reg;
+  reg [POOL*NUM_SEG*4-1:0] slot_empty_reg;
+  reg [POOL-1:0] slot_valid_reg;
+  reg [POOL*CHAN_W-1:0] slot_chan_reg;
+  reg [POOL*RANK_W-1:0] slot_rank_reg;
+  // Bit POOL*s + t is set when slot s holds an older beat than slot t
+  reg [POOL*POOL-1:0] slot_older_reg;
+  reg [CNT_W-1:0] used_reg;
   reg [PTR_W-1:0] head_ptr_reg;
+  reg [POOL-1:0] split_slot_reg;
 
-  // Frame open across the head boundary
-  reg cont_good_reg;
-  reg cont_sl_reg;
-  reg [2:0] cont_dseg_reg;
-  reg [3:0] cont_dpos_reg;
-  reg [2:0] cont_index_reg;
+  // Per-channel fill, open frame at arrival, and frame open across the head
+  reg [NUM_CHAN*CNT_W-1:0] count_reg;
+  reg [NUM_CHAN-1:0] arr_open_reg;
+  reg [NUM_CHAN-1:0] cont_good_reg;
+  reg [NUM_CHAN-1:0] cont_sl_reg;
+  reg [NUM_CHAN*3-1:0] cont_dseg_reg;
+  reg [NUM_CHAN*4-1:0] cont_dpos_reg;
+  reg [NUM_CHAN*3-1:0] cont_index_reg;
 
-  // Held token
-  reg tok_hold_valid_reg;
-  reg [`ORB_TOK_W-1:0] tok_hold_reg;
-  reg [CNT_W-1:0] tok_wait_reg;
+  // Per-channel token queues, each token with the count of its channel's
+  // beats still held ahead of it
+  reg [NUM_CHAN*TOK_SLOTS*`ORB_TOK_W-1:0] tok_slot_reg;
+  reg [NUM_CHAN*TOK_SLOTS*CNT_W-1:0] tok_wait_reg;
+  reg [NUM_CHAN*TCNT_W-1:0] tok_count_reg;
 
   // Output registers
   reg out_valid_reg;
+  reg [CHAN_W-1:0] out_chan_reg;
   reg [BEAT_W-1:0] out_data_reg;
   reg [SEG_W-1:0] out_next_reg;
   reg [NUM_SEG-1:0] out_sop_reg;
@@ -146,40 +172,134 @@ module orb_irx_input #(
   reg [NUM_SEG-1:0] part;
   reg [SEG_W*MAX_SOF-1:0] part_icv;
 
-  wire full = (win_count_reg >= FULL_CNT);
-  wire releasable;
+  // Release choice
+  reg [NUM_CHAN-1:0] chan_ready;
+  reg [NUM_CHAN-1:0] tok_due;
+  reg [POOL-1:0] slot_ready;
+  reg [POOL-1:0] oldest;
+  reg [POOL-1:0] pick;
+  reg [CHAN_W-1:0] sel_chan;
+  reg cont_good;
+  reg cont_sl;
+  reg [2:0] cont_dseg;
+  reg [3:0] cont_dpos;
+  reg [2:0] cont_index;
+
+  wire releasable = |pick;
   wire final_part = (cut == LAST_CUT);
   wire pop = adv && releasable && final_part;
   wire push = s_irx_valid && s_irx_ready;
   wire tok_accept = tok_valid && tok_ready;
-  wire tok_emit = adv && tok_hold_valid_reg && (tok_wait_reg == {CNT_W{1'b0}});
-  reg [SLOT_W-1:0] push_slot;
-  reg [SLOT_W-1:0] newest_slot;
-  wire [       CNT_W-1:0] count_next = win_count_reg + {{(CNT_W - 1) {1'b0}}, push}
-                                       - {{(CNT_W - 1) {1'b0}}, pop};
+  wire tok_emit = adv && |tok_due;
 
-  // Locate the newest beat and the free slot after it
+  // Arrival side of the arriving beat's channel
+  reg arr_chan_open;
+  reg [CNT_W-1:0] arr_count;
+  reg [POOL-1:0] push_slot;
+  reg [POOL-1:0] patch_slot;
+  reg push_found;
+  integer ch;
+  integer s;
+  integer t;
   always @* begin
-    if ({1'b0, head_slot_reg} + win_count_reg >= RING)
-      push_slot = head_slot_reg + win_count_reg[SLOT_W-1:0] - SLOTS[SLOT_W-1:0];
-    else push_slot = head_slot_reg + win_count_reg[SLOT_W-1:0];
-    if (push_slot == {SLOT_W{1'b0}}) newest_slot = SLOTS[SLOT_W-1:0] - 1'b1;
-    else newest_slot = push_slot - 1'b1;
+    arr_chan_open = 1'b0;
+    arr_count = {CNT_W{1'b0}};
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      if (arr_chan == ch[CHAN_W-1:0]) begin
+        arr_chan_open = arr_open_reg[ch];
+        arr_count = count_reg[CNT_W*ch+:CNT_W];
+      end
+    end
+
+    // Take the lowest free slot, and find the channel's newest held beat
+    push_slot  = {POOL{1'b0}};
+    patch_slot = {POOL{1'b0}};
+    push_found = 1'b0;
+    for (s = 0; s < POOL; s = s + 1) begin
+      if (!slot_valid_reg[s] && !push_found) begin
+        push_slot[s] = 1'b1;
+        push_found   = 1'b1;
+      end
+      patch_slot[s] = slot_valid_reg[s] && slot_chan_reg[CHAN_W*s+:CHAN_W] == arr_chan
+          && {1'b0, slot_rank_reg[RANK_W*s+:RANK_W]} + 1'b1 == arr_count;
+    end
   end
 
-  // Release the head once the window is full or holds no open frame
-  wire newest_open = slot_open_reg[newest_slot];
+  // Release a channel's oldest beat once the window behind it is full or no
+  // frame is open at the channel's newest beat. A second token that is due
+  // holds the channel back, because only one token leaves per cycle.
+  reg [CNT_W-1:0] chan_count;
+  always @* begin
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      chan_count = count_reg[CNT_W*ch+:CNT_W];
+      tok_due[ch] = tok_count_reg[TCNT_W*ch+:TCNT_W] != {TCNT_W{1'b0}}
+          && tok_wait_reg[CNT_W*TOK_SLOTS*ch+:CNT_W] == {CNT_W{1'b0}};
+      chan_ready[ch] = chan_count != {CNT_W{1'b0}} && (chan_count >= FULL_CNT || !arr_open_reg[ch]);
+      if (TOK_SLOTS > 1 && tok_count_reg[TCNT_W*ch+:TCNT_W] > TOK_ONE
+          && tok_wait_reg[CNT_W*(TOK_SLOTS*ch+1)+:CNT_W] == {CNT_W{1'b0}})
+        chan_ready[ch] = 1'b0;
+    end
+  end
 
-  assign releasable  = (win_count_reg != {CNT_W{1'b0}}) && (full || !newest_open);
+  // Pick the oldest slot that may leave, or keep the beat being split
+  always @* begin
+    for (s = 0; s < POOL; s = s + 1) begin
+      slot_ready[s] = 1'b0;
+      for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
+      if (slot_chan_reg[CHAN_W*s+:CHAN_W] == ch[CHAN_W-1:0])
+        slot_ready[s] = slot_valid_reg[s] && slot_rank_reg[RANK_W*s+:RANK_W] == {RANK_W{1'b0}}
+            && chan_ready[ch];
+    end
+    for (s = 0; s < POOL; s = s + 1) begin
+      oldest[s] = slot_ready[s];
+      for (t = 0; t < POOL; t = t + 1)
+      if (t != s && slot_ready[t] && slot_older_reg[POOL*t+s]) oldest[s] = 1'b0;
+    end
+    if (head_ptr_reg != {PTR_W{1'b0}}) pick = split_slot_reg & slot_ready;
+    else pick = oldest;
 
-  // Hold the input once the spare slot has filled during a split
-  assign s_irx_ready = !rst && adv && !init_busy && (win_count_reg != LIMIT_CNT);
-  assign tok_ready   = !rst && !init_busy && !tok_hold_valid_reg;
+    sel_chan = {CHAN_W{1'b0}};
+    for (s = 0; s < POOL; s = s + 1)
+    if (pick[s]) sel_chan = sel_chan | slot_chan_reg[CHAN_W*s+:CHAN_W];
+  end
+
+  // Select the context of the picked channel
+  always @* begin
+    cont_good  = 1'b0;
+    cont_sl    = 1'b0;
+    cont_dseg  = 3'd0;
+    cont_dpos  = 4'd0;
+    cont_index = 3'd0;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      if (sel_chan == ch[CHAN_W-1:0]) begin
+        cont_good  = cont_good_reg[ch];
+        cont_sl    = cont_sl_reg[ch];
+        cont_dseg  = cont_dseg_reg[3*ch+:3];
+        cont_dpos  = cont_dpos_reg[4*ch+:4];
+        cont_index = cont_index_reg[3*ch+:3];
+      end
+    end
+  end
+
+  // Hold the input once the spare entry has filled during a split. The base
+  // mode keeps the fill limit of one channel.
+  wire [CNT_W-1:0] limit = chan_on ? POOL_LIMIT : BASE_LIMIT;
+  assign s_irx_ready = !rst && adv && !init_busy && (used_reg != limit);
+
+  // Take a token while every channel's queue has room
+  wire [TCNT_W-1:0] tok_limit = chan_on ? TOK_LIMIT : TOK_ONE;
+  reg tok_room;
+  always @* begin
+    tok_room = 1'b1;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
+    if (tok_count_reg[TCNT_W*ch+:TCNT_W] >= tok_limit) tok_room = 1'b0;
+  end
+  assign tok_ready = !rst && !init_busy && tok_room;
 
   // Normalise arriving segments
   integer k;
   always @* begin
-    arr_open[0] = arr_open_reg;
+    arr_open[0] = arr_chan_open;
     for (k = 0; k < NUM_SEG; k = k + 1) begin
       arr_use[k] = s_irx_sop[k] || arr_open[k];
       arr_open[k+1] = arr_use[k] && !s_irx_eop[k];
@@ -263,11 +383,11 @@ module orb_irx_input #(
     last_dpos = 4'd0;
     last_index = 3'd0;
     for (m = 0; m < NUM_SEG; m = m + 1) begin
-      own_good = cont_good_reg;
-      own_sl = cont_sl_reg;
-      own_dseg = cont_dseg_reg;
-      own_dpos = cont_dpos_reg;
-      own_index = {1'b0, cont_index_reg} + m[3:0];
+      own_good = cont_good;
+      own_sl = cont_sl;
+      own_dseg = cont_dseg;
+      own_dpos = cont_dpos;
+      own_index = {1'b0, cont_index} + m[3:0];
       for (n = 0; n <= m; n = n + 1) begin
         if (win_sop[n]) begin
           own_good = start_good[n];
@@ -344,10 +464,9 @@ module orb_irx_input #(
     end
   end
 
-  // Rotate the ring so that the head comes first
+  // Gather the picked beat and the later beats of its channel
   integer w;
-  integer p;
-  reg [SLOT_W:0] phys;
+  reg take;
   always @* begin
     win_data  = {WSEG * SEG_W{1'b0}};
     win_use   = {WSEG{1'b0}};
@@ -356,16 +475,19 @@ module orb_irx_input #(
     head_err  = {NUM_SEG{1'b0}};
     win_empty = {WSEG * 4{1'b0}};
     for (w = 0; w < DEPTH; w = w + 1) begin
-      phys = {1'b0, head_slot_reg} + w[SLOT_W:0];
-      if (phys >= RING) phys = phys - RING;
-      for (p = 0; p < SLOTS; p = p + 1) begin
-        if (phys == p[SLOT_W:0]) begin
-          win_data[BEAT_W*w+:BEAT_W]  = slot_data_reg[BEAT_W*p+:BEAT_W];
-          win_use[NUM_SEG*w+:NUM_SEG] = slot_use_reg[NUM_SEG*p+:NUM_SEG];
-          win_sop[NUM_SEG*w+:NUM_SEG] = slot_sop_reg[NUM_SEG*p+:NUM_SEG];
-          win_eop[NUM_SEG*w+:NUM_SEG] = slot_eop_reg[NUM_SEG*p+:NUM_SEG];
-          if (w == 0) head_err = slot_err_reg[NUM_SEG*p+:NUM_SEG];
-          win_empty[4*NUM_SEG*w+:4*NUM_SEG] = slot_empty_reg[4*NUM_SEG*p+:4*NUM_SEG];
+      for (s = 0; s < POOL; s = s + 1) begin
+        if (w == 0) take = pick[s];
+        else
+          take = slot_valid_reg[s] && slot_chan_reg[CHAN_W*s+:CHAN_W] == sel_chan
+              && {{(32 - RANK_W) {1'b0}}, slot_rank_reg[RANK_W*s+:RANK_W]} == w;
+        if (take) begin
+          win_data[BEAT_W*w+:BEAT_W] = win_data[BEAT_W*w+:BEAT_W] | slot_data_reg[BEAT_W*s+:BEAT_W];
+          win_use[NUM_SEG*w+:NUM_SEG] = win_use[NUM_SEG*w+:NUM_SEG] | slot_use_reg[NUM_SEG*s+:NUM_SEG];
+          win_sop[NUM_SEG*w+:NUM_SEG] = win_sop[NUM_SEG*w+:NUM_SEG] | slot_sop_reg[NUM_SEG*s+:NUM_SEG];
+          win_eop[NUM_SEG*w+:NUM_SEG] = win_eop[NUM_SEG*w+:NUM_SEG] | slot_eop_reg[NUM_SEG*s+:NUM_SEG];
+          if (w == 0) head_err = head_err | slot_err_reg[NUM_SEG*s+:NUM_SEG];
+          win_empty[4*NUM_SEG*w+:4*NUM_SEG] = win_empty[4*NUM_SEG*w+:4*NUM_SEG]
+              | slot_empty_reg[4*NUM_SEG*s+:4*NUM_SEG];
         end
       end
     end
@@ -373,93 +495,180 @@ module orb_irx_input #(
 
   // Write the arriving beat into its slot
   always @(posedge clk) begin
-    for (p = 0; p < SLOTS; p = p + 1) begin
-      if (push && push_slot == p[SLOT_W-1:0]) begin
-        slot_data_reg[BEAT_W*p+:BEAT_W] <= s_irx_data;
-        slot_err_reg[NUM_SEG*p+:NUM_SEG] <= arr_err;
-        slot_empty_reg[4*NUM_SEG*p+:4*NUM_SEG] <= arr_empty;
+    for (s = 0; s < POOL; s = s + 1) begin
+      if (push && push_slot[s]) begin
+        slot_data_reg[BEAT_W*s+:BEAT_W] <= s_irx_data;
+        slot_err_reg[NUM_SEG*s+:NUM_SEG] <= arr_err;
+        slot_empty_reg[4*NUM_SEG*s+:4*NUM_SEG] <= arr_empty;
+        slot_chan_reg[CHAN_W*s+:CHAN_W] <= arr_chan;
       end
 
-      // Close the newest held beat when a start cuts its frame short
-      if (push && arr_patch && newest_slot == p[SLOT_W-1:0]) begin
-        slot_err_reg[NUM_SEG*p+NUM_SEG-1] <= 1'b1;
-        slot_empty_reg[4*(NUM_SEG*p+NUM_SEG-1)+:4] <= 4'd0;
+      // Close the channel's newest held beat when a start cuts its frame short
+      if (push && arr_patch && patch_slot[s]) begin
+        slot_err_reg[NUM_SEG*s+NUM_SEG-1] <= 1'b1;
+        slot_empty_reg[4*(NUM_SEG*s+NUM_SEG-1)+:4] <= 4'd0;
+      end
+    end
+  end
+
+  // Keep each slot's rank and age
+  // A beat is taken only while the pool has a free entry, so the count
+  // ahead of it fits in a rank
+  wire [RANK_W-1:0] new_rank = arr_count[RANK_W-1:0]
+      - {{(RANK_W - 1) {1'b0}}, pop && sel_chan == arr_chan};
+  always @(posedge clk) begin
+    for (s = 0; s < POOL; s = s + 1) begin
+      if (pop && slot_chan_reg[CHAN_W*s+:CHAN_W] == sel_chan && !pick[s])
+        slot_rank_reg[RANK_W*s+:RANK_W] <= slot_rank_reg[RANK_W*s+:RANK_W] - 1'b1;
+      if (push && push_slot[s]) begin
+        slot_rank_reg[RANK_W*s+:RANK_W] <= new_rank;
+        for (t = 0; t < POOL; t = t + 1) begin
+          slot_older_reg[POOL*s+t] <= 1'b0;
+          if (t != s) slot_older_reg[POOL*t+s] <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_use_reg  <= {SLOTS * NUM_SEG{1'b0}};
-      slot_sop_reg  <= {SLOTS * NUM_SEG{1'b0}};
-      slot_eop_reg  <= {SLOTS * NUM_SEG{1'b0}};
-      slot_open_reg <= {SLOTS{1'b0}};
+      slot_valid_reg <= {POOL{1'b0}};
+      slot_use_reg   <= {POOL * NUM_SEG{1'b0}};
+      slot_sop_reg   <= {POOL * NUM_SEG{1'b0}};
+      slot_eop_reg   <= {POOL * NUM_SEG{1'b0}};
     end else begin
-      for (p = 0; p < SLOTS; p = p + 1) begin
-        if (push && push_slot == p[SLOT_W-1:0]) begin
-          slot_use_reg[NUM_SEG*p+:NUM_SEG] <= arr_use;
-          slot_sop_reg[NUM_SEG*p+:NUM_SEG] <= s_irx_sop;
-          slot_eop_reg[NUM_SEG*p+:NUM_SEG] <= arr_eop;
-          slot_open_reg[p] <= arr_open[NUM_SEG];
+      for (s = 0; s < POOL; s = s + 1) begin
+        if (pop && pick[s]) slot_valid_reg[s] <= 1'b0;
+        if (push && push_slot[s]) begin
+          slot_valid_reg[s] <= 1'b1;
+          slot_use_reg[NUM_SEG*s+:NUM_SEG] <= arr_use;
+          slot_sop_reg[NUM_SEG*s+:NUM_SEG] <= s_irx_sop;
+          slot_eop_reg[NUM_SEG*s+:NUM_SEG] <= arr_eop;
         end
-        if (push && arr_patch && newest_slot == p[SLOT_W-1:0]) begin
-          slot_eop_reg[NUM_SEG*p+NUM_SEG-1] <= 1'b1;
-          slot_open_reg[p] <= 1'b0;
-        end
+        if (push && arr_patch && patch_slot[s]) slot_eop_reg[NUM_SEG*s+NUM_SEG-1] <= 1'b1;
       end
     end
   end
 
-  // Track window fill, split pointer and the open frame
+  // Track the fill, the split pointer and each channel's open frame
   always @(posedge clk) begin
     if (rst) begin
-      win_count_reg <= {CNT_W{1'b0}};
-      head_slot_reg <= {SLOT_W{1'b0}};
-      arr_open_reg <= 1'b0;
+      used_reg <= {CNT_W{1'b0}};
+      count_reg <= {NUM_CHAN * CNT_W{1'b0}};
+      arr_open_reg <= {NUM_CHAN{1'b0}};
       head_ptr_reg <= {PTR_W{1'b0}};
-      cont_good_reg <= 1'b0;
-      cont_sl_reg <= 1'b0;
-      cont_dseg_reg <= 3'd0;
-      cont_dpos_reg <= 4'd0;
-      cont_index_reg <= 3'd0;
+      split_slot_reg <= {POOL{1'b0}};
+      cont_good_reg <= {NUM_CHAN{1'b0}};
+      cont_sl_reg <= {NUM_CHAN{1'b0}};
+      cont_dseg_reg <= {NUM_CHAN * 3{1'b0}};
+      cont_dpos_reg <= {NUM_CHAN * 4{1'b0}};
+      cont_index_reg <= {NUM_CHAN * 3{1'b0}};
     end else begin
-      win_count_reg <= count_next;
-      if (pop) begin
-        if (head_slot_reg == SLOTS[SLOT_W-1:0] - 1'b1) head_slot_reg <= {SLOT_W{1'b0}};
-        else head_slot_reg <= head_slot_reg + 1'b1;
+      used_reg <= used_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
+      for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+        count_reg[CNT_W*ch+:CNT_W] <= count_reg[CNT_W*ch+:CNT_W]
+            + {{(CNT_W - 1) {1'b0}}, push && arr_chan == ch[CHAN_W-1:0]}
+            - {{(CNT_W - 1) {1'b0}}, pop && sel_chan == ch[CHAN_W-1:0]};
+        if (push && arr_chan == ch[CHAN_W-1:0]) arr_open_reg[ch] <= arr_open[NUM_SEG];
+        if (pop && sel_chan == ch[CHAN_W-1:0]) begin
+          cont_good_reg[ch] <= last_good;
+          cont_sl_reg[ch] <= last_sl;
+          cont_dseg_reg[3*ch+:3] <= last_dseg;
+          cont_dpos_reg[4*ch+:4] <= last_dpos;
+          cont_index_reg[3*ch+:3] <= last_index;
+        end
       end
-      if (push) arr_open_reg <= arr_open[NUM_SEG];
-      if (adv && releasable) head_ptr_reg <= final_part ? {PTR_W{1'b0}} : cut;
-      if (pop) begin
-        cont_good_reg <= last_good;
-        cont_sl_reg <= last_sl;
-        cont_dseg_reg <= last_dseg;
-        cont_dpos_reg <= last_dpos;
-        cont_index_reg <= last_index;
+      if (adv && releasable) begin
+        head_ptr_reg   <= final_part ? {PTR_W{1'b0}} : cut;
+        split_slot_reg <= pick;
       end
     end
   end
 
-  // Hold a token until every beat accepted with it has left
-  always @(posedge clk) begin
-    if (rst) begin
-      tok_hold_valid_reg <= 1'b0;
-      tok_wait_reg <= {CNT_W{1'b0}};
-    end else if (tok_accept) begin
-      tok_hold_valid_reg <= 1'b1;
-      tok_wait_reg <= count_next;
-    end else if (tok_emit) begin
-      tok_hold_valid_reg <= 1'b0;
-    end else if (pop && tok_hold_valid_reg) begin
-      tok_wait_reg <= tok_wait_reg - 1'b1;
+  // Send the due token of the released beat's channel with it, and otherwise
+  // the due token of the lowest channel
+  reg [CHAN_W-1:0] emit_chan;
+  reg [`ORB_TOK_W-1:0] emit_tok;
+  reg emit_found;
+  always @* begin
+    emit_chan  = {CHAN_W{1'b0}};
+    emit_found = 1'b0;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      if (tok_due[ch] && releasable && sel_chan == ch[CHAN_W-1:0]) begin
+        emit_chan  = ch[CHAN_W-1:0];
+        emit_found = 1'b1;
+      end
     end
-    if (tok_accept) tok_hold_reg <= tok;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      if (tok_due[ch] && !emit_found) begin
+        emit_chan  = ch[CHAN_W-1:0];
+        emit_found = 1'b1;
+      end
+    end
+    emit_tok = {`ORB_TOK_W{1'b0}};
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
+    if (emit_chan == ch[CHAN_W-1:0]) emit_tok = tok_slot_reg[`ORB_TOK_W*TOK_SLOTS*ch+:`ORB_TOK_W];
+  end
+
+  // Queue each token behind the beats of its channel held after this cycle
+  integer q;
+  reg [NUM_CHAN*TOK_SLOTS*`ORB_TOK_W-1:0] tok_slot_next;
+  reg [NUM_CHAN*TOK_SLOTS*CNT_W-1:0] tok_wait_next;
+  reg [NUM_CHAN*TCNT_W-1:0] tok_count_next;
+  reg [TCNT_W-1:0] tok_fill;
+  reg [CNT_W-1:0] tok_base;
+  reg chan_pop;
+  reg tok_out;
+  reg tok_in;
+  always @* begin
+    tok_slot_next = tok_slot_reg;
+    tok_wait_next = tok_wait_reg;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      tok_fill = tok_count_reg[TCNT_W*ch+:TCNT_W];
+      chan_pop = pop && sel_chan == ch[CHAN_W-1:0];
+      tok_out = tok_emit && emit_chan == ch[CHAN_W-1:0];
+      tok_in = tok_accept && tok_chan == ch[CHAN_W-1:0];
+      tok_base = count_reg[CNT_W*ch+:CNT_W]
+          + {{(CNT_W - 1) {1'b0}}, push && arr_chan == ch[CHAN_W-1:0]}
+          - {{(CNT_W - 1) {1'b0}}, chan_pop};
+
+      // Shift out the sent token and count down the released beat
+      for (q = 0; q < TOK_SLOTS; q = q + 1) begin
+        if (tok_out && q + 1 < TOK_SLOTS) begin
+          tok_slot_next[`ORB_TOK_W*(TOK_SLOTS*ch+q)+:`ORB_TOK_W] =
+              tok_slot_reg[`ORB_TOK_W*(TOK_SLOTS*ch+q+1)+:`ORB_TOK_W];
+          tok_wait_next[CNT_W*(TOK_SLOTS*ch+q)+:CNT_W] =
+              tok_wait_reg[CNT_W*(TOK_SLOTS*ch+q+1)+:CNT_W];
+        end
+        if (chan_pop && tok_wait_next[CNT_W*(TOK_SLOTS*ch+q)+:CNT_W] != {CNT_W{1'b0}})
+          tok_wait_next[CNT_W*(TOK_SLOTS*ch+q)+:CNT_W] =
+              tok_wait_next[CNT_W*(TOK_SLOTS*ch+q)+:CNT_W] - 1'b1;
+      end
+
+      // Append the arriving token
+      for (q = 0; q < TOK_SLOTS; q = q + 1) begin
+        if (tok_in && q[TCNT_W-1:0] == tok_fill - {{(TCNT_W - 1) {1'b0}}, tok_out}) begin
+          tok_slot_next[`ORB_TOK_W*(TOK_SLOTS*ch+q)+:`ORB_TOK_W] = tok;
+          tok_wait_next[CNT_W*(TOK_SLOTS*ch+q)+:CNT_W] = tok_base;
+        end
+      end
+      tok_count_next[TCNT_W*ch+:TCNT_W] = tok_fill + {{(TCNT_W - 1) {1'b0}}, tok_in}
+          - {{(TCNT_W - 1) {1'b0}}, tok_out};
+    end
+  end
+
+  always @(posedge clk) begin
+    tok_slot_reg <= tok_slot_next;
+    tok_wait_reg <= tok_wait_next;
+    if (rst) tok_count_reg <= {NUM_CHAN * TCNT_W{1'b0}};
+    else tok_count_reg <= tok_count_next;
   end
 
   // Register the emitted part
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
+      out_chan_reg  <= {CHAN_W{1'b0}};
       out_sop_reg   <= {NUM_SEG{1'b0}};
       out_eop_reg   <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
@@ -467,11 +676,12 @@ module orb_irx_input #(
       out_tok_reg   <= {`ORB_TOK_W{1'b0}};
     end else if (adv_out) begin
       out_valid_reg <= releasable && |(win_use[NUM_SEG-1:0] & part);
+      out_chan_reg  <= releasable ? sel_chan : {CHAN_W{1'b0}};
       out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_dlast_reg <= releasable ? head_dlast & part : {NUM_SEG{1'b0}};
       out_err_reg   <= releasable ? head_err & part : {NUM_SEG{1'b0}};
-      out_tok_reg   <= tok_emit ? tok_hold_reg : {`ORB_TOK_W{1'b0}};
+      out_tok_reg   <= tok_emit ? emit_tok : {`ORB_TOK_W{1'b0}};
     end
   end
 
@@ -487,6 +697,7 @@ module orb_irx_input #(
   end
 
   assign i_valid = out_valid_reg;
+  assign i_chan = out_chan_reg;
   assign i_data = out_data_reg;
   assign i_next = out_next_reg;
   assign i_sop = out_sop_reg;
@@ -500,3 +711,4 @@ module orb_irx_input #(
   assign i_tok = out_tok_reg;
 
 endmodule
+
