@@ -414,6 +414,41 @@ on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
 held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
 
+Channelized input
+~~~~~~~~~~~~~~~~~
+
+In the large build the input stage has ``NUM_CHAN`` 4, a ``chan_en`` input,
+``s_irx_chan`` with the beat and ``i_chan`` with ``i_valid``. The beats of
+all channels share one pool of six entries. Each entry keeps its channel, its
+rank among the held beats of that channel and its age against every other
+entry, so a channel's beats stay in order while channels pass each other. A
+channel's oldest beat may leave once the channel holds its next beat or no
+frame is open at its newest beat, and among those the oldest leaves, one per
+cycle. The window of the base design (``i_next``, the ICV copy, ``dlast``
+clipping and ``i_len_bad``) is taken from that channel's next beat, and the
+open frame, the tail state and the cut of an arriving start are kept per
+channel. A beat with more than ``MAX_SOF`` starts, ends or ``dlast``
+segments is split as before and holds the release until its last part.
+
+At most one beat per channel waits for its next beat, so with five beats held
+one can always leave. ``s_irx_ready`` comes from the pool fill alone and
+falls only when all six entries are in use, which needs a split or a beat held
+for a token, so it never falls for frames of 64 bytes or more while every
+token of a channel follows a beat of that channel. Each channel has its own
+token queue of two, taken from ``tok[ORB_T_CHAN]``. A token counts the beats
+of its channel held ahead of it and leaves once that count is zero, riding
+the beat of its own channel when that beat leaves in the same cycle, and
+otherwise the beat or bubble of the cycle. A beat never passes a token of its
+channel, so when two tokens of one channel are due together the channel's
+next beat waits one cycle. ``tok_ready`` is high while every channel's queue
+has room, so a channel that stops with two tokens queued holds every token
+until it resumes, and its beats never hold another channel's beats.
+
+With ``chan_en`` low every channel is 0, the fill limit is three beats and the
+token queue one token, and the stage behaves as the base design cycle for
+cycle. Only the values of ``i_next`` and ``i_dlast_pos`` that no frame uses
+can differ.
+
 Ingress replay stages
 ---------------------
 

@@ -175,6 +175,7 @@ module orb_irx_input #(
   // Release choice
   reg [NUM_CHAN-1:0] chan_ready;
   reg [NUM_CHAN-1:0] tok_due;
+  reg [NUM_CHAN-1:0] tok_block;
   reg [POOL-1:0] slot_ready;
   reg [POOL-1:0] oldest;
   reg [POOL-1:0] pick;
@@ -234,10 +235,10 @@ module orb_irx_input #(
       chan_count = count_reg[CNT_W*ch+:CNT_W];
       tok_due[ch] = tok_count_reg[TCNT_W*ch+:TCNT_W] != {TCNT_W{1'b0}}
           && tok_wait_reg[CNT_W*TOK_SLOTS*ch+:CNT_W] == {CNT_W{1'b0}};
-      chan_ready[ch] = chan_count != {CNT_W{1'b0}} && (chan_count >= FULL_CNT || !arr_open_reg[ch]);
-      if (TOK_SLOTS > 1 && tok_count_reg[TCNT_W*ch+:TCNT_W] > TOK_ONE
-          && tok_wait_reg[CNT_W*(TOK_SLOTS*ch+1)+:CNT_W] == {CNT_W{1'b0}})
-        chan_ready[ch] = 1'b0;
+      tok_block[ch] = TOK_SLOTS > 1 && tok_count_reg[TCNT_W*ch+:TCNT_W] > TOK_ONE
+          && tok_wait_reg[CNT_W*(TOK_SLOTS*ch+1)+:CNT_W] == {CNT_W{1'b0}};
+      chan_ready[ch] = chan_count != {CNT_W{1'b0}} && (chan_count >= FULL_CNT || !arr_open_reg[ch])
+          && !tok_block[ch];
     end
   end
 

@@ -2,12 +2,32 @@
 
 module orb_irx_input_checker #(
     parameter int NUM_SEG = 8,
-    parameter int MAX_SOF = 2
+    parameter int MAX_SOF = 2,
+    parameter int NUM_CHAN = 1,
+    parameter int POOL = 3,
+    parameter int TOK_SLOTS = 1
 ) (
     input logic clk,
     input logic rst,
     input logic adv,
     input logic init_busy,
+    input logic chan_on,
+    input logic [1:0] s_irx_chan,
+    input logic [1:0] i_chan,
+    input logic [1:0] arr_chan,
+    input logic [1:0] sel_chan,
+    input logic push,
+    input logic pop,
+    input logic [NUM_CHAN-1:0] tok_block,
+    input logic [POOL-1:0] pick,
+    input logic [POOL-1:0] slot_valid_reg,
+    input logic [POOL*2-1:0] slot_chan_reg,
+    input logic [POOL*POOL-1:0] slot_older_reg,
+    input logic [$clog2(POOL)*POOL-1:0] slot_rank_reg,
+    input logic [$clog2(POOL):0] used_reg,
+    input logic [$clog2(POOL):0] limit,
+    input logic [NUM_CHAN*($clog2(POOL)+1)-1:0] count_reg,
+    input logic [NUM_CHAN*$clog2(TOK_SLOTS+1)-1:0] tok_count_reg,
     input logic s_irx_valid,
     input logic s_irx_ready,
     input logic [128*NUM_SEG-1:0] s_irx_data,
@@ -27,15 +47,21 @@ module orb_irx_input_checker #(
     input logic [287:0] i_tok
 );
 
-  logic open_reg;
+  localparam int CNT_W = $clog2(POOL) + 1;
+  localparam int RANK_W = $clog2(POOL);
+  localparam int TCNT_W = $clog2(TOK_SLOTS + 1);
+
+  logic [NUM_CHAN-1:0] open_reg;
   logic open_after;
   logic order_ok;
   logic dlast_ok;
+  int out_chan;
 
-  // Walk the emitted segments in wire order
+  // Walk the emitted segments of the beat's channel in wire order
   always_comb begin
     logic open;
-    open = open_reg;
+    out_chan = int'(i_chan) % NUM_CHAN;
+    open = open_reg[out_chan];
     order_ok = 1'b1;
     dlast_ok = 1'b1;
     for (int k = 0; k < NUM_SEG; k++) begin
@@ -49,8 +75,8 @@ module orb_irx_input_checker #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst) open_reg <= 1'b0;
-    else if (adv && i_valid) open_reg <= open_after;
+    if (rst) open_reg <= '0;
+    else if (adv && i_valid) open_reg[out_chan] <= open_after;
   end
 
   // Beat held while it waits for ready
@@ -84,8 +110,91 @@ module orb_irx_input_checker #(
   end
 
   a_ready_cause :
-  assert property (@(posedge clk) disable iff (rst) !s_irx_ready && adv && !init_busy |-> split_reg)
+  assert property (@(posedge clk) disable iff (rst) !chan_on && !s_irx_ready && adv && !init_busy
+      |-> split_reg)
   else $error("%m: s_irx_ready low without a split in progress");
+
+  // With channels, the pool fills only after a split or a beat held for a
+  // second token, and only until the pool has drained
+  logic wait_seen_reg;
+  always_ff @(posedge clk) begin
+    if (rst || used_reg == '0) wait_seen_reg <= 1'b0;
+    else if ((adv && releasable && !final_part) || |tok_block) wait_seen_reg <= 1'b1;
+  end
+
+  a_ready_pool :
+  assert property (@(posedge clk) disable iff (rst) chan_on && !s_irx_ready && adv && !init_busy
+      |-> wait_seen_reg)
+  else $error("%m: s_irx_ready low with the pool full and no split or token wait");
+
+  // Fill never passes the pool or the mode's limit, and agrees with the
+  // channel counts and the valid slots
+  logic [CNT_W+2:0] count_sum;
+  logic [CNT_W+2:0] slot_sum;
+  logic counts_ok;
+  always_comb begin
+    count_sum = '0;
+    slot_sum  = '0;
+    counts_ok = 1'b1;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int n;
+      n = 0;
+      count_sum = count_sum + count_reg[CNT_W*c+:CNT_W];
+      for (int s = 0; s < POOL; s++) if (slot_valid_reg[s] && int'(slot_chan_reg[2*s+:2]) == c) n++;
+      if (n != int'(count_reg[CNT_W*c+:CNT_W])) counts_ok = 1'b0;
+      if (int'(tok_count_reg[TCNT_W*c+:TCNT_W]) > TOK_SLOTS) counts_ok = 1'b0;
+    end
+    slot_sum = CNT_W'($countones(slot_valid_reg));
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) used_reg <= limit && limit <= POOL
+      && count_sum == used_reg && slot_sum == used_reg && counts_ok)
+  else $error("%m: pool fill, channel counts or token queues out of range");
+
+  // The released slot is its channel's oldest, with rank 0
+  logic pick_ok;
+  always_comb begin
+    pick_ok = $countones(pick) <= 1;
+    for (int s = 0; s < POOL; s++) begin
+      if (pick[s]) begin
+        if (!slot_valid_reg[s] || slot_rank_reg[RANK_W*s+:RANK_W] != '0) pick_ok = 1'b0;
+        for (int t = 0; t < POOL; t++)
+        if (t != s && slot_valid_reg[t] && slot_chan_reg[2*t+:2] == slot_chan_reg[2*s+:2]
+            && slot_older_reg[POOL*t+s])
+          pick_ok = 1'b0;
+      end
+    end
+  end
+
+  a_chan_order :
+  assert property (@(posedge clk) disable iff (rst) pick_ok)
+  else $error("%m: a beat leaves ahead of an older beat of its channel");
+
+  // Beats of a channel leave only after they came in, and channels stay 0 in
+  // the base mode
+  int beats_in [NUM_CHAN];
+  int beats_out[NUM_CHAN];
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        beats_in[c]  <= 0;
+        beats_out[c] <= 0;
+      end
+    end else begin
+      if (push) beats_in[int'(arr_chan)%NUM_CHAN] <= beats_in[int'(arr_chan)%NUM_CHAN] + 1;
+      if (pop) beats_out[int'(sel_chan)%NUM_CHAN] <= beats_out[int'(sel_chan)%NUM_CHAN] + 1;
+    end
+  end
+
+  a_beat_count :
+  assert property (@(posedge clk) disable iff (rst) beats_out[int'(sel_chan)%NUM_CHAN]
+      <= beats_in[int'(sel_chan)%NUM_CHAN])
+  else $error("%m: more beats left a channel than entered it");
+
+  a_base_chan :
+  assert property (@(posedge clk) disable iff (rst) !chan_on |-> arr_chan == '0 && i_chan == '0)
+  else $error("%m: a channel other than 0 in the base mode");
 
   a_ready_init :
   assert property (@(posedge clk) init_busy |-> !s_irx_ready && !tok_ready)
@@ -121,6 +230,9 @@ module orb_irx_input_checker #(
 endmodule
 
 bind orb_irx_input orb_irx_input_checker #(
-    .NUM_SEG(NUM_SEG),
-    .MAX_SOF(MAX_SOF)
+    .NUM_SEG  (NUM_SEG),
+    .MAX_SOF  (MAX_SOF),
+    .NUM_CHAN (NUM_CHAN),
+    .POOL     (POOL),
+    .TOK_SLOTS(TOK_SLOTS)
 ) input_checker (.*);

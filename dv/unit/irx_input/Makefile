@@ -4,12 +4,24 @@ ROOT := $(abspath ../../..)
 BUILD ?= large
 SEED ?= mixed_traffic
 FRAMES ?=
-OBJ := $(ROOT)/build/irx_front/input_$(BUILD)
+# TB=chan runs the channelized testbench of the stage alone
+TB ?= front
 
 ifeq ($(BUILD),small)
 PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32
 else
 PARAMS := -GNUM_SEG=8 -GMAX_SOF=2 -GNUM_SECY=64 -GNUM_RXSC=128
+endif
+
+ifeq ($(TB),chan)
+TOP := tb_irx_input
+OBJ := $(ROOT)/build/irx_front/chan_input
+PARAMS :=
+BENCH := $(ROOT)/dv/unit/irx_input/tb_irx_input.sv
+else
+TOP := tb_irx_front
+OBJ := $(ROOT)/build/irx_front/input_$(BUILD)
+BENCH := $(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
 endif
 
 SHELL := /bin/bash
@@ -18,7 +30,7 @@ VERILATOR ?= verilator
 # The testbench and checkers use wide packed arithmetic on purpose, so width
 # warnings stay off outside lint.
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-fatal -Wno-WIDTH \
-	--top-module tb_irx_front -Mdir $(OBJ) -o tb_irx_front \
+	--top-module $(TOP) -Mdir $(OBJ) -o $(TOP) \
 	+incdir+$(ROOT)/rtl $(PARAMS) -CFLAGS -O2
 
 # Random initial state, seeded from the seed name
@@ -28,19 +40,19 @@ RANDOM_INIT = $(call random_init,$(SEED))
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
-	$(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
+	$(BENCH)
 
 .PHONY: run build clean
 
 run: build
-	@echo "running tb_irx_front ($(BUILD) build, input stage) with SEED=$(SEED)"
-	timeout 600 $(OBJ)/tb_irx_front $(RANDOM_INIT) +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
+	@echo "running $(TOP) ($(BUILD) build, input stage) with SEED=$(SEED)"
+	timeout 600 $(OBJ)/$(TOP) $(RANDOM_INIT) +SEED=$(SEED) $(if $(FRAMES),+FRAMES=$(FRAMES)) | tee $(OBJ)/run_$(SEED).log
 	@grep -qx PASS $(OBJ)/run_$(SEED).log
 
-build: $(OBJ)/tb_irx_front
+build: $(OBJ)/$(TOP)
 
-$(OBJ)/tb_irx_front: $(SOURCES)
-	@echo "building tb_irx_front ($(BUILD) build, input stage) in $(OBJ)"
+$(OBJ)/$(TOP): $(SOURCES)
+	@echo "building $(TOP) ($(BUILD) build, input stage) in $(OBJ)"
 	@mkdir -p $(OBJ)
 	$(VERILATOR) $(VFLAGS) $(SOURCES)
 
