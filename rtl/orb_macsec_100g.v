@@ -55,6 +55,12 @@ module orb_macsec_100g (
     output wire irq
 );
 
+  // A build of one channel leaves its channel outputs at 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ORB_CHAN_W-1:0] m_etx_chan_unused;
+  wire [`ORB_CHAN_W-1:0] m_irx_chan_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   orb_macsec #(
       .NUM_SEG (2),
       .MAX_SOF (1),
@@ -81,7 +87,7 @@ module orb_macsec_100g (
       .m_etx_eop(m_etx_eop),
       .m_etx_empty(m_etx_empty),
       .m_etx_err(m_etx_err),
-      .m_etx_chan(),
+      .m_etx_chan(m_etx_chan_unused),
       .s_irx_valid(s_irx_valid),
       .s_irx_ready(s_irx_ready),
       .s_irx_data(s_irx_data),
@@ -97,7 +103,7 @@ module orb_macsec_100g (
       .m_irx_eop(m_irx_eop),
       .m_irx_empty(m_irx_empty),
       .m_irx_err(m_irx_err),
-      .m_irx_chan(),
+      .m_irx_chan(m_irx_chan_unused),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),
