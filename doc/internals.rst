@@ -353,7 +353,10 @@ the context of the beat in that stage, and the context of the next beat is
 loaded into it when the stage advances. The next beat's channel is known a
 stage ahead, so the load selects among the stored sets off the loop, and the
 loop itself sees one 2:1 select, to forward its own result when the next beat
-is of the same channel. Because the core is one pipeline under one enable,
+is of the same channel. The farm takes the next beat's channel from its own
+previous stage, and ``orb_ghash`` takes it as ``in_next_chan`` from a tap of
+the core's sideband delay one stage before its input, so a unit test of
+``orb_ghash`` must drive it too. Because the core is one pipeline under one enable,
 bubbles between two beats of a channel change nothing. The final units take
 the open frame's powers, E(J0) and lengths from these contexts, and keep no
 state across beats.

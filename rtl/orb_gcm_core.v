@@ -83,7 +83,7 @@ module orb_gcm_core #(
   endgenerate
 
   // Use channel 0 for every beat in the base mode
-  wire [`ORB_CHAN_W-1:0] chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
+  wire [`ORB_CHAN_W-1:0] chan = in_chan & {`ORB_CHAN_W{chan_en}};
 
   // Generate keystream
   wire                   farm_valid;
