@@ -175,8 +175,8 @@ The model settled these points, which the input stage follows:
   model found ``ready`` falling with six entries after four such steps. No
   pool size removes this under tokens in every cycle, so the ``ready``
   property holds until such a wait has happened, and the testbench drives the
-  case (``irx_input_chan_tokens``), checking order and that ``ready``
-  recovers.
+  case (``irx_input_chan_tokens``), checking that every frame and token
+  leaves in its channel's order.
 * The token that the leaving beat's channel has due must leave with that
   beat. With the choice left free, the model finds a beat that leaves ahead
   of its channel's due token.
