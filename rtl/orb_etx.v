@@ -293,7 +293,7 @@ module orb_etx #(
       .MAX_SOF (MAX_SOF),
       .ENCRYPT (1),
       .USER_W  (USER_W),
-      .NUM_CHAN(NUM_SECY / 16)
+      .NUM_CHAN(NUM_CHAN)
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),

@@ -84,7 +84,7 @@ module orb_irx #(
   orb_irx_input #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN(NUM_SEG >= `ORB_L_NUM_SEG ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN)
   ) u_input (
       .clk        (clk),
       .rst        (rst),
@@ -264,7 +264,7 @@ module orb_irx #(
       .NUM_RXSA (NUM_RXSA),
       .TOK_DEPTH(64),
       .USER_W   (USER_W),
-      .NUM_CHAN ((MAX_SOF > 1) ? `ORB_L_NUM_CHAN : `ORB_S_NUM_CHAN)
+      .NUM_CHAN (NUM_CHAN)
   ) u_validator (
       .clk            (clk),
       .rst            (rst),
@@ -320,7 +320,7 @@ module orb_irx #(
       .MAX_SOF (MAX_SOF),
       .ENCRYPT (0),
       .USER_W  (USER_W),
-      .NUM_CHAN(NUM_SECY / 16)
+      .NUM_CHAN(NUM_CHAN)
   ) u_gcm (
       .clk          (clk),
       .rst          (rst),
