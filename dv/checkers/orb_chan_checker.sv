@@ -34,13 +34,13 @@ module orb_chan_checker #(
   longint etx_beats[4];
   longint irx_beats[4];
 
-  // Ingress beats that start frames, in arrival order. Every one leaves with
-  // its channel and its starts in place.
-  logic [1:0] start_chan[FIFO_DEPTH];
-  logic [NUM_SEG-1:0] start_sop[FIFO_DEPTH];
-  int head;
-  int tail;
-  int count;
+  // Ingress beats that start frames, in arrival order per channel. Each one
+  // leaves with its channel and its starts in place, in one output beat or,
+  // where the input stage splits it, in several.
+  logic [NUM_SEG-1:0] start_sop[4][FIFO_DEPTH];
+  int head[4];
+  int tail[4];
+  int count[4];
 
   function automatic void fail(string text);
     failures++;
@@ -49,11 +49,14 @@ module orb_chan_checker #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      head <= 0;
-      tail <= 0;
-      count <= 0;
+      for (int c = 0; c < 4; c++) begin
+        head[c]  <= 0;
+        tail[c]  <= 0;
+        count[c] <= 0;
+      end
     end else begin
-      int next_count = count;
+      int next_count[4];
+      for (int c = 0; c < 4; c++) next_count[c] = count[c];
 
       // Outputs carry channel 0 with the mode off
       if (m_etx_valid && !mode && m_etx_chan !== 2'd0)
@@ -67,27 +70,32 @@ module orb_chan_checker #(
       if (m_etx_valid && m_etx_ready && !$isunknown(m_etx_chan)) etx_beats[m_etx_chan] <= etx_beats[m_etx_chan] + 1;
       if (m_irx_valid && m_irx_ready && !$isunknown(m_irx_chan)) irx_beats[m_irx_chan] <= irx_beats[m_irx_chan] + 1;
 
-      // Keep each ingress beat with a start, then match it with the output beat of that start
+      // Keep each ingress beat with a start, then match its starts with the output beats of its channel
       if (mode && s_irx_valid && s_irx_ready && s_irx_sop != '0) begin
-        if (count >= FIFO_DEPTH) fail("more ingress beats with starts in flight than the checker holds");
+        if (count[s_irx_chan] >= FIFO_DEPTH) fail("more ingress beats with starts in flight than the checker holds");
         else begin
-          start_chan[tail] <= s_irx_chan;
-          start_sop[tail] <= s_irx_sop;
-          tail <= (tail + 1) % FIFO_DEPTH;
-          next_count++;
+          start_sop[s_irx_chan][tail[s_irx_chan]] <= s_irx_sop;
+          tail[s_irx_chan] <= (tail[s_irx_chan] + 1) % FIFO_DEPTH;
+          next_count[s_irx_chan]++;
         end
       end
-      if (mode && m_irx_valid && m_irx_ready && m_irx_sop != '0) begin
-        if (count == 0) fail("m_irx beat with a start that no s_irx beat had");
+      if (mode && m_irx_valid && m_irx_ready && m_irx_sop != '0 && !$isunknown(m_irx_chan)) begin
+        if (count[m_irx_chan] == 0) fail($sformatf("m_irx beat of channel %0d with a start that no s_irx beat of that channel had", m_irx_chan));
         else begin
-          if (m_irx_chan !== start_chan[head] || m_irx_sop !== start_sop[head])
-            fail($sformatf("m_irx beat of channel %0d with starts %b, its input beat had channel %0d and starts %b",
-                           m_irx_chan, m_irx_sop, start_chan[head], start_sop[head]));
-          head <= (head + 1) % FIFO_DEPTH;
-          next_count--;
+          logic [NUM_SEG-1:0] left;
+          left = start_sop[m_irx_chan][head[m_irx_chan]];
+          if ((m_irx_sop & ~left) != '0)
+            fail($sformatf("m_irx beat of channel %0d with starts %b, its input beat had starts %b",
+                           m_irx_chan, m_irx_sop, left));
+          left = left & ~m_irx_sop;
+          start_sop[m_irx_chan][head[m_irx_chan]] <= left;
+          if (left == '0) begin
+            head[m_irx_chan] <= (head[m_irx_chan] + 1) % FIFO_DEPTH;
+            next_count[m_irx_chan]--;
+          end
         end
       end
-      count <= next_count;
+      for (int c = 0; c < 4; c++) count[c] <= next_count[c];
     end
   end
 
