@@ -314,6 +314,10 @@ class orb_env extends orb_stream_hook;
           etx_log_out.push_back(frame.end_cycle);
         end
         note_latency(0, frame.chan, frame.start_cycle - latency_base(in_frame));
+        if (frame.start_cycle - latency_base(in_frame) > 96 && latency_limit_hits[0] <= 3)
+          $display("[%0d] %s: m_etx frame of channel %0d over the latency limit: first segment in %0d, proceeds %0d, out %0d, %0d bytes",
+                   frame.start_cycle, test_name, frame.chan, in_frame.start_cycle, in_frame.release_cycle,
+                   frame.start_cycle, in_frame.data.size());
         if (res.err && res.undefined.size() == 0) etx_err_compared++;
         if (frame.err != res.err || !defined_bytes_match(res, frame.data))
           fail($sformatf("m_etx frame %0d accepted in cycle %0d (outcome %0d, SA %0d, PN %0h): expected %0d bytes err %0d %s, seen %0d bytes err %0d %s",
@@ -343,6 +347,10 @@ class orb_env extends orb_stream_hook;
           irx_log_out.push_back(frame.end_cycle);
         end
         note_latency(1, frame.chan, frame.start_cycle - latency_base(in_frame));
+        if (frame.start_cycle - latency_base(in_frame) > 96 && latency_limit_hits[1] <= 3)
+          $display("[%0d] %s: m_irx frame of channel %0d over the latency limit: first segment in %0d, proceeds %0d, out %0d, %0d bytes",
+                   frame.start_cycle, test_name, frame.chan, in_frame.start_cycle, in_frame.release_cycle,
+                   frame.start_cycle, in_frame.data.size());
         if (res.discard) irx_discards++;
         if (frame.start_seg != in_seg)
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
