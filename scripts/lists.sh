@@ -22,3 +22,25 @@ list_jobs() {
   [ "$memory" -lt "$jobs" ] && jobs=$memory
   echo "$jobs"
 }
+
+# Print the reason a test is listed in dv/lists/known_failures.tsv, or
+# nothing. A listed test still runs, and its failure is counted as skipped.
+known_failure() {
+  local file
+  file="$(dirname "${BASH_SOURCE[0]}")/../dv/lists/known_failures.tsv"
+  [ -f "$file" ] || return 0
+  awk -F '\t' -v name="$1" '$1 == name {print $2}' "$file"
+}
+
+# Print the result line of a test, taking its known failure into account
+result_line() {
+  local status=$1 name=$2 detail=$3 reason
+  reason=$(known_failure "$name")
+  if [ -z "$reason" ]; then
+    echo "$status $name $detail"
+  elif [ "$status" = FAIL ]; then
+    echo "SKIP $name: fails as known ($reason) $detail"
+  else
+    echo "FAIL $name: passes, but dv/lists/known_failures.tsv lists it $detail"
+  fi
+}

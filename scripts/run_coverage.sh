@@ -73,9 +73,9 @@ run_list() {
     # Tests that simulate no RTL still run, but leave no coverage data
     if [ -n "${no_rtl[$test]+set}" ]; then
       if [ "$status" = PASS ]; then
-        echo "PASS $test (no RTL, $seconds s)"
+        result_line PASS "$test" "(no RTL, $seconds s)"
       else
-        echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($seconds s)"
+        result_line FAIL "$test" "(log build/cov/logs/$name/$test.log, $seconds s)"
       fi
       continue
     fi
@@ -91,9 +91,9 @@ run_list() {
     if [ "$status" = PASS ] && [ "$count" -eq 0 ]; then
       echo "FAIL $test: no coverage file ($seconds s)"
     elif [ "$status" = FAIL ]; then
-      echo "FAIL $test: test failed, log build/cov/logs/$name/$test.log ($count coverage files, $seconds s)"
+      result_line FAIL "$test" "(log build/cov/logs/$name/$test.log, $count coverage files, $seconds s)"
     else
-      echo "PASS $test ($count coverage files, $seconds s)"
+      result_line PASS "$test" "($count coverage files, $seconds s)"
     fi
   done <"$list"
   echo "done $name $(date -u +%H:%M:%S)"
@@ -115,6 +115,7 @@ wait
 
 failed=$(grep -c "^FAIL" "$results")
 passed=$(grep -c "^PASS" "$results")
+skipped=$(grep -c "^SKIP" "$results")
 for test in $(grep "^FAIL" "$results" | cut -d' ' -f2 | tr -d :); do
   log=$(find "$COV/logs" -name "$test.log" | head -n 1)
   [ -n "$log" ] || continue
@@ -122,7 +123,7 @@ for test in $(grep "^FAIL" "$results" | cut -d' ' -f2 | tr -d :); do
   tail -n 20 "$log"
 done
 rm -f "$results"
-echo "run_coverage: $passed tests passed, $failed failed"
+echo "run_coverage: $passed tests passed, $failed failed, $skipped skipped"
 
 # Lines and branches of every unit against the target, and the waivers
 if python3 "$ROOT/scripts/coverage_report.py" "$COV/data" "$ROOT/dv/coverage/waivers.tsv" "$COV/report.txt"; then
@@ -149,5 +150,5 @@ fi
 
 times >"$COV/times.txt"
 echo "run_coverage: $(echo $lists | wc -w) lists, $COV_JOBS at once, in $(($(date +%s) - begin)) s, processor time $(tail -n 1 "$COV/times.txt")"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $skipped skipped"
 [ "$failed" -eq 0 ]

@@ -21,9 +21,9 @@ run_list() {
     log=build/logs/$name.log
     start=$(date +%s)
     if make --no-print-directory -C "$dir" run $args >"$log" 2>&1; then
-      echo "PASS $name ($(($(date +%s) - start)) s)"
+      result_line PASS "$name" "($(($(date +%s) - start)) s)"
     else
-      echo "FAIL $name ($(($(date +%s) - start)) s)"
+      result_line FAIL "$name" "($(($(date +%s) - start)) s)"
     fi
   done <"$list"
 }
@@ -56,12 +56,13 @@ wait
 
 pass=$(grep -c "^PASS" "$results")
 fail=$(grep -c "^FAIL" "$results")
-for name in $(grep "^FAIL" "$results" | cut -d' ' -f2); do
+skip=$(grep -c "^SKIP" "$results")
+for name in $(grep "^FAIL" "$results" | cut -d' ' -f2 | tr -d :); do
   echo "--- tail of build/logs/$name.log"
   tail -n 20 "build/logs/$name.log"
 done
 times >"$results"
 echo "run_tests: $(echo $lists | wc -w) lists, $jobs at a time, in $(($(date +%s) - begin)) s, processor time $(tail -n 1 "$results")"
 rm -f "$results"
-echo "$pass passed, $fail failed"
+echo "$pass passed, $fail failed, $skip skipped"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
