@@ -519,6 +519,14 @@ and the start of the next of the same channel is normal.
 A channel can stop in the middle of a frame for as long as it needs. The
 other channels keep their throughput and latency meanwhile.
 
+``s_irx_ready`` and ``s_etx_ready`` never depend on the channel of the beat
+offered. Both fall only for the reasons of the base mode, and in the
+channelized mode also for one cycle after two commits of one channel fall due
+in one cycle. Each direction holds up to two (ingress) or four (egress)
+commits per channel that wait behind earlier beats of their channel. While a
+stopped channel holds that many, commits of every channel wait, but beats of
+every channel are still accepted.
+
 Partition
 ~~~~~~~~~
 
@@ -573,6 +581,43 @@ behind earlier beats of its own channel, a channel that is stopped in the
 middle of a frame holds back its own commits inside the engine and no
 others.
 
+Installs and receive SC commits per channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An install belongs to the channel of its slot (slot bits 7:6 on egress and
+8:7 on ingress), and a receive SC commit to the channel of its SC. Each
+direction keeps one pending install per channel. A ``CMD`` write is answered
+in the cycle the engine takes the command, which is at once unless its own
+channel already has an install of that direction pending. In that case the
+write waits until that install has set its ``INSTALL_DONE`` bit. The engine
+expands the keys of the pending installs in turn, and each install then waits
+only for the frames of its own slot, so a stopped channel never delays the
+install of another channel. ``STATUS`` of the install block gains one bit
+per channel.
+
+======= =============== ==========================================================
+Bits    Field of STATUS Meaning
+======= =============== ==========================================================
+0       ``BUSY``        OR of bits 7:4.
+7:4     ``PENDING``     Bit ``4+c`` is 1 while an install of channel ``c`` has
+                        been written and its ``INSTALL_DONE`` bit does not yet
+                        read 1. With the mode off only bit 4 can be set.
+======= =============== ==========================================================
+
+In the channelized mode a ``RXSC`` commit is accepted in a cycle where
+ingress can take a token and its channel has no receive SC commit pending,
+and its write response follows one cycle later. The SC stops matching from
+the cycle of acceptance. Its new SCI, SecY and valid bit take effect once
+every frame of the SC's four SAs that was accepted before the commit has left
+``m_irx``, and until then frames of the channel find the SC not matching. A
+second ``RXSC`` commit of the same channel waits until the first has taken
+effect, and the write channel waits with it. With the mode off a ``RXSC``
+commit behaves as described in `Commits`_.
+
+Because AXI writes are answered in order, a write that waits for its channel
+also holds every later write. You avoid this by writing a second install or
+receive SC commit for a channel only after the first has completed.
+
 Latency of the mode
 ~~~~~~~~~~~~~~~~~~~
 
@@ -582,6 +627,12 @@ waits for the next beat of its channel, because the frame's ICV can lie in
 it. On egress a beat waits until every frame that starts in it has its first
 64 bytes, which SL needs. An egress output beat that is not full waits a
 short time for the next beat of its channel before it leaves as it is.
+
+An egress output beat that holds a frame's first segment waits at most 12
+cycles for the next beat of its channel, and one that holds only the ends of
+frames at most 32 cycles. A beat may have idle segments before a frame
+start, so that a frame that continues into the channel's next beat ends the
+beat.
 
 The first-segment latency of the mode is counted from the cycle in which the
 beat that makes the frame's first beat ready to proceed is accepted. That is
@@ -1089,7 +1140,7 @@ Offset          Name                   Access Reset  Bits   Meaning
 0x30            ``PN_LO``              RW     0      31:0   Initial PN bits 31:0.
 0x34            ``PN_HI``              RW     0      31:0   Initial PN bits 63:32.
 0x38            ``CMD``                WO     0      Fields Install command.
-0x3C            ``STATUS``             RO     0      0      ``BUSY``.
+0x3C            ``STATUS``             RO     0      Fields ``BUSY`` and ``PENDING``.
 =============== ====================== ====== ====== ====== ==============================
 
 Key word ``n`` (offset ``4*n``) holds key bytes ``4n`` to ``4n+3``, with byte
@@ -1123,7 +1174,10 @@ A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
 earlier command and is given when the engine takes the command. ``BUSY``
 reads 1 while a command waits for the engine or the engine works on one, and
-``BUSY`` of the other direction is independent. ``BUSY`` reads 0 again from
+``BUSY`` of the other direction is independent. ``PENDING`` (bits 7:4)
+shows which channels have a command waiting or in work, bit 4 with the mode
+off, so a busy engine reads 0x11 there (`Installs and receive SC commits per
+channel`_). ``BUSY`` reads 0 again from
 the first cycle in which the command's ``INSTALL_DONE`` bit reads 1, unless a
 later command of the same direction waits. You can write the staging
 registers of the block again as soon as the command has its response.
