@@ -444,3 +444,112 @@ Protocol models
        (random commits during long frames), ``irx_validator_lowpn_twice_*``
        (fails unless a second commit is parked during one open frame),
        ``tb_review_*`` (two commits inside one 9,000-byte frame)
+
+Review of the channelized mode
+------------------------------
+
+The channelized mode of the large build was reviewed before its design work
+in the same way. Each finding below was shown with a failing case, and the
+design carries its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Ingress channel 0 stops after a beat that ends inside a frame, and
+       commits of channel 0 fill its queue behind that beat. A credit that
+       needs room in every queue drops ``s_irx_ready`` and ``tok_ready`` for
+       all channels, the held beat's successor never enters, and ingress and
+       every later AXI write stop.
+     - Serious
+     - Tokens wait in per-channel queues apart from the beats, each marked
+       with the count of its channel's beats ahead of it. ``ready`` depends
+       only on beat room and ``tok_ready`` only on token room.
+     - * ``make model`` (``orb_chan_input``, four channels, pool and token
+         queues, both release rules).
+       * ``irx_input_chan_tokens`` and ``irx_input_chan_stop``
+         (``irx_input.list``): a stopped channel's token queue filled, then
+         resumed, every token checked to leave after its channel's earlier
+         beats. ``etx_input.list`` does the same on egress.
+       * ``tb_chan_stall_tokens`` (``tb_chan.list``): at the ports, a channel
+         stopped with a frame open receives more commits and installs of its
+         own than its queue holds, then resumes, and every frame is compared
+         with the model.
+   * - C2
+     - Channel 0 stops in mid-frame, and an install into channel 0 waits for
+       its not-valid token behind the held beat. The one install engine stays
+       busy, AXI writes complete in order, and an install of channel 1 waits
+       about 1,900 cycles.
+     - Serious
+     - One pending command per channel in each install engine, computed in
+       turn, each waiting only for its own channel's acknowledgement and
+       drain. Receive SC commits are held per channel with the response at
+       acceptance, and a write is held only while its own channel has such a
+       command pending.
+     - * ``install_large_chan`` and ``install_large_chan_stall``
+         (``ctrl_install.list``): four installs of four channels one after
+         another, and installs of other channels while one channel's
+         acknowledgement is withheld for 2,000 cycles, each against 600
+         cycles from the last word.
+       * ``regs_top_large_chan``, ``regs_large_chan`` (``regs_top.list``,
+         ``top.list``): held writes, ``PENDING`` and receive SC commits per
+         channel.
+       * ``tb_chan_rollover`` and ``tb_chan_isolation`` (``tb_chan.list``) at
+         the ports (see the README known issues for the latter).
+   * - C3
+     - Channels 0 and 1 carry long frames whose ends are both open at the
+       replay final stage, and ``lowestPN`` commits of both SAs arrive. One
+       park slot either marks the good frame of channel 1 late or blocks the
+       pipeline behind it.
+     - Serious
+     - The final stage keeps the open frame's SA and the parked token per
+       channel, and the pre-check reads the token of its own channel.
+     - * ``make model`` (``orb_replay_chan``, two interleaved channels).
+       * ``irx_validator_chan_lowpn_xpn_l``, ``irx_validator_chan_lowpn_pn32_l``
+         and ``irx_validator_chan_park_next_l`` (``irx_validator.list``).
+       * ``tb_chan_lowpn`` (``tb_chan.list``): ``lowestPN`` commits of two
+         channels while long frames of both are open, with and without XPN.
+   * - C4
+     - An egress carry holding a whole 64-byte frame waits 32 cycles for its
+       channel, and a frame open at the end of its first beat waits for the
+       next beat, so the first segment leaves 97 to 110 cycles after it came.
+     - Serious
+     - A carry that holds a frame's first segment leaves within 12 cycles,
+       one that holds only frame ends within 32, and egress releases a beat
+       once every frame starting in it has its first 64 bytes. On ingress the
+       latency is counted from the beat that lets the first beat proceed.
+     - * The ``etx_framer_l_chan_*`` rows (``etx_framer.list``): four
+         channels in round-robin, random and run order at every size, with
+         the carry waits checked and the latency measured at the framer.
+       * ``tb_chan_smoke``, ``tb_chan_latency``, ``tb_chan_perf_64`` and
+         ``tb_chan_perf_by_chan`` (``tb_chan.list``) at the ports. The
+         ingress part of these does not meet its target in run order (C6).
+   * - C5
+     - Four channels each send a beat ending inside a frame, then a clean
+       beat each, then channel 0 sends clean beats, and queues of three
+       beats drop ``s_irx_ready`` in cycle 10.
+     - Serious
+     - One pool of six beats on ingress (nine on egress, whose credit also
+       counts the three stages ahead of it) shared by the channels in order.
+     - * ``make model`` (``orb_chan_input`` finds that five entries fail).
+       * ``irx_input_chan_c5`` (``irx_input.list``) drives the sequence and
+         fails unless the pool peaks at five beats with ``ready`` high.
+       * ``tb_chan_corners`` (``tb_chan.list``) drives it at the ports.
+   * - C6
+     - Found by ``tb_chan_smoke`` after integration. An ingress frame that
+       starts in the last segment of beat A of its channel and continues
+       through beat B into beat C: the strip stage holds A until B has passed
+       the GCM core, because the last segment of A takes bytes of B's first
+       segment, and the input stage holds B until C arrives. With the
+       channels in runs of up to eight beats, the first segment leaves up to
+       140 cycles after B arrived.
+     - Serious
+     - None yet. The README known issues list it.
+     - ``tb_chan_smoke``, ``tb_chan_latency`` and ``tb_chan_perf_by_chan``
+       (``tb_chan.list``), each listed in ``dv/lists/known_failures.tsv``.
