@@ -11,7 +11,9 @@ under traffic. A software MKA agent programs it through AXI4-Lite.
 | Large (400GbE) | `orb_macsec_400g` | 8 x 128 bits | 2 | 64 | 128 | 64 |
 | Small (100GbE) | `orb_macsec_100g` | 2 x 128 bits | 1 | 16 | 32 | 16 |
 
-Both builds target one 400 MHz clock on ASAP7. This is release 1.0.
+Both builds target one 400 MHz clock on ASAP7. This is release 1.0 with
+the channelized mode of the large build added, which is not yet complete
+(Known issues).
 
 ## Features
 
@@ -37,6 +39,17 @@ Both builds target one 400 MHz clock on ASAP7. This is release 1.0.
   read, through a latched `STAT_LO`/`STAT_HI` pair.
 - Host: AXI4-Lite registers with staged writes and commit tokens, and a
   level interrupt (`doc/interface.rst`, Registers).
+- Channelized mode (large build, `chan_mode` high in reset): four 100GbE
+  channels share the 1,024-bit buses per beat, named by `s_etx_chan`,
+  `s_irx_chan`, `m_etx_chan` and `m_irx_chan`. Each channel has its own
+  part of the SecYs, SAs, receive SCs and rules, its own port settings and
+  commit rule, and its own pending install and receive SC commit, and a
+  channel stopped in mid-frame holds only its own beats and commits
+  (`doc/interface.rst`, Channelized mode). Frames, counters, rollovers and
+  `lowestPN` commits of four interleaved channels match the model in the
+  tests of `tb_chan.list`. The ingress latency target is not met with the
+  channels in runs of several beats, and the isolation and reconfiguration
+  tests of the mode do not pass yet (Known issues).
 
 A frame enters and leaves on a segmented bus of 128-bit segments, cut
 through, with at most 96 cycles from its first segment in to its first
