@@ -598,10 +598,10 @@ per channel.
 ======= =============== ==========================================================
 Bits    Field of STATUS Meaning
 ======= =============== ==========================================================
-0       ``BUSY``        OR of bits 7:4.
+0       ``BUSY``        1 while any channel has an install pending.
 7:4     ``PENDING``     Bit ``4+c`` is 1 while an install of channel ``c`` has
                         been written and its ``INSTALL_DONE`` bit does not yet
-                        read 1. With the mode off only bit 4 can be set.
+                        read 1. It reads 0 with the mode off.
 ======= =============== ==========================================================
 
 In the channelized mode a ``RXSC`` commit is accepted in a cycle where
@@ -1174,10 +1174,10 @@ A command is accepted as soon as no other write is outstanding. Its write
 response is held while the engine of its direction is still busy with an
 earlier command and is given when the engine takes the command. ``BUSY``
 reads 1 while a command waits for the engine or the engine works on one, and
-``BUSY`` of the other direction is independent. ``PENDING`` (bits 7:4)
-shows which channels have a command waiting or in work, bit 4 with the mode
-off, so a busy engine reads 0x11 there (`Installs and receive SC commits per
-channel`_). ``BUSY`` reads 0 again from
+``BUSY`` of the other direction is independent. In the channelized mode
+``PENDING`` (bits 7:4) shows which channels have a command waiting or in
+work (`Installs and receive SC commits per channel`_), and with the mode off
+it reads 0. ``BUSY`` reads 0 again from
 the first cycle in which the command's ``INSTALL_DONE`` bit reads 1, unless a
 later command of the same direction waits. You can write the staging
 registers of the block again as soon as the command has its response.

@@ -195,11 +195,11 @@ module orb_regs_decode #(
       end
       A_COMMIT: rd_value = 32'd0;
       A_ETX_INST + I_STATUS: begin
-        rd_value[`ORB_INST_STATUS_PENDING] = etx_pending;
+        if (chan_en) rd_value[`ORB_INST_STATUS_PENDING] = etx_pending;
         rd_value[`ORB_INST_STATUS_BUSY] = |etx_pending;
       end
       A_IRX_INST + I_STATUS: begin
-        rd_value[`ORB_INST_STATUS_PENDING] = irx_pending;
+        if (chan_en) rd_value[`ORB_INST_STATUS_PENDING] = irx_pending;
         rd_value[`ORB_INST_STATUS_BUSY] = |irx_pending;
       end
       A_ETX_INST + I_CMD, A_IRX_INST + I_CMD: rd_value = 32'd0;

@@ -379,11 +379,11 @@ module tb_regs;
       `ORB_REG_STAT_HI: data = stat_hi_m;
       `ORB_REG_ETX_CUT_FRAMES: data = cut_m;
       `ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS:
-      // BUSY and PENDING bit 0, the only channel of this build
-      data = (inst_pending_m[0] || ks_state[0] != KS_IDLE) ? 32'h11 : 32'h0;
+      // BUSY only, because PENDING reads 0 with the mode off
+      data = (inst_pending_m[0] || ks_state[0] != KS_IDLE) ? 32'h1 : 32'h0;
       `ORB_REG_IRX_INSTALL_BASE + `ORB_INST_STATUS:
-      // BUSY and PENDING bit 0, the only channel of this build
-      data = (inst_pending_m[1] || ks_state[1] != KS_IDLE) ? 32'h11 : 32'h0;
+      // BUSY only, because PENDING reads 0 with the mode off
+      data = (inst_pending_m[1] || ks_state[1] != KS_IDLE) ? 32'h1 : 32'h0;
       default: begin
         if (address >= `ORB_REG_TX_PN_THR_MAP && address < `ORB_REG_TX_PN_THR_MAP + 32) begin
           data = map_word(thr_map_m, (address - `ORB_REG_TX_PN_THR_MAP) / 4);
