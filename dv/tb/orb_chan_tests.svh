@@ -636,7 +636,10 @@
     longint response_cycle;
     chan_setup(4);
     set_order(ORDER_ROUND_ROBIN);
-    start_chan_feeding(-1);
+
+    // Feed frames of 64 bytes or more, because a beat with more than MAX_SOF starts or ends may lower
+    // s_irx_ready, which the check below must not see
+    start_chan_feeding(0);
     repeat (300) @(sys.cb);
 
     // Stop the channel inside a frame, fed no further
