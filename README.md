@@ -419,7 +419,7 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | Code coverage leaves out the long runs and eight units | `make coverage` and CI merge every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. Because the tests start from random state, five arms that no valid beat takes (in the small parser and AES farm, and the expander's end-count limit) are hit on register contents that no valid beat has written yet, and they count as hit. |
 | Functional cover bins ruled out | 10 of the 333 bins in the large build and 30 in the small build are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
-| Mutant M23 is equivalent under the reset rule only | M23 changes `q_gcm_dlast` of the pre-check only on beats that are not valid. `scripts/mutants.py equiv M23` proves every other output of the pre-check equal (`M23.sby`) and the GCM core, which reads `q_gcm_dlast` only as `in_dlast`, indifferent to `in_dlast` on beats without `in_valid` (`M23_core.sby`, tasks `small` and `large`), at the parameters of both builds. The pre-check proofs assume that no `dlast` comes before the first `sop` after reset, as `doc/interface.rst` (Reset) requires of every input. The core proofs read cuts in place of the AES pipelines and the carry-less products, and `dv/mutants/README.md` gives the reason each cut is sound. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), and `make mutants` counts M01, M23 and M33 as passed. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
+| Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`), so 26 rows remain until a new draw adds rows on the lines of the mode. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy on the RTL of this version (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only). `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
@@ -430,6 +430,10 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 23 minutes on 8 cores and 110 processor-minutes, so on 2 cores it would take about an hour. A 2-core run has not been made. |
+| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 92 in `tb_chan_perf_64`), but in runs of up to eight beats it reaches 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv` (design review C6). |
+| Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
+| Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
+| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the two models of the mode. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
 | Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |
