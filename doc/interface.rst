@@ -573,6 +573,15 @@ behind earlier beats of its own channel, a channel that is stopped in the
 middle of a frame holds back its own commits inside the engine and no
 others.
 
+A ``RXSC`` commit in the channelized mode does not wait for the frames of its
+SC to leave. Its write response comes in the cycle after the write is
+accepted, and its new values enter in that cycle when ingress can take a
+second token, as it normally can. As in `Ordering`_, the frames of its
+channel accepted after the write and up to the response find no SC, and
+later frames use the new SC. When ingress is busy in the response cycle, the
+new values enter in the first cycle in which it can take the token, and
+frames of the channel accepted before then also find no SC.
+
 Latency of the mode
 ~~~~~~~~~~~~~~~~~~~
 

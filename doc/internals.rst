@@ -251,14 +251,16 @@ command in the cycle the engine takes it.
 A receive SC commit has a machine of its own per channel. The write is taken
 only in a cycle where ingress can take a token and the commit's channel holds
 no receive SC commit, and its ``RXSC_OFF`` token leaves in that cycle. The
-machine copies the SC index and the staged record, waits for the
-acknowledgement of its channel, two settling cycles and ``q_sc_idle`` of its
-channel, and then sends the ``RXSC`` token. In the channelized mode the write
-response follows the acceptance like a plain register write, so a commit of
-a stalled channel holds no write of another channel. In the base mode the
-response waits for the ``RXSC`` token as before, and the write channel is
-held meanwhile. ``RXSC`` tokens of the machines go into free ingress slots
-after the key store's tokens and a waiting commit's token.
+machine copies the SC index and the staged record. In the base mode it waits
+for the acknowledgement of its channel, two settling cycles and
+``q_sc_idle`` of its channel, then sends the ``RXSC`` token, and the write
+response waits for that token, so the write channel is held meanwhile. In
+the channelized mode the write response follows the acceptance like a plain
+register write, so a commit of a stalled channel holds no write of another
+channel, and the machine sends the ``RXSC`` token in the next free ingress
+slot without waiting. The token then queues behind the earlier beats of its
+channel. ``RXSC`` tokens of the machines go into free ingress slots after the
+key store's tokens and a waiting commit's token.
 
 Statistics records
 ------------------

@@ -361,7 +361,10 @@ module orb_regs_commit #(
         end else begin
           case (state_reg)
             R_IDLE: begin
-              if (take) state_reg <= R_ACK;
+              // Send the new SC right behind the stop token in the channelized
+              // mode, because frames accepted after the early response must
+              // find the new SC rather than wait for the SC's drain.
+              if (take) state_reg <= chan_on ? R_TOKEN : R_ACK;
             end
             R_ACK: begin
               settle_reg <= 2'd0;

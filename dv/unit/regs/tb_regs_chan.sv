@@ -450,8 +450,9 @@ module tb_regs_chan;
              NUM_CHAN);
   endtask
 
-  // A receive SC commit answers at acceptance in the channelized mode, sends
-  // its stop token then, and its SC token once the SC has drained
+  // A receive SC commit sends its stop token at acceptance. In the channelized
+  // mode it answers at once and its SC token follows in the next free slot,
+  // and in the base mode both wait until the SC has drained.
   task automatic rxsc_commit(int c, bit check_copy);
     int sc = c * (NUM_RXSC / NUM_CHAN) + $urandom_range(NUM_RXSC / NUM_CHAN - 1, 0);
     logic [63:0] sci = {$urandom(), $urandom()};
@@ -510,15 +511,14 @@ module tb_regs_chan;
     fail($sformatf("no SC token of channel %0d after its drain", c));
   endtask
 
-  // A stalled channel holds only its own receive SC commits and installs
+  // A stalled channel holds only its own installs
   task automatic held_writes();
     int stalled = $urandom_range(NUM_CHAN - 1, 0);
     longint second_accept;
-    bit second_done;
     logic [31:0] status;
     logic [1:0] resp;
 
-    // Stall one channel's receive SC commit and install
+    // Stall one channel's install and the acknowledgement of its receive SC commit
     ack_hold[stalled] = 1'b1;
     rxsc_commit(stalled, 1'b1);
     hold_cycles[0][stalled] = 2000;
@@ -541,21 +541,12 @@ module tb_regs_chan;
       fail($sformatf("INST_STATUS %h with every channel pending", status));
     for (int c = 0; c < NUM_CHAN; c++) if (c != stalled) rxsc_finish(c);
 
-    // A second receive SC commit of the stalled channel is held
-    fork
-      begin
-        second_done = 1'b0;
-        commit(`ORB_TOK_RXSC, stalled * (NUM_RXSC / NUM_CHAN) + 3);
-        second_accept = last_accept;
-        second_done = 1'b1;
-      end
-      begin
-        repeat (500) @(posedge clk);
-        if (second_done) fail("second receive SC commit of the stalled channel not held");
-        ack_hold[stalled] = 1'b0;
-        rxsc_finish(stalled);
-      end
-    join
+    // A second receive SC commit of the stalled channel is answered at once
+    rxsc_finish(stalled);
+    commit(`ORB_TOK_RXSC, stalled * (NUM_RXSC / NUM_CHAN) + 3);
+    second_accept = last_accept;
+    check_response("second receive SC commit of the stalled channel", RESPONSE_LIMIT);
+    ack_hold[stalled] = 1'b0;
     if (second_accept <= sc_token_at)
       fail("second receive SC commit taken before the first one's SC token");
     rxsc_expect[stalled] = staged_rxsc;
@@ -563,6 +554,7 @@ module tb_regs_chan;
     rxsc_finish(stalled);
 
     // The pending installs clear their bits as they complete
+    repeat (500) @(posedge clk);
     axi_read(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS, status, resp);
     if (status[`ORB_INST_STATUS_PENDING] !== 4'(1 << stalled))
       fail($sformatf("INST_STATUS %h with only channel %0d pending", status, stalled));
