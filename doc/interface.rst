@@ -604,19 +604,18 @@ Bits    Field of STATUS Meaning
                         read 1. It reads 0 with the mode off.
 ======= =============== ==========================================================
 
-In the channelized mode a ``RXSC`` commit is accepted in a cycle where
-ingress can take a token and its channel has no receive SC commit pending,
-and its write response follows one cycle later. The SC stops matching from
-the cycle of acceptance. Its new SCI, SecY and valid bit take effect once
-every frame of the SC's four SAs that was accepted before the commit has left
-``m_irx``, and until then frames of the channel find the SC not matching. A
-second ``RXSC`` commit of the same channel waits until the first has taken
-effect, and the write channel waits with it. With the mode off a ``RXSC``
-commit behaves as described in `Commits`_.
+A ``RXSC`` commit in the channelized mode does not wait for the frames of its
+SC to leave. Its write response comes in the cycle after the write is
+accepted, and its new values enter in that cycle when ingress can take a
+second token, as it normally can. As in `Ordering`_, the frames of its
+channel accepted after the write and up to the response find no SC, and
+later frames use the new SC. When ingress is busy in the response cycle, the
+new values enter in the first cycle in which it can take the token, and
+frames of the channel accepted before then also find no SC.
 
-Because AXI writes are answered in order, a write that waits for its channel
-also holds every later write. You avoid this by writing a second install or
-receive SC commit for a channel only after the first has completed.
+Because AXI writes are answered in order, a ``CMD`` write that waits for its
+channel also holds every later write. You avoid this by writing a second
+install for a channel only after the first has completed.
 
 Latency of the mode
 ~~~~~~~~~~~~~~~~~~~
