@@ -500,8 +500,11 @@ design carries its fix.
        * ``regs_top_large_chan``, ``regs_large_chan`` (``regs_top.list``,
          ``top.list``): held writes, ``PENDING`` and receive SC commits per
          channel.
-       * ``tb_chan_rollover`` and ``tb_chan_isolation`` (``tb_chan.list``) at
-         the ports (see the README known issues for the latter).
+       * ``tb_chan_isolation`` (``tb_chan.list``): a channel stopped in
+         mid-frame for 2,000 cycles with an install and a receive SC commit of
+         its own pending while the other channels install, commit and carry
+         traffic, then four installs of four channels one after another.
+         ``tb_chan_rollover`` rolls the keys of all four channels at once.
    * - C3
      - Channels 0 and 1 carry long frames whose ends are both open at the
        replay final stage, and ``lowestPN`` commits of both SAs arrive. One

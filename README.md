@@ -48,8 +48,7 @@ the channelized mode of the large build added, which is not yet complete
   (`doc/interface.rst`, Channelized mode). Frames, counters, rollovers and
   `lowestPN` commits of four interleaved channels match the model in the
   tests of `tb_chan.list`. The ingress latency target is not met with the
-  channels in runs of several beats, and the isolation and reconfiguration
-  tests of the mode do not pass yet (Known issues).
+  channels in runs of several beats (Known issues).
 
 A frame enters and leaves on a segmented bus of 128-bit segments, cut
 through, with at most 96 cycles from its first segment in to its first
@@ -430,7 +429,7 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 23 minutes on 8 cores and 110 processor-minutes, so on 2 cores it would take about an hour. A 2-core run has not been made. |
-| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 92 in `tb_chan_perf_64`), but in runs of up to eight beats it reaches 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv` (design review C6). |
+| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 92 in `tb_chan_perf_64`), but in runs of up to eight beats it reaches 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the two models of the mode. |
