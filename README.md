@@ -92,7 +92,11 @@ multiply driven net), the tests of every list in `dv/lists/` except
 `dv/mutants/enabled.tsv` and `make formal` (the SymbiYosys proofs and their
 planted faults, `dv/formal/README.md`). It ends with a line `N passed, N failed, N skipped`
 (a mutant is never skipped: each is killed by its test, equivalent by a
-recorded eqy or sby run, or waived in `dv/mutants/waivers.tsv`).
+recorded eqy or sby run, or waived in `dv/mutants/waivers.tsv`). A test named
+in `dv/lists/known_failures.tsv` still runs, and its failure prints a `SKIP`
+line with the reason and counts as skipped, while its pass fails the run,
+so the list is kept to the tests that fail today. Each entry is a line of
+Known issues.
 `.ci/run` installs what it needs and calls it.
 
 Every Verilator test starts from a random initial state that its seed name
