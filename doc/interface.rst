@@ -522,8 +522,8 @@ other channels keep their throughput and latency meanwhile.
 ``s_irx_ready`` and ``s_etx_ready`` never depend on the channel of the beat
 offered. Both fall only for the reasons of the base mode, and in the
 channelized mode also for one cycle after two commits of one channel fall due
-in one cycle. Each direction holds up to three (ingress) or four (egress)
-commits per channel that wait behind earlier beats of their channel. While a
+in one cycle. Each direction holds up to four commits per channel that wait
+behind earlier beats of their channel. While a
 stopped channel holds that many, commits of every channel wait, but beats of
 every channel are still accepted.
 

@@ -761,16 +761,16 @@ one can always leave. ``s_irx_ready`` comes from the pool fill alone and
 falls only when all six entries are in use, which needs a split or a beat held
 for a token, so it never falls for frames of 64 bytes or more while every
 token of a channel follows a beat of that channel. Each channel has its own
-token queue of three, taken from ``tok[ORB_T_CHAN]``. A token counts the beats
+token queue of four, taken from ``tok[ORB_T_CHAN]``. A token counts the beats
 of its channel held ahead of it and leaves once that count is zero, riding
 the beat of its own channel when that beat leaves in the same cycle, and
 otherwise the beat or bubble of the cycle. A beat never passes a token of its
 channel, so when two tokens of one channel are due together the channel's
 next beat waits one cycle. ``tok_ready`` is high while every channel's queue
-has room. A stopped channel can hold an install and a receive SC commit of
-its own, both waiting for their acknowledgements, and its third place keeps
+has room. A stopped channel can hold the not-valid token of an install and
+the two tokens of a receive SC commit, and its fourth place keeps
 ``tok_ready`` high for the installs and commits of the other channels. A
-channel that stops with three tokens queued holds every token until it
+channel that stops with four tokens queued holds every token until it
 resumes, and its beats never hold another channel's beats.
 
 With ``chan_en`` low every channel is 0, the fill limit is three beats and the

@@ -51,10 +51,10 @@ module orb_irx_input #(
   // next beat, so one more beat can always leave, and the credit needs one
   // spare entry on top.
   localparam POOL = (NUM_CHAN > 1 && NUM_CHAN + 2 > SLOTS) ? NUM_CHAN + 2 : SLOTS;
-  // Keep three tokens per channel, because a stopped channel can hold an
-  // install and a receive SC commit that wait for their acknowledgements,
+  // Keep four tokens per channel, because a stopped channel can hold the
+  // not-valid token of an install and the two tokens of a receive SC commit,
   // and tok_ready must stay high for the other channels meanwhile.
-  localparam TOK_SLOTS = (NUM_CHAN > 1) ? 3 : 1;
+  localparam TOK_SLOTS = (NUM_CHAN > 1) ? 4 : 1;
   localparam WSEG = DEPTH * NUM_SEG;
   localparam SEG_W = `ORB_SEG_W;
   localparam BEAT_W = SEG_W * NUM_SEG;
