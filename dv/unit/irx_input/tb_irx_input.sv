@@ -597,6 +597,9 @@ module tb_irx_input;
         order_kind = 1;
         frames_wanted = 300;
         pct_tok = 1;
+        // Two tokens of one channel falling due together may hold a beat for
+        // a cycle, so ready is left to the checker's a_ready_pool here
+        check_ready = 0;
       end
       "chan_tokens": begin
         size_kind = 4;

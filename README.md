@@ -138,13 +138,15 @@ synthesizes and times one block, `make pnr` lays out the blocks of
 ## Measured results
 
 Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
-of `dv/lists/long.list`) or the make target that measured it. Every figure
-was measured on the RTL of this version, which last changed in commit
-`e955009`. The figures of `make test` entries were read from the logs of the
-CI runs of commits `f738b3e` and `169ef79` (Running), which gave the same
-figures, and the `long.list` entries were run on
-commit `c86eae5` with `scripts/run_tests.sh dv/lists/long.list`, in three
-copies of the tree side by side (all 19 passed, 18 minutes of wall time).
+of `dv/lists/long.list`) or the make target that measured it. The RTL of
+every unit changed with the channelized mode. The figures of `make test`
+entries, the mutants, the proofs and the coverage below were read from the
+logs of the CI run of commit `CIHASH` (Running), and those of `make model`
+from a run on the same RTL. The base-mode figures of `make test` entries are
+the same as in release 1.0, except the key install (161 to 162 cycles). The
+rows of `long.list` entries, `make synth` and `make pnr` were measured on the
+RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
+`c86eae5`) and have not been repeated on this version (Known issues).
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
@@ -154,7 +156,7 @@ copies of the tree side by side (all 19 passed, 18 minutes of wall time).
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
 | `s_irx_ready` low during 12 rollovers under saturated 64-byte ingress | never | 0 beats | 0 beats | `tb_rollover_400g`, `tb_rollover_long_100g` |
-| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 165 | 161 to 168 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
+| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
@@ -162,11 +164,11 @@ copies of the tree side by side (all 19 passed, 18 minutes of wall time).
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner, every unit's paths included | 0 ps or more | +406.6 ps, 5,998,191 cells | +766.3 ps, 1,876,953 cells | `make synth` (`syn/README.md`, Build tops) |
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 26 killed, 3 equivalent by proof (M01, M23, M33), 1 waived (M24, hangs the simulator) | | `make mutants` in the CI run of commit `169ef79` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `169ef79`, and `irx_replay_lanes2` passed in 53 s on commit `c86eae5` | | `make formal`, `dv/formal/run_formal.py long` |
-| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (24 s), `orb_interlock` 407,994 states (7 s), no error | | `make model` on commit `c86eae5` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 100% in all 48 units with points | 100% in all 48 units with points | coverage data of the CI run of commit `169ef79`, reported with the waivers of this version (see Code coverage) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | 323 of 333 hit, 10 ruled out | 303 of 333 hit, 30 ruled out | the CI run of commit `169ef79` (`dv/tb/README.rst`, Functional coverage) |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `CIHASH` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | PROOFS in the CI run of commit `CIHASH`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
+| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (19 s), `orb_replay_chan` 3,177,373 states (25 s), `orb_interlock` 407,994 states (6 s), `orb_chan_input` 105,308 states (20 s), no error | | `make model` on the RTL of commit `CIHASH` (`doc/models.rst`) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | COVL | COVS | coverage data of the CI run of commit `CIHASH` (see Code coverage) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | BINL | BINS | the CI run of commit `CIHASH` (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
@@ -188,6 +190,30 @@ the others in `long.list`), every frame and counter matched the model:
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
+
+In the channelized mode, with four channels each carrying GCM-AES-XPN-256
+frames under four SecYs of its own, the SA changing every frame, and both
+outputs never held, every frame and counter matched the model of its channel:
+
+| Figure | Target | Round robin | Random order | Runs of 1 to 8 beats | Measured by |
+|---|---|---|---|---|---|
+| `s_irx_ready` low, 64 bytes on every channel | never | 0 beats | 0 beats | 0 beats | `tb_chan_perf_64` |
+| `s_irx_ready` low, 64, 65, 1,518 and 9,216 bytes on channels 0 to 3 | never | 0 beats | 0 beats | 0 beats | `tb_chan_perf_by_chan` |
+| Egress output segment use, 64 bytes | at least 98% | 100.00% | 99.96% | 99.42% | `tb_chan_perf_64` |
+| Egress output segment use, sizes by channel | at least 98% | 100.00% | 100.00% | 99.82% | `tb_chan_perf_by_chan` |
+| First-segment latency, egress, 64 bytes and sizes by channel | 96 cycles | 75 to 88 | 76 to 90 | 78 to 92 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
+| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 67 | 57 to 97 (missed) | 57 to 119 (missed) | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
+
+The ingress latency is counted from the beat that lets a frame's first beat
+proceed (`doc/interface.rst`, Latency of the mode), and its misses are in
+Known issues. Beside these, `tb_chan_corners` drives the C5 sequence with
+`s_irx_ready` high throughout, `tb_chan_rollover` rolls the keys of all four
+channels at once with `s_irx_ready` never low and installs of at most 277
+cycles, and `tb_chan_isolation` keeps a channel stopped in mid-frame for
+2,000 cycles with an install and a receive SC commit of its own pending while
+the installs of the other channels take at most ISO1 cycles and four installs
+of four channels one after another at most ISO2 cycles. These runs are short
+(about 1,200 to 5,300 beats per order).
 
 ### Layout
 
@@ -433,7 +459,7 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 23 minutes on 8 cores and 110 processor-minutes, so on 2 cores it would take about an hour. A 2-core run has not been made. |
-| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 92 in `tb_chan_perf_64`), but in runs of up to eight beats it reaches 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
+| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 67 in `tb_chan_perf_64` and `tb_chan_perf_by_chan`), but in random order it reaches 97 (`tb_chan_perf_by_chan`) and in runs of up to eight beats 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the two models of the mode. |
