@@ -111,23 +111,22 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `169ef79`, from a fresh clone with an empty HOME
-on a machine with 8 cores and 24 GB, took 1,343 s (22 min 23 s) of wall time
-and 109 minutes (6,560 s) of processor time, as measured by
-`/usr/bin/time -v .ci/run`, with a peak of 5.8 GB in one process. The end of
-one layout run shared its first minutes and the start of another its last
-two. The tests in their coverage build and the coverage checks ran three
-lists at a time and took 1,065 s and 78 processor-minutes, with lint and
-elaboration beside them, and the mutants and proofs took the remaining 278 s.
-It ended with 263 passed, 1 failed and 0 skipped. All 213 tests, lint,
-elaboration, the cover-bin check, the 30 mutants and the 15 proofs passed.
-The coverage report failed because the random initial state, new in that
-commit, hit five waived arms (see Code coverage). Their waivers were removed,
-and the coverage report then passed on the data of the same run. A full CI
-run of the code with that change has not been made here. A 2-core run was
-not measured. At 109 processor-minutes it would need about 55 minutes of
-wall time on 2 cores, within CI's 120 minutes but past its aim of half an
-hour.
+A full `.ci/run` of commit `de69f39`, from a fresh clone with an empty HOME
+on a machine with 8 cores and 24 GB and nothing else running, took 1,829 s
+(30 min 29 s) of wall time and 139 minutes (8,346 s) of processor time, as
+measured by `/usr/bin/time -v .ci/run`, with a peak of 6.1 GB in one process.
+The tests in their coverage build and the coverage checks ran three lists at
+a time and took 1,593 s and 112 processor-minutes, with lint and elaboration
+beside them, and the mutants and proofs took the remaining 236 s. It ended
+with 370 passed, 1 failed and 3 skipped. The three skipped tests are the
+known failures of `dv/lists/known_failures.tsv`. The failure was
+`irx_input_chan_stop`, whose count of cycles with `s_irx_ready` low did not
+allow the one-cycle wait for a second token that the specification allows.
+That test now leaves `ready` to the bound checker, which allows only that
+wait, and it passed again alone. A full CI run with that change has not been
+made here. A 2-core run was not measured. At 139 processor-minutes it would
+need about 70 minutes of wall time on 2 cores, within CI's 120 minutes but
+past its aim of half an hour.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
 both build tops bottom-up and times them whole, `scripts/run_synth.sh`
@@ -141,7 +140,7 @@ Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it. The RTL of
 every unit changed with the channelized mode. The figures of `make test`
 entries, the mutants, the proofs and the coverage below were read from the
-logs of the CI run of commit `CIHASH` (Running), and those of `make model`
+logs of the CI run of commit `de69f39` (Running), and those of `make model`
 from a run on the same RTL. The base-mode figures of `make test` entries are
 the same as in release 1.0, except the key install (161 to 162 cycles). The
 rows of `long.list` entries, `make synth` and `make pnr` were measured on the
@@ -164,11 +163,11 @@ RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner, every unit's paths included | 0 ps or more | +406.6 ps, 5,998,191 cells | +766.3 ps, 1,876,953 cells | `make synth` (`syn/README.md`, Build tops) |
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `CIHASH` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | PROOFS in the CI run of commit `CIHASH`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
-| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (19 s), `orb_replay_chan` 3,177,373 states (25 s), `orb_interlock` 407,994 states (6 s), `orb_chan_input` 105,308 states (20 s), no error | | `make model` on the RTL of commit `CIHASH` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | COVL | COVS | coverage data of the CI run of commit `CIHASH` (see Code coverage) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | BINL | BINS | the CI run of commit `CIHASH` (`dv/tb/README.rst`, Functional coverage) |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `de69f39` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `de69f39`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
+| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (19 s), `orb_replay_chan` 3,177,373 states (25 s), `orb_interlock` 407,994 states (6 s), `orb_chan_input` 105,308 states (20 s), no error | | `make model` on commit `de69f39` (`doc/models.rst`) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but four at 100% | coverage data of the CI run of commit `de69f39` (see Code coverage) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `de69f39` (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
@@ -211,8 +210,8 @@ Known issues. Beside these, `tb_chan_corners` drives the C5 sequence with
 channels at once with `s_irx_ready` never low and installs of at most 277
 cycles, and `tb_chan_isolation` keeps a channel stopped in mid-frame for
 2,000 cycles with an install and a receive SC commit of its own pending while
-the installs of the other channels take at most ISO1 cycles and four installs
-of four channels one after another at most ISO2 cycles. These runs are short
+the installs of the other channels take at most 151 cycles and four installs
+of four channels one after another at most 268 cycles. These runs are short
 (about 1,200 to 5,300 beats per order).
 
 ### Layout
@@ -227,8 +226,9 @@ larger units through their parts. The large build's units above 40,000 cells,
 the transmit SA state table and the replay tables are laid out at reduced
 sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 
-41 of the 45 blocks pass every check, each on the RTL of this version (a
-block's row was recorded after the last change of its RTL files). The
+41 of the 45 blocks pass every check, each on the RTL of release 1.0 (a
+block's row was recorded after the last change of its RTL files), and none
+has been laid out again on the channelized RTL. The
 classifier, transmit SA control, scan, expander and ingress input stage of
 the small build, and the large expander, were laid out again on this RTL, and
 the large scan and output buffer were laid out for the first time. The small
@@ -283,10 +283,9 @@ move. The report fails if the text begins no line or more than one line of
 the unit, if a waived point is hit, or if a waiver matches no point. Waived
 points are counted apart and never as hit, so every percentage below is
 taken over the lines or branches that are not waived. The waivers cover the
-two fakeram wrappers, which only synthesis instantiates, the defaults of two
-full cases, the arms that the small build's single start per beat rules
-out in the ingress input stage, transmit SA and AES farm, and four arms that a neighbouring
-unit or a limit of the specification rules out:
+two fakeram wrappers, which only synthesis instantiates, the default of a
+full case in the iterative AES, and four arms that a neighbouring unit or a
+limit of the specification rules out:
 
 - a statistics read answered in its request cycle (`orb_regs`)
 - a collect cycle without a bank answer (`orb_stats_dir`)
@@ -295,25 +294,21 @@ unit or a limit of the specification rules out:
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
 The tables below come from the coverage data of the CI run of commit
-`169ef79`, the first with every test started from a random initial state.
-That run hit five arms that had been waived as unreachable: the arms that
-the small build's single start and end per beat rule out in the parser and
-the AES farm, and the arm for more than `MAX_SOF` frame ends in an expander
-beat. The limits still hold for every valid beat, but the arms are also
-evaluated on the random contents of rank and count registers that no valid
-beat has written yet, so the report failed on them. Their waivers were
-removed, and `scripts/coverage_report.py` passed on the same data with the
-waivers of this version. Every unit of both builds then has all its lines
-and branches hit, and every remaining waiver matched its point. The cover
-bins of the same runs are given in `dv/tb/README.rst` (Functional coverage),
-and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
+`de69f39`. The waivers of the small build's single start per beat in the
+ingress input stage, transmit SA and AES farm, and of the install engine's
+state default, left with the channelized RTL, whose rewritten lines these
+tests now reach or whose text now stands on several lines. The install
+engine's state default, and in the small build a few lines and arms of the
+egress input stage, packer and transmit SA, are not hit and are not waived. The cover bins of the same runs are given
+in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
+`dv/tb/cover_ruled_out.tsv`.
 
 #### Large build
 
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 227/227 | 100.0% | 0 | 68/68 | 100.0% | 0 |
+| `orb_aes_farm.v` | 285/285 | 100.0% | 0 | 98/98 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -325,58 +320,59 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | `orb_copy_reg.v` | 6/6 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_delay.v` | 8/8 | 100.0% | 0 | 5/5 | 100.0% | 0 |
 | `orb_etx.v` | no points | | | | | |
-| `orb_etx_classifier.v` | 124/124 | 100.0% | 0 | 34/34 | 100.0% | 0 |
-| `orb_etx_expand.v` | 166/166 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_etx_classifier.v` | 148/148 | 100.0% | 0 | 42/42 | 100.0% | 0 |
+| `orb_etx_expand.v` | 199/199 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_framer.v` | no points | | | | | |
-| `orb_etx_input.v` | 136/136 | 100.0% | 0 | 60/60 | 100.0% | 0 |
-| `orb_etx_pack.v` | 115/115 | 100.0% | 0 | 23/23 | 100.0% | 0 |
-| `orb_etx_scan.v` | 219/219 | 100.0% | 0 | 52/52 | 100.0% | 0 |
-| `orb_etx_tail.v` | 86/86 | 100.0% | 0 | 29/29 | 100.0% | 0 |
+| `orb_etx_input.v` | 243/243 | 100.0% | 0 | 112/112 | 100.0% | 0 |
+| `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 72/72 | 100.0% | 0 |
+| `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
+| `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
+| `orb_etx_tok_queue.v` | 90/90 | 100.0% | 0 | 38/38 | 100.0% | 0 |
 | `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
 | `orb_gf128_mul_pipe.v` | 8/8 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
 | `orb_gf128_reduce.v` | no points | | | | | |
-| `orb_ghash.v` | 22/22 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_ghash_align.v` | 275/275 | 100.0% | 0 | 84/84 | 100.0% | 1 |
-| `orb_install_engine.v` | 78/78 | 100.0% | 2 | 39/39 | 100.0% | 1 |
+| `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
+| `orb_install_engine.v` | 170/172 | 98.8% | 0 | 87/88 | 98.9% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 211/211 | 100.0% | 0 | 83/83 | 100.0% | 0 |
-| `orb_irx_outbuf.v` | 17/17 | 100.0% | 0 | 8/8 | 100.0% | 0 |
-| `orb_irx_parser.v` | 218/218 | 100.0% | 0 | 72/72 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 115/115 | 100.0% | 0 | 57/57 | 100.0% | 0 |
-| `orb_irx_replay.v` | 172/172 | 100.0% | 0 | 76/76 | 100.0% | 1 |
-| `orb_irx_sc_cam.v` | 56/56 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 95/95 | 100.0% | 0 | 36/36 | 100.0% | 0 |
+| `orb_irx_input.v` | 317/317 | 100.0% | 0 | 116/116 | 100.0% | 0 |
+| `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
+| `orb_irx_parser.v` | 246/246 | 100.0% | 0 | 86/86 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 121/121 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
+| `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_strip.v` | 156/156 | 100.0% | 0 | 59/59 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 98/98 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 165/165 | 100.0% | 0 | 41/41 | 100.0% | 0 |
-| `orb_key_store.v` | 52/52 | 100.0% | 0 | 16/16 | 100.0% | 0 |
-| `orb_macsec.v` | no points | | | | | |
+| `orb_irx_verdict.v` | 100/100 | 100.0% | 0 | 22/22 | 100.0% | 0 |
+| `orb_irx_walk.v` | 166/166 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_400g.v` | no points | | | | | |
 | `orb_ram_1r1w.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_ram_1r1w_macro.v` | not in the build | | | | | |
 | `orb_ram_sp.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_ram_sp_macro.v` | not in the build | | | | | |
 | `orb_regfile.v` | 12/12 | 100.0% | 0 | 7/7 | 100.0% | 0 |
-| `orb_regs.v` | 146/146 | 100.0% | 4 | 60/60 | 100.0% | 1 |
-| `orb_regs_commit.v` | 78/78 | 100.0% | 0 | 46/46 | 100.0% | 0 |
-| `orb_regs_decode.v` | 88/88 | 100.0% | 0 | 50/50 | 100.0% | 0 |
+| `orb_regs.v` | 153/153 | 100.0% | 4 | 60/60 | 100.0% | 1 |
+| `orb_regs_commit.v` | 123/123 | 100.0% | 0 | 77/77 | 100.0% | 0 |
+| `orb_regs_decode.v` | 96/96 | 100.0% | 0 | 55/55 | 100.0% | 0 |
 | `orb_regs_stage.v` | 103/103 | 100.0% | 0 | 31/31 | 100.0% | 0 |
 | `orb_stats.v` | 36/36 | 100.0% | 0 | 11/11 | 100.0% | 0 |
 | `orb_stats_bank.v` | 38/38 | 100.0% | 0 | 11/11 | 100.0% | 0 |
 | `orb_stats_dir.v` | 140/140 | 100.0% | 0 | 71/71 | 100.0% | 1 |
 | `orb_sync_fifo.v` | 18/18 | 100.0% | 0 | 4/4 | 100.0% | 0 |
-| `orb_tx_sa.v` | 247/247 | 100.0% | 0 | 72/72 | 100.0% | 0 |
+| `orb_tx_sa.v` | 265/265 | 100.0% | 0 | 72/72 | 100.0% | 0 |
 
 #### Small build
 
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 227/227 | 100.0% | 0 | 66/66 | 100.0% | 2 |
+| `orb_aes_farm.v` | 285/285 | 100.0% | 0 | 98/98 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -388,51 +384,52 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | `orb_copy_reg.v` | 6/6 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_delay.v` | 8/8 | 100.0% | 0 | 5/5 | 100.0% | 0 |
 | `orb_etx.v` | no points | | | | | |
-| `orb_etx_classifier.v` | 124/124 | 100.0% | 0 | 34/34 | 100.0% | 0 |
-| `orb_etx_expand.v` | 166/166 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_etx_classifier.v` | 148/148 | 100.0% | 0 | 42/42 | 100.0% | 0 |
+| `orb_etx_expand.v` | 199/199 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_framer.v` | no points | | | | | |
-| `orb_etx_input.v` | 136/136 | 100.0% | 0 | 60/60 | 100.0% | 0 |
-| `orb_etx_pack.v` | 115/115 | 100.0% | 0 | 23/23 | 100.0% | 0 |
-| `orb_etx_scan.v` | 219/219 | 100.0% | 0 | 52/52 | 100.0% | 0 |
-| `orb_etx_tail.v` | 86/86 | 100.0% | 0 | 29/29 | 100.0% | 0 |
+| `orb_etx_input.v` | 241/243 | 99.2% | 0 | 111/112 | 99.1% | 0 |
+| `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 71/72 | 98.6% | 0 |
+| `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
+| `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
+| `orb_etx_tok_queue.v` | 90/90 | 100.0% | 0 | 38/38 | 100.0% | 0 |
 | `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
 | `orb_gf128_mul_pipe.v` | 8/8 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
 | `orb_gf128_reduce.v` | no points | | | | | |
-| `orb_ghash.v` | 22/22 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_ghash_align.v` | 275/275 | 100.0% | 0 | 84/84 | 100.0% | 1 |
-| `orb_install_engine.v` | 78/78 | 100.0% | 2 | 39/39 | 100.0% | 1 |
+| `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
+| `orb_install_engine.v` | 170/172 | 98.8% | 0 | 87/88 | 98.9% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 211/211 | 100.0% | 0 | 82/82 | 100.0% | 1 |
-| `orb_irx_outbuf.v` | 17/17 | 100.0% | 0 | 8/8 | 100.0% | 0 |
-| `orb_irx_parser.v` | 218/218 | 100.0% | 0 | 72/72 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 115/115 | 100.0% | 0 | 57/57 | 100.0% | 0 |
-| `orb_irx_replay.v` | 124/124 | 100.0% | 0 | 64/64 | 100.0% | 1 |
-| `orb_irx_sc_cam.v` | 56/56 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 95/95 | 100.0% | 0 | 36/36 | 100.0% | 0 |
+| `orb_irx_input.v` | 317/317 | 100.0% | 0 | 116/116 | 100.0% | 0 |
+| `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
+| `orb_irx_parser.v` | 246/246 | 100.0% | 0 | 86/86 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 121/121 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
+| `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_strip.v` | 156/156 | 100.0% | 0 | 59/59 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 98/98 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 165/165 | 100.0% | 0 | 41/41 | 100.0% | 0 |
-| `orb_key_store.v` | 52/52 | 100.0% | 0 | 16/16 | 100.0% | 0 |
-| `orb_macsec.v` | no points | | | | | |
+| `orb_irx_verdict.v` | 100/100 | 100.0% | 0 | 22/22 | 100.0% | 0 |
+| `orb_irx_walk.v` | 179/179 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
+| `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_100g.v` | no points | | | | | |
 | `orb_ram_1r1w.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_ram_1r1w_macro.v` | not in the build | | | | | |
 | `orb_ram_sp.v` | 9/9 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_ram_sp_macro.v` | not in the build | | | | | |
 | `orb_regfile.v` | 12/12 | 100.0% | 0 | 7/7 | 100.0% | 0 |
-| `orb_regs.v` | 146/146 | 100.0% | 4 | 60/60 | 100.0% | 1 |
-| `orb_regs_commit.v` | 78/78 | 100.0% | 0 | 46/46 | 100.0% | 0 |
-| `orb_regs_decode.v` | 88/88 | 100.0% | 0 | 50/50 | 100.0% | 0 |
+| `orb_regs.v` | 153/153 | 100.0% | 4 | 60/60 | 100.0% | 1 |
+| `orb_regs_commit.v` | 123/123 | 100.0% | 0 | 77/77 | 100.0% | 0 |
+| `orb_regs_decode.v` | 96/96 | 100.0% | 0 | 55/55 | 100.0% | 0 |
 | `orb_regs_stage.v` | 103/103 | 100.0% | 0 | 31/31 | 100.0% | 0 |
 | `orb_stats.v` | 36/36 | 100.0% | 0 | 11/11 | 100.0% | 0 |
 | `orb_stats_bank.v` | 38/38 | 100.0% | 0 | 11/11 | 100.0% | 0 |
 | `orb_stats_dir.v` | 140/140 | 100.0% | 0 | 71/71 | 100.0% | 1 |
 | `orb_sync_fifo.v` | 18/18 | 100.0% | 0 | 4/4 | 100.0% | 0 |
-| `orb_tx_sa.v` | 244/244 | 100.0% | 3 | 68/68 | 100.0% | 4 |
+| `orb_tx_sa.v` | 264/265 | 99.6% | 0 | 71/72 | 98.6% | 0 |
 
 ## Known issues
 
@@ -446,19 +443,19 @@ and every bin not hit is in `dv/tb/cover_ruled_out.tsv`.
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
 | Code coverage leaves out the long runs and eight units | `make coverage` and CI merge every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. Because the tests start from random state, five arms that no valid beat takes (in the small parser and AES farm, and the expander's end-count limit) are hit on register contents that no valid beat has written yet, and they count as hit. |
-| Functional cover bins ruled out | 10 of the 333 bins in the large build and 30 in the small build are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
+| Functional cover bins ruled out | 10 of the 340 bins in the large build and 37 in the small build are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`), so 26 rows remain until a new draw adds rows on the lines of the mode. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy on the RTL of this version (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only). `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
 | Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 168 cycles in every run, `tb_random_*` with each output held one cycle in ten included. The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,979 and 1,987 cycles. `doc/interface.rst` (Key install) states the condition. |
-| Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. |
+| Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
-| CI on two cores | CI aims at half an hour. `.ci/run` takes about 23 minutes on 8 cores and 110 processor-minutes, so on 2 cores it would take about an hour. A 2-core run has not been made. |
+| CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 139 processor-minutes, so on 2 cores it would take about 70 minutes. A 2-core run has not been made. |
 | Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 67 in `tb_chan_perf_64` and `tb_chan_perf_by_chan`), but in random order it reaches 97 (`tb_chan_perf_by_chan`) and in runs of up to eight beats 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
