@@ -16,12 +16,13 @@ ifeq ($(CHAN_MODE),1)
 BUILD := $(BUILD)_chan
 endif
 
-# The register block and key store alone, channelized, large build
-TOP ?= tb_regs_top
-ifeq ($(TOP),tb_ctrl_chan)
-PARAMS :=
-BUILD := $(ROOT)/build/top/ctrl_chan
+# The register block and key store alone, channelized large build only
+CTRL_ONLY ?= 0
+PARAMS += -GCTRL_ONLY=$(CTRL_ONLY)
+ifeq ($(CTRL_ONLY),1)
+BUILD := $(BUILD)_ctrl
 endif
+TOP := tb_regs_top
 
 # Waivers, each with its reason:
 #   WIDTH          the testbench ties idle stream inputs with unsized zeros
