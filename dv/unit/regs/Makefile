@@ -15,11 +15,12 @@ PARAMS += -GCUT_W=$(CUT_W)
 BUILD := $(BUILD)_cut$(CUT_W)
 endif
 
-# The channelized testbench, large build only
-TB ?= tb_regs
-ifeq ($(TB),tb_regs_chan)
-CHAN_EN ?= 1
-PARAMS := -GCHAN_EN=$(CHAN_EN)
+# The channel cases, in either mode, large build only
+TB := tb_regs
+CHAN_CASES ?= 0
+CHAN_EN ?= 0
+ifeq ($(CHAN_CASES),1)
+PARAMS += -GCHAN_CASES=1 -GCHAN_EN=$(CHAN_EN)
 BUILD := $(BUILD)_chan$(CHAN_EN)
 endif
 

@@ -12,13 +12,17 @@ module tb_regs;
   parameter int NUM_RULE = 64;
   parameter int CUT_W = 32;
   parameter int NUM_CHAN = 1;
+  parameter bit CHAN_EN = 0;
+  // Channel cases against per-channel stubs instead of the register map model
+  parameter bit CHAN_CASES = 0;
 
   localparam int NUM_TXSA = 4 * NUM_SECY;
   localparam int NUM_RXSA = 4 * NUM_RXSC;
   localparam int INIT_CYCLES = 37;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = CHAN_CASES ? 200000 : 400000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+  localparam int RESPONSE_LIMIT = 4;
 
   // Access kinds of the model
   typedef enum int {
@@ -61,13 +65,14 @@ module tb_regs;
 
   // Token consumers and key store stub
   logic etx_tok_valid;
-  logic etx_tok_ready = 1'b0;
+  logic etx_tok_ready = CHAN_CASES;
   logic [`ORB_TOK_W-1:0] etx_tok;
   logic irx_tok_valid;
-  logic irx_tok_ready = 1'b0;
+  logic irx_tok_ready = CHAN_CASES;
   logic [`ORB_TOK_W-1:0] irx_tok;
   logic irx_tok_ack_valid = 1'b0;
   logic irx_tok_ack_src = 1'b0;
+  logic [1:0] irx_tok_ack_chan = 2'd0;
   logic ks_etx_tok_valid;
   logic ks_etx_tok_ready;
   logic [`ORB_TOK_W-1:0] ks_etx_tok;
@@ -107,7 +112,7 @@ module tb_regs;
   logic [63:0] irx_sa_rd_lowest_pn = '0;
 
   logic st_rd_valid;
-  logic st_rd_ready = 1'b0;
+  logic st_rd_ready = CHAN_CASES;
   logic st_rd_dir;
   logic [1:0] st_rd_kind;
   logic [`ORB_SA_W-1:0] st_rd_index;
@@ -126,7 +131,7 @@ module tb_regs;
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .chan_en            (1'b0),
+      .chan_en            (CHAN_EN),
       .init_busy          (init_busy),
       .s_axil_awvalid     (s_axil_awvalid),
       .s_axil_awready     (s_axil_awready),
@@ -156,7 +161,7 @@ module tb_regs;
       .irx_tok            (irx_tok),
       .irx_tok_ack_valid  (irx_tok_ack_valid),
       .irx_tok_ack_src    (irx_tok_ack_src),
-      .irx_tok_ack_chan   (2'd0),
+      .irx_tok_ack_chan   (irx_tok_ack_chan),
       .ks_etx_tok_valid   (ks_etx_tok_valid),
       .ks_etx_tok_ready   (ks_etx_tok_ready),
       .ks_etx_tok         (ks_etx_tok),
@@ -485,35 +490,6 @@ module tb_regs;
   longint stat_due = -1;
   logic [63:0] stat_value;
 
-  // Key store tokens of the install stub
-  always_comb begin
-    for (int d = 0; d < 2; d++) begin
-      logic [`ORB_TOK_W-1:0] tok;
-      tok = '0;
-      tok[`ORB_T_VALID] = 1'b1;
-      tok[`ORB_T_OP] = ks_state[d] == KS_INVAL ? `ORB_TOK_SA_INVAL : `ORB_TOK_SA_VALID;
-      tok[`ORB_T_ACK] = ks_state[d] == KS_INVAL;
-      tok[`ORB_T_SRC] = `ORB_TOK_SRC_KEYS;
-      tok[`ORB_T_INDEX] = ks_slot[d];
-      if (d == 0) ks_etx_tok = tok;
-      else ks_irx_tok = tok;
-    end
-  end
-
-  assign ks_etx_tok_valid = ks_state[0] == KS_INVAL || ks_state[0] == KS_VALID;
-  assign ks_irx_tok_valid = ks_state[1] == KS_INVAL || ks_state[1] == KS_VALID;
-  assign etx_inst_ready = ks_state[0] == KS_INVAL && ks_etx_tok_ready;
-  assign irx_inst_ready = ks_state[1] == KS_INVAL && ks_irx_tok_ready;
-  assign etx_inst_busy = ks_state[0] != KS_IDLE;
-  assign irx_inst_busy = ks_state[1] != KS_IDLE;
-  assign etx_inst_done = ks_state[0] == KS_VALID && ks_etx_tok_ready;
-  assign irx_inst_done = ks_state[1] == KS_VALID && ks_irx_tok_ready;
-  assign q_sc_idle = {NUM_CHAN{cycle >= drain_until}};
-
-  // The base mode puts every command in channel 0
-  assign etx_pending_v = NUM_CHAN'(etx_inst_busy);
-  assign irx_pending_v = NUM_CHAN'(irx_inst_busy);
-
   function automatic longint counter_key(logic dir, logic [1:0] kind, logic [8:0] index,
                                          logic [3:0] counter);
     return {dir, kind, index, counter};
@@ -551,32 +527,228 @@ module tb_regs;
     end
   endtask
 
-  always @(posedge clk) stub_cycle();
-
-  // Drive consumer readiness, acknowledgements and counter reads
-  always @(negedge clk) begin
-    etx_tok_ready <= $urandom_range(99, 0) < etx_ready_pct;
-    irx_tok_ready <= $urandom_range(99, 0) < irx_ready_pct;
-    st_rd_ready <= $urandom_range(99, 0) < stat_ready_pct;
-    etx_cut_evt <= !rst && $urandom_range(99, 0) < cut_pct;
-    irx_tok_ack_valid <= ack_due == cycle;
-    irx_tok_ack_src <= `ORB_TOK_SRC_REGS;
-    st_rsp_valid <= stat_due == cycle;
-    st_rsp_data <= stat_due == cycle ? stat_value : $urandom();
-  end
-
-  // Answer SA state reads one cycle after the address
   logic sa_in_use_m[2][512];
   logic sa_exh_m[512];
   logic [63:0] sa_next_m[2][512];
   logic [63:0] sa_low_m[2][512];
-  always @(posedge clk) begin
-    etx_sa_rd_in_use <= sa_in_use_m[0][etx_sa_rd_addr];
-    etx_sa_rd_next_pn <= sa_next_m[0][etx_sa_rd_addr];
-    etx_sa_rd_exhausted <= sa_exh_m[etx_sa_rd_addr];
-    irx_sa_rd_in_use <= sa_in_use_m[1][irx_sa_rd_addr];
-    irx_sa_rd_next_pn <= sa_next_m[1][irx_sa_rd_addr];
-    irx_sa_rd_lowest_pn <= sa_low_m[1][irx_sa_rd_addr];
+
+  // ---------------------------------------------------------------------------
+  // Channel cases: token channels, receive SC commits and held writes
+
+  // Channel of a table entry, from the partition of the tables
+  function automatic int part_chan(int op, int index);
+    if (!CHAN_EN) return 0;
+    case (op)
+      `ORB_TOK_RULE: return index / (NUM_RULE / NUM_CHAN);
+      `ORB_TOK_SECY, `ORB_TOK_TXSC_AN: return index / (NUM_SECY / NUM_CHAN);
+      `ORB_TOK_LOWPN: return index / (NUM_RXSA / NUM_CHAN);
+      `ORB_TOK_RXSC, `ORB_TOK_RXSC_OFF: return index / (NUM_RXSC / NUM_CHAN);
+      `ORB_TOK_PORT: return index;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int slot_chan(int dir, int slot);
+    if (!CHAN_EN) return 0;
+    return slot / ((dir ? NUM_RXSA : NUM_TXSA) / NUM_CHAN);
+  endfunction
+
+  typedef struct {
+    longint at;
+    logic [`ORB_TOK_W-1:0] tok;
+  } seen_t;
+  seen_t etx_seen[$];
+  seen_t irx_seen[$];
+
+  // Per-channel key store stub state
+  int hold_cycles[2][NUM_CHAN];
+  bit ks_busy[2][NUM_CHAN];
+  longint ks_until[2][NUM_CHAN];
+  bit ks_offer[2];
+  bit ks_offer_valid[2];
+  int ks_offer_chan[2];
+  int ks_installs[2][NUM_CHAN];
+
+  // Selection stage and drain stub state
+  longint chan_ack_due[NUM_CHAN];
+  bit ack_hold[NUM_CHAN];
+  bit sc_drained[NUM_CHAN];
+
+
+  if (!CHAN_CASES) begin : model_stubs
+    // Key store tokens of the install stub
+    always_comb begin
+      for (int d = 0; d < 2; d++) begin
+        logic [`ORB_TOK_W-1:0] tok;
+        tok = '0;
+        tok[`ORB_T_VALID] = 1'b1;
+        tok[`ORB_T_OP] = ks_state[d] == KS_INVAL ? `ORB_TOK_SA_INVAL : `ORB_TOK_SA_VALID;
+        tok[`ORB_T_ACK] = ks_state[d] == KS_INVAL;
+        tok[`ORB_T_SRC] = `ORB_TOK_SRC_KEYS;
+        tok[`ORB_T_INDEX] = ks_slot[d];
+        if (d == 0) ks_etx_tok = tok;
+        else ks_irx_tok = tok;
+      end
+    end
+
+    assign ks_etx_tok_valid = ks_state[0] == KS_INVAL || ks_state[0] == KS_VALID;
+    assign ks_irx_tok_valid = ks_state[1] == KS_INVAL || ks_state[1] == KS_VALID;
+    assign etx_inst_ready = ks_state[0] == KS_INVAL && ks_etx_tok_ready;
+    assign irx_inst_ready = ks_state[1] == KS_INVAL && ks_irx_tok_ready;
+    assign etx_inst_busy = ks_state[0] != KS_IDLE;
+    assign irx_inst_busy = ks_state[1] != KS_IDLE;
+    assign etx_inst_done = ks_state[0] == KS_VALID && ks_etx_tok_ready;
+    assign irx_inst_done = ks_state[1] == KS_VALID && ks_irx_tok_ready;
+    assign q_sc_idle = {NUM_CHAN{cycle >= drain_until}};
+
+    // The base mode puts every command in channel 0
+    assign etx_pending_v = NUM_CHAN'(etx_inst_busy);
+    assign irx_pending_v = NUM_CHAN'(irx_inst_busy);
+
+
+    always @(posedge clk) stub_cycle();
+
+    // Drive consumer readiness, acknowledgements and counter reads
+    always @(negedge clk) begin
+      etx_tok_ready <= $urandom_range(99, 0) < etx_ready_pct;
+      irx_tok_ready <= $urandom_range(99, 0) < irx_ready_pct;
+      st_rd_ready <= $urandom_range(99, 0) < stat_ready_pct;
+      etx_cut_evt <= !rst && $urandom_range(99, 0) < cut_pct;
+      irx_tok_ack_valid <= ack_due == cycle;
+      irx_tok_ack_src <= `ORB_TOK_SRC_REGS;
+      st_rsp_valid <= stat_due == cycle;
+      st_rsp_data <= stat_due == cycle ? stat_value : $urandom();
+    end
+
+    // Answer SA state reads one cycle after the address
+    always @(posedge clk) begin
+      etx_sa_rd_in_use <= sa_in_use_m[0][etx_sa_rd_addr];
+      etx_sa_rd_next_pn <= sa_next_m[0][etx_sa_rd_addr];
+      etx_sa_rd_exhausted <= sa_exh_m[etx_sa_rd_addr];
+      irx_sa_rd_in_use <= sa_in_use_m[1][irx_sa_rd_addr];
+      irx_sa_rd_next_pn <= sa_next_m[1][irx_sa_rd_addr];
+      irx_sa_rd_lowest_pn <= sa_low_m[1][irx_sa_rd_addr];
+    end
+
+  end else begin : channel_stubs
+    logic inst_valid[2];
+    logic [`ORB_SA_W-1:0] inst_slot[2];
+    logic inst_ready[2];
+    logic [NUM_CHAN-1:0] inst_pending[2];
+    logic inst_done[2];
+    logic ks_tok_valid[2];
+    logic ks_tok_ready[2];
+    logic [`ORB_TOK_W-1:0] ks_tok[2];
+
+    assign inst_valid[0] = etx_inst_valid;
+    assign inst_valid[1] = irx_inst_valid;
+    assign inst_slot[0] = etx_inst_slot;
+    assign inst_slot[1] = irx_inst_slot;
+    assign ks_tok_ready[0] = ks_etx_tok_ready;
+    assign ks_tok_ready[1] = ks_irx_tok_ready;
+    assign etx_inst_ready = inst_ready[0];
+    assign irx_inst_ready = inst_ready[1];
+    assign etx_pending_v = inst_pending[0];
+    assign irx_pending_v = inst_pending[1];
+    assign etx_inst_done = inst_done[0];
+    assign irx_inst_done = inst_done[1];
+    assign ks_etx_tok_valid = ks_tok_valid[0];
+    assign ks_irx_tok_valid = ks_tok_valid[1];
+    assign ks_etx_tok = ks_tok[0];
+    assign ks_irx_tok = ks_tok[1];
+
+    // Queue every register token for the checks
+    always @(posedge clk) begin
+      if (!rst) begin
+        if (etx_tok_valid && etx_tok_ready && etx_tok[`ORB_T_SRC] == `ORB_TOK_SRC_REGS)
+          etx_seen.push_back('{cycle, etx_tok});
+        if (irx_tok_valid && irx_tok_ready && irx_tok[`ORB_T_SRC] == `ORB_TOK_SRC_REGS)
+          irx_seen.push_back('{cycle, irx_tok});
+      end
+    end
+
+    // Key store stub with one command per channel, each held for hold_cycles
+    always_comb begin
+      for (int d = 0; d < 2; d++) begin
+        logic [`ORB_TOK_W-1:0] tok;
+        tok = '0;
+        tok[`ORB_T_VALID] = 1'b1;
+        tok[`ORB_T_SRC] = `ORB_TOK_SRC_KEYS;
+        tok[`ORB_T_OP] = ks_offer_valid[d] ? `ORB_TOK_SA_VALID : `ORB_TOK_SA_INVAL;
+        tok[`ORB_T_CHAN] = 2'(ks_offer_chan[d]);
+        ks_tok[d] = tok;
+        ks_tok_valid[d] = ks_offer[d];
+        inst_ready[d] = ks_offer[d] && !ks_offer_valid[d] && ks_tok_ready[d];
+        for (int c = 0; c < NUM_CHAN; c++) inst_pending[d][c] = ks_busy[d][c];
+      end
+    end
+
+    always @(posedge clk) begin
+      for (int d = 0; d < 2; d++) begin
+        inst_done[d] <= 1'b0;
+        if (rst) begin
+          ks_offer[d] <= 1'b0;
+          for (int c = 0; c < NUM_CHAN; c++) ks_busy[d][c] <= 1'b0;
+        end else if (ks_offer[d]) begin
+          if (ks_tok_ready[d]) begin
+            ks_offer[d] <= 1'b0;
+            if (ks_offer_valid[d]) begin
+              ks_busy[d][ks_offer_chan[d]] <= 1'b0;
+              inst_done[d] <= 1'b1;
+            end else begin
+              ks_busy[d][ks_offer_chan[d]]  <= 1'b1;
+              ks_until[d][ks_offer_chan[d]] <= cycle + longint'(hold_cycles[d][ks_offer_chan[d]]);
+              ks_installs[d][ks_offer_chan[d]]++;
+            end
+          end
+        end else begin
+          int c;
+          c = slot_chan(d, int'(inst_slot[d]));
+          if (inst_valid[d] && !ks_busy[d][c]) begin
+            ks_offer[d] <= 1'b1;
+            ks_offer_valid[d] <= 1'b0;
+            ks_offer_chan[d] <= c;
+          end else begin
+            for (int k = NUM_CHAN - 1; k >= 0; k--) begin
+              if (ks_busy[d][k] && cycle >= ks_until[d][k]) begin
+                ks_offer[d] <= 1'b1;
+                ks_offer_valid[d] <= 1'b1;
+                ks_offer_chan[d] <= k;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Acknowledge stop tokens in channel order and drain SCs when told
+    always @(negedge clk) begin
+      int due;
+      due = -1;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (due < 0 && !ack_hold[c] && chan_ack_due[c] >= 0 && chan_ack_due[c] <= cycle) due = c;
+      end
+      irx_tok_ack_valid <= (due >= 0) || ($urandom_range(19, 0) == 0);
+      irx_tok_ack_src   <= (due >= 0) ? `ORB_TOK_SRC_REGS : `ORB_TOK_SRC_KEYS;
+      irx_tok_ack_chan  <= (due >= 0) ? 2'(due) : 2'($urandom());
+      if (due >= 0) chan_ack_due[due] = -1;
+      for (int c = 0; c < NUM_CHAN; c++) q_sc_idle[c] <= sc_drained[c];
+      etx_tok_ready <= $urandom_range(99, 0) < 85;
+      irx_tok_ready <= $urandom_range(99, 0) < 85;
+    end
+
+    // Schedule the acknowledgement of every stop token of the receive SC commits
+    always @(posedge clk) begin
+      if (!rst && irx_tok_valid && irx_tok_ready && irx_tok[`ORB_T_OP] == `ORB_TOK_RXSC_OFF &&
+          irx_tok[`ORB_T_SRC] == `ORB_TOK_SRC_REGS) begin
+        int c;
+        c = CHAN_EN ? int'(irx_tok[`ORB_T_CHAN]) : 0;
+        chan_ack_due[c] <= cycle + 3 + $urandom_range(10, 0);
+      end
+    end
+
+    // Statistics reads answer at once with zero
+    always @(*) st_rsp_valid = st_rd_valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -927,7 +1099,7 @@ module tb_regs;
       $display("FAIL");
       $finish;
     end
-    monitor_cycle();
+    if (!CHAN_CASES) monitor_cycle();
   end
 
   // ---------------------------------------------------------------------------
@@ -935,6 +1107,8 @@ module tb_regs;
 
   int bready_pct = 100;
   int rready_pct = 100;
+  longint last_accept;
+  longint last_response;
 
   task automatic axi_write(int address, logic [31:0] data, logic [3:0] strobe = 4'hF);
     @(negedge clk);
@@ -945,6 +1119,7 @@ module tb_regs;
     s_axil_wdata   <= data;
     s_axil_wstrb   <= strobe;
     do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
+    last_accept = cycle;
     @(negedge clk);
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
@@ -956,6 +1131,8 @@ module tb_regs;
       if (s_axil_bvalid && s_axil_bready) break;
       @(negedge clk);
     end
+    last_response = cycle;
+    last_bresp = s_axil_bresp;
     @(negedge clk);
     s_axil_bready <= 1'b0;
   endtask
@@ -1013,6 +1190,222 @@ module tb_regs;
     addresses.push_back(16'h8000);
   endtask
 
+  task automatic expect_register(int address, logic [31:0] value, string what);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(address, data, resp);
+    if (resp != OKAY || data !== value)
+      fail($sformatf("%s reads %h resp %0d, expected %h", what, data, resp, value));
+  endtask
+
+  // Find the next register token of an op and index, and check its channel
+  task automatic find_token(bit ingress, int op, int index, longint after);
+    int expected = part_chan(op, index);
+    bit found = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 200 && !found; wait_cycles++) begin
+      for (int i = 0; i < (ingress ? irx_seen.size() : etx_seen.size()); i++) begin
+        seen_t entry = ingress ? irx_seen[i] : etx_seen[i];
+        if (entry.at >= after && int'(entry.tok[`ORB_T_OP]) == op &&
+            int'(entry.tok[`ORB_T_INDEX]) == index) begin
+          found = 1'b1;
+          if (int'(entry.tok[`ORB_T_CHAN]) != expected)
+            fail($sformatf(
+                 "%s token op %0d index %0d names channel %0d, expected %0d",
+                 ingress ? "ingress" : "egress",
+                 op,
+                 index,
+                 entry.tok[`ORB_T_CHAN],
+                 expected
+                 ));
+          if (ingress) irx_seen.delete(i);
+          else etx_seen.delete(i);
+          break;
+        end
+      end
+      if (!found) @(posedge clk);
+    end
+    if (!found)
+      fail($sformatf("no %s token of op %0d index %0d", ingress ? "ingress" : "egress", op, index));
+  endtask
+
+  task automatic check_response(string what, int limit);
+    if (last_bresp != OKAY) fail($sformatf("%s answered %0d", what, last_bresp));
+    if (last_response - last_accept > limit)
+      fail($sformatf(
+           "%s answered %0d cycles after acceptance, limit %0d",
+           what,
+           last_response - last_accept,
+           limit
+           ));
+  endtask
+
+  task automatic chan_register();
+    expect_register(`ORB_REG_CHAN, (CHAN_EN ? 32'h100 : 32'h0) | NUM_CHAN, "REG_CHAN");
+  endtask
+
+  // Every commit op carries the channel of the entry it names
+  task automatic token_channels();
+    int limits[5] = '{NUM_RULE, NUM_SECY, NUM_SECY, NUM_RXSA, 4};
+    int ops[5] = '{`ORB_TOK_RULE, `ORB_TOK_SECY, `ORB_TOK_TXSC_AN, `ORB_TOK_LOWPN, `ORB_TOK_PORT};
+    for (int k = 0; k < 5; k++) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        int part = limits[k] / NUM_CHAN;
+        int index = ops[k] == `ORB_TOK_PORT ? c : c * part + $urandom_range(part - 1, 0);
+        longint start = cycle;
+        commit(ops[k], index);
+        check_response($sformatf("commit op %0d", ops[k]), 300);
+        if (ops[k] != `ORB_TOK_LOWPN) find_token(1'b0, ops[k], index, start);
+        if (ops[k] inside {`ORB_TOK_SECY, `ORB_TOK_PORT, `ORB_TOK_LOWPN})
+          find_token(1'b1, ops[k], index, start);
+      end
+    end
+
+    // A port commit names a channel in the channelized mode only
+    commit(`ORB_TOK_PORT, 5);
+    if (CHAN_EN && last_bresp != SLVERR) fail("port commit of channel 5 not refused");
+    if (!CHAN_EN && last_bresp != OKAY) fail("port commit refused in the base mode");
+    if (!CHAN_EN) begin
+      find_token(1'b0, `ORB_TOK_PORT, 5, last_accept);
+      find_token(1'b1, `ORB_TOK_PORT, 5, last_accept);
+    end
+    $display("  token channels: RULE, SECY, TXSC_AN, LOWPN and PORT checked in %0d channels",
+             NUM_CHAN);
+  endtask
+
+  // A receive SC commit sends its stop token at acceptance. In the channelized
+  // mode it answers at once and its SC token follows in the next free slot,
+  // and in the base mode both wait until the SC has drained.
+  task automatic rxsc_commit(int c, bit check_copy);
+    int sc = c * (NUM_RXSC / NUM_CHAN) + $urandom_range(NUM_RXSC / NUM_CHAN - 1, 0);
+    logic [63:0] sci = {$urandom(), $urandom()};
+    longint start;
+
+    // The base mode answers only after the drain, so the SC drains at once
+    sc_drained[c] = !CHAN_EN;
+    axi_write(`ORB_REG_RXSC_CTRL, 32'h1 | ((c * 16) << 8));
+    axi_write(`ORB_REG_RXSC_SCI_LO, sci[31:0]);
+    axi_write(`ORB_REG_RXSC_SCI_HI, sci[63:32]);
+    staged_rxsc = {sci, 6'(c * 16), 1'b1};
+    start = cycle;
+    commit(`ORB_TOK_RXSC, sc);
+    check_response("receive SC commit", CHAN_EN ? RESPONSE_LIMIT : 400);
+    find_token(1'b1, `ORB_TOK_RXSC_OFF, sc, start);
+    rxsc_expect[c] = staged_rxsc;
+    rxsc_sc[c] = sc;
+    if (check_copy) begin
+      // Restage the record, which the pending commit must not see
+      axi_write(`ORB_REG_RXSC_SCI_LO, ~sci[31:0]);
+      staged_rxsc[38:7] = ~sci[31:0];
+    end
+  endtask
+
+  logic [`ORB_RXSC_W-1:0] staged_rxsc;
+  logic [`ORB_RXSC_W-1:0] rxsc_expect[NUM_CHAN];
+  int rxsc_sc[NUM_CHAN];
+  longint sc_token_at;
+
+  // Let a channel's SC drain and check its SC token
+  task automatic rxsc_finish(int c);
+    int query = part_chan(`ORB_TOK_RXSC, rxsc_sc[c]);
+    if (q_sc[query*`ORB_SC_W+:`ORB_SC_W] != rxsc_sc[c][`ORB_SC_W-1:0])
+      fail($sformatf(
+           "drain query %0d names SC %0d, expected %0d",
+           query,
+           q_sc[query*`ORB_SC_W+:`ORB_SC_W],
+           rxsc_sc[c]
+           ));
+    sc_drained[c] = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 300; wait_cycles++) begin
+      bit found = 1'b0;
+      for (int i = 0; i < irx_seen.size(); i++) begin
+        if (irx_seen[i].tok[`ORB_T_OP] == `ORB_TOK_RXSC &&
+            int'(irx_seen[i].tok[`ORB_T_INDEX]) == rxsc_sc[c]) begin
+          if (irx_seen[i].tok[`ORB_T_DATA] !== `ORB_TOK_DATA_W'(rxsc_expect[c]))
+            fail($sformatf("SC token of channel %0d carries another record", c));
+          if (int'(irx_seen[i].tok[`ORB_T_CHAN]) != part_chan(`ORB_TOK_RXSC, rxsc_sc[c]))
+            fail($sformatf(
+                 "SC token of channel %0d names channel %0d", c, irx_seen[i].tok[`ORB_T_CHAN]));
+          sc_token_at = irx_seen[i].at;
+          irx_seen.delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (found) return;
+      @(posedge clk);
+    end
+    fail($sformatf("no SC token of channel %0d after its drain", c));
+  endtask
+
+  // A stalled channel holds only its own installs
+  task automatic held_writes();
+    int stalled = $urandom_range(NUM_CHAN - 1, 0);
+    longint second_accept;
+    logic [31:0] status;
+    logic [1:0] resp;
+
+    // Stall one channel's install and the acknowledgement of its receive SC commit
+    ack_hold[stalled] = 1'b1;
+    rxsc_commit(stalled, 1'b1);
+    hold_cycles[0][stalled] = 2000;
+    axi_write(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_CMD, stalled * (NUM_TXSA / NUM_CHAN) + 1);
+    check_response("install of the stalled channel", 20);
+
+    // The other channels commit and install meanwhile
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (c != stalled) begin
+        rxsc_commit(c, 1'b0);
+        hold_cycles[0][c] = 300;
+        axi_write(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_CMD, c * (NUM_TXSA / NUM_CHAN) + 2);
+        check_response($sformatf("install of channel %0d", c), 20);
+        commit(`ORB_TOK_SECY, stalled * (NUM_SECY / NUM_CHAN));
+        check_response("SECY commit of the stalled channel", 300);
+      end
+    end
+    axi_read(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS, status, resp);
+    if (status[`ORB_INST_STATUS_PENDING] !== 4'hF || status[`ORB_INST_STATUS_BUSY] !== 1'b1)
+      fail($sformatf("INST_STATUS %h with every channel pending", status));
+    for (int c = 0; c < NUM_CHAN; c++) if (c != stalled) rxsc_finish(c);
+
+    // A second receive SC commit of the stalled channel is answered at once
+    rxsc_finish(stalled);
+    commit(`ORB_TOK_RXSC, stalled * (NUM_RXSC / NUM_CHAN) + 3);
+    second_accept = last_accept;
+    check_response("second receive SC commit of the stalled channel", RESPONSE_LIMIT);
+    ack_hold[stalled] = 1'b0;
+    if (second_accept <= sc_token_at)
+      fail("second receive SC commit taken before the first one's SC token");
+    rxsc_expect[stalled] = staged_rxsc;
+    rxsc_sc[stalled] = stalled * (NUM_RXSC / NUM_CHAN) + 3;
+    rxsc_finish(stalled);
+
+    // The pending installs clear their bits as they complete
+    repeat (500) @(posedge clk);
+    axi_read(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS, status, resp);
+    if (status[`ORB_INST_STATUS_PENDING] !== 4'(1 << stalled))
+      fail($sformatf("INST_STATUS %h with only channel %0d pending", status, stalled));
+    ks_until[0][stalled] = cycle;
+    while (ks_busy[0][stalled]) @(posedge clk);
+    expect_register(`ORB_REG_ETX_INSTALL_BASE + `ORB_INST_STATUS, 32'h0, "INST_STATUS when idle");
+    $display("  held writes: channel %0d stalled, %0d other channels committed and installed",
+             stalled, NUM_CHAN - 1);
+  endtask
+
+  // A second install of one channel waits for the first
+  task automatic held_install();
+    int c = $urandom_range(NUM_CHAN - 1, 0);
+    hold_cycles[1][c] = 400;
+    axi_write(`ORB_REG_IRX_INSTALL_BASE + `ORB_INST_CMD, c * (NUM_RXSA / NUM_CHAN) + 5);
+    check_response("first install", 20);
+    axi_write(`ORB_REG_IRX_INSTALL_BASE + `ORB_INST_CMD, c * (NUM_RXSA / NUM_CHAN) + 6);
+    if (last_response - last_accept < 390)
+      fail($sformatf(
+           "second install of channel %0d answered after %0d cycles", c, last_response - last_accept
+           ));
+    $display("  held install: second install of channel %0d answered %0d cycles after acceptance",
+             c, last_response - last_accept);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
 
@@ -1020,19 +1413,33 @@ module tb_regs;
   int seed;
 
   initial begin
+    // The register map model knows the base mode only
+    if (CHAN_EN && !CHAN_CASES) $fatal(1, "CHAN_EN needs CHAN_CASES");
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "regs_default";
     seed = 0;
     for (int i = 0; i < seed_name.len(); i++) seed = seed * 31 + seed_name[i];
     void'($urandom(seed));
     $display("tb_regs: NUM_SEG=%0d NUM_SECY=%0d NUM_RXSC=%0d SEED=%s (%0d)", NUM_SEG, NUM_SECY,
              NUM_RXSC, seed_name, seed);
-    for (int d = 0; d < 2; d++)
-    for (int i = 0; i < 512; i++) begin
-      sa_in_use_m[d][i] = 1'b0;
-      sa_exh_m[i] = 1'b0;
-      sa_next_m[d][i] = '0;
-      sa_low_m[d][i] = '0;
+    if (CHAN_CASES) channel_cases();
+    else model_cases();
+    if (errors == 0) $display("PASS");
+    else begin
+      $display("%0d errors", errors);
+      $display("FAIL");
     end
+    $finish;
+  end
+
+  // Every access checked against the register map model
+  task automatic model_cases();
+    for (int d = 0; d < 2; d++)
+      for (int i = 0; i < 512; i++) begin
+        sa_in_use_m[d][i] = 1'b0;
+        sa_exh_m[i] = 1'b0;
+        sa_next_m[d][i] = '0;
+        sa_low_m[d][i] = '0;
+      end
     model_reset();
 
     // First-cycle access after reset: requests wait through reset and init
@@ -1116,10 +1523,44 @@ module tb_regs;
     if (commits_checked == 0 || installs_checked == 0 || ks_tokens_passed == 0) begin
       fail("a class of transactions was never exercised");
     end
-    if (errors == 0) $display("PASS");
-    else $display("FAIL");
-    $finish;
-  end
+  endtask
+
+  // Token channels, receive SC commits and writes held by a stalled channel
+  task automatic channel_cases();
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      chan_ack_due[c] = -1;
+      ack_hold[c] = 1'b0;
+      sc_drained[c] = 1'b1;
+      for (int d = 0; d < 2; d++) begin
+        hold_cycles[d][c] = 20;
+        ks_installs[d][c] = 0;
+      end
+    end
+    $display("tb_regs: NUM_CHAN=%0d CHAN_EN=%0d", NUM_CHAN, CHAN_EN);
+    do_reset();
+    repeat (4) @(negedge clk);
+
+    $display("step 1: REG_CHAN");
+    chan_register();
+
+    $display("step 2: channel of every commit token");
+    token_channels();
+
+    $display("step 3: receive SC commits in each channel");
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      rxsc_commit(c, 1'b1);
+      rxsc_finish(c);
+    end
+
+    if (CHAN_EN) begin
+      $display("step 4: writes held only by their own channel");
+      held_writes();
+
+      $display("step 5: install held by its own channel");
+      held_install();
+    end
+    repeat (20) @(posedge clk);
+  endtask
 
   // The first read and write are accepted exactly when reset and init end
   longint release_cycle;
