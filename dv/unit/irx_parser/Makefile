@@ -34,15 +34,11 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/dv/checkers/orb_irx_parser_checker.sv \
 	$(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
 
-# The channelized parser cases drive the parser inputs directly
-ifeq ($(UNIT),chan)
+# Channelized mode drives the parser inputs directly, large build only
+CHAN_EN ?= 0
+ifeq ($(CHAN_EN),1)
+PARAMS += -GCHAN_EN=1
 OBJ := $(ROOT)/build/irx_front/parser_chan_$(BUILD)
-TB := tb_irx_parser_chan
-SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
-	$(ROOT)/rtl/orb_irx_sc_cam.v \
-	$(ROOT)/rtl/orb_irx_parser.v \
-	$(ROOT)/dv/checkers/orb_irx_parser_checker.sv \
-	$(ROOT)/dv/unit/irx_parser/tb_irx_parser_chan.sv
 endif
 
 # The front skid buffer has its own testbench
