@@ -48,7 +48,7 @@ elab:
 	done
 
 model:
-	@scripts/run_model.sh model/orb_replay.m model/orb_replay_chan.m model/orb_interlock.m model/orb_chan_input.m
+	@scripts/run_model.sh model/orb_replay.m:NUM_CHAN=1 model/orb_replay.m:NUM_CHAN=2 model/orb_interlock.m model/orb_chan_input.m
 
 formal:
 	@python3 dv/formal/run_formal.py all

@@ -1,27 +1,32 @@
 -- Ingress replay pipeline, cycle by cycle
 
 const
-  NSA: 2;
+  NUM_CHAN: 1;
+  -- Keep each configuration within five minutes. One channel has two SAs
+  -- and PNs up to 2, two channels have one SA each and PNs up to 1.
+  SA_PER_CHAN: NUM_CHAN = 1 ? 2 : 1;
+  PN_SENT_MAX: NUM_CHAN = 1 ? 2 : 1;
   DEPTH: 1;
   LOW: 2;
-  PN_SENT_MAX: 2;
   TOKEN_MAX: 1;
   VALUE_MAX: 7;
   WINDOW: 1;
 
 type
-  sa_t: scalarset(NSA);
+  chan_t: scalarset(NUM_CHAN);
+  sa_t: scalarset(SA_PER_CHAN);
   value_t: 0..VALUE_MAX;
   kind_t: enum { K_BUBBLE, K_TOKEN, K_WHOLE, K_START, K_END };
   outcome_t: enum { O_OK, O_DELAYED, O_LATE, O_BAD };
 
   item_t: record
     kind: kind_t;
+    chan: chan_t;
     sa: sa_t;
     token_value: value_t;
-    true_pn: value_t;
     wire_pn: value_t;
-    authentic: boolean;
+    -- Authentic and decrypted with the PN it was sent with
+    pre_good: boolean;
     pre_pn: value_t;
     pre_late: boolean;
     expect: outcome_t;
@@ -34,10 +39,19 @@ type
   write_t: record
     valid: boolean;
     token: boolean;
+    chan: chan_t;
     sa: sa_t;
     low: value_t;
     next: value_t;
   end;
+
+  park_t: record
+    valid: boolean;
+    sa: sa_t;
+    value: value_t;
+  end;
+
+  sa_value_t: array [chan_t] of array [sa_t] of value_t;
 
 var
   xpn: boolean;
@@ -47,19 +61,17 @@ var
   eval: item_t;
   wb: write_t;
 
-  lowest: array [sa_t] of value_t;
-  next_pn: array [sa_t] of value_t;
-  open_valid: boolean;
-  open_sa: sa_t;
-  parked_valid: boolean;
-  parked_sa: sa_t;
-  parked_value: value_t;
+  lowest: sa_value_t;
+  next_pn: sa_value_t;
+  open_valid: array [chan_t] of boolean;
+  open_sa: array [chan_t] of sa_t;
+  park: array [chan_t] of park_t;
 
-  ref_lowest: array [sa_t] of value_t;
-  ref_next: array [sa_t] of value_t;
+  ref_lowest: sa_value_t;
+  ref_next: sa_value_t;
 
-  in_open: boolean;
-  in_frame: item_t;
+  in_open: array [chan_t] of boolean;
+  in_frame: array [chan_t] of item_t;
 
 function recover(wire: value_t; low_pn: value_t): value_t;
 var base: 0..VALUE_MAX + LOW;
@@ -96,49 +108,65 @@ begin
   w.valid := false;
 end;
 
+procedure clear_park(var p: park_t);
+begin
+  undefine p;
+  p.valid := false;
+end;
+
+function same_sa(it: item_t; c: chan_t; s: sa_t): boolean;
+begin
+  return it.chan = c & it.sa = s;
+end;
+
 -- Lowest PN seen by the pre-check: the youngest pending token, the token
--- at the evaluate stage, a parked token, the write-back stage or the table
-function pre_view(sa: sa_t): value_t;
+-- at the evaluate stage, the parked token of the channel, the write-back
+-- stage or the table
+function pre_view(c: chan_t; s: sa_t): value_t;
 begin
   for i: 0..DEPTH-1 do
-    if pipe[i].kind = K_TOKEN & pipe[i].sa = sa then
+    if pipe[i].kind = K_TOKEN & same_sa(pipe[i], c, s) then
       return pipe[i].token_value;
     end;
   end;
-  if eval.kind = K_TOKEN & eval.sa = sa then
+  if eval.kind = K_TOKEN & same_sa(eval, c, s) then
     return eval.token_value;
   end;
-  if parked_valid & parked_sa = sa then
-    return parked_value;
+  if park[c].valid & park[c].sa = s then
+    return park[c].value;
   end;
-  if wb.valid & wb.sa = sa then
+  if wb.valid & wb.chan = c & wb.sa = s then
     return wb.low;
   end;
-  return lowest[sa];
+  return lowest[c][s];
 end;
 
 -- Sequential reference for one frame
-procedure reference_frame(var it: item_t);
+procedure reference_frame(var it: item_t; true_pn: value_t; authentic: boolean);
 var pn: value_t;
+var c: chan_t;
+var s: sa_t;
 begin
-  pn := recover(it.wire_pn, ref_lowest[it.sa]);
-  if replay_protect & pn < ref_lowest[it.sa] then
+  c := it.chan;
+  s := it.sa;
+  pn := recover(it.wire_pn, ref_lowest[c][s]);
+  if replay_protect & pn < ref_lowest[c][s] then
     it.expect := O_LATE;
-  elsif !(it.authentic & pn = it.true_pn) then
+  elsif !(authentic & pn = true_pn) then
     it.expect := O_BAD;
   else
-    if pn < ref_lowest[it.sa] then
+    if pn < ref_lowest[c][s] then
       it.expect := O_DELAYED;
     else
       it.expect := O_OK;
     end;
     if pn + 1 <= VALUE_MAX then
-      ref_next[it.sa] := max_value(ref_next[it.sa], pn + 1);
+      ref_next[c][s] := max_value(ref_next[c][s], pn + 1);
     else
-      ref_next[it.sa] := VALUE_MAX;
+      ref_next[c][s] := VALUE_MAX;
     end;
-    if ref_next[it.sa] >= WINDOW then
-      ref_lowest[it.sa] := max_value(ref_lowest[it.sa], ref_next[it.sa] - WINDOW);
+    if ref_next[c][s] >= WINDOW then
+      ref_lowest[c][s] := max_value(ref_lowest[c][s], ref_next[c][s] - WINDOW);
     end;
   end;
 end;
@@ -147,7 +175,7 @@ end;
 procedure pre_check(var it: item_t);
 var view: value_t;
 begin
-  view := pre_view(it.sa);
+  view := pre_view(it.chan, it.sa);
   it.pre_pn := recover(it.wire_pn, view);
   it.pre_late := replay_protect & it.pre_pn < view;
 end;
@@ -161,7 +189,7 @@ begin
   pn := recover(it.wire_pn, low);
   if it.pre_late | (replay_protect & pn < low) then
     got := O_LATE;
-  elsif !(it.authentic & it.pre_pn = it.true_pn & pn = it.pre_pn) then
+  elsif !(it.pre_good & pn = it.pre_pn) then
     got := O_BAD;
   else
     if pn < low then
@@ -185,18 +213,23 @@ end;
 procedure eval_stage(it: item_t; var w: write_t);
 var low: value_t;
 var next: value_t;
+var c: chan_t;
+var s: sa_t;
 begin
   clear_write(w);
-  if it.kind = K_BUBBLE | it.kind = K_START then
-    if it.kind = K_START then
-      assert !open_valid "two frames open at the evaluate stage";
-      open_valid := true;
-      open_sa := it.sa;
-    end;
+  if it.kind = K_BUBBLE then
+    return;
+  end;
+  c := it.chan;
+  s := it.sa;
+  if it.kind = K_START then
+    assert !open_valid[c] "two frames of one channel open at the evaluate stage";
+    open_valid[c] := true;
+    open_sa[c] := s;
     return;
   end;
 
-  -- State from the write-back stage or from the read
+  -- Take the state from the write-back stage or from the read
   undefine low;
   undefine next;
   if it.kind != K_TOKEN then
@@ -212,39 +245,41 @@ begin
 
   switch it.kind
   case K_TOKEN:
-    -- A later commit of the parked SA replaces the parked value, because
-    -- applying both in order leaves only the later one
-    if open_valid & open_sa = it.sa then
-      parked_valid := true;
-      parked_sa := it.sa;
-      parked_value := it.token_value;
+    -- Park behind the open frame of the token's own SA. A later commit of
+    -- the parked SA replaces the parked value, because applying both in
+    -- order leaves only the later one.
+    if open_valid[c] & open_sa[c] = s then
+      park[c].valid := true;
+      park[c].sa := s;
+      park[c].value := it.token_value;
     else
       w.valid := true;
       w.token := true;
-      w.sa := it.sa;
+      w.chan := c;
+      w.sa := s;
       w.low := it.token_value;
     end;
   case K_WHOLE:
     check_frame(it, low, next);
     w.valid := true;
     w.token := false;
-    w.sa := it.sa;
+    w.chan := c;
+    w.sa := s;
     w.low := low;
     w.next := next;
   case K_END:
-    assert open_valid & open_sa = it.sa "frame end without its start";
+    assert open_valid[c] & open_sa[c] = s "frame end without its start";
     check_frame(it, low, next);
-    open_valid := false;
-    undefine open_sa;
-    if parked_valid then
-      low := parked_value;
-      parked_valid := false;
-      undefine parked_sa;
-      undefine parked_value;
+    open_valid[c] := false;
+    undefine open_sa[c];
+    if park[c].valid then
+      low := park[c].value;
+      clear_park(park[c]);
     end;
     w.valid := true;
     w.token := false;
-    w.sa := it.sa;
+    w.chan := c;
+    w.sa := s;
     w.low := low;
     w.next := next;
   endswitch;
@@ -253,19 +288,23 @@ end;
 -- Read stage: the table with the write-back stage bypassed, and whether the
 -- item at the evaluate stage names the same SA
 procedure read_stage(var it: item_t);
+var c: chan_t;
+var s: sa_t;
 begin
   if it.kind = K_BUBBLE | it.kind = K_START | it.kind = K_TOKEN then
     return;
   end;
-  it.read_low := lowest[it.sa];
-  it.read_next := next_pn[it.sa];
-  if wb.valid & wb.sa = it.sa then
+  c := it.chan;
+  s := it.sa;
+  it.read_low := lowest[c][s];
+  it.read_next := next_pn[c][s];
+  if wb.valid & wb.chan = c & wb.sa = s then
     it.read_low := wb.low;
     if !wb.token then
       it.read_next := wb.next;
     end;
   end;
-  it.forward := eval.kind != K_BUBBLE & eval.kind != K_START & eval.sa = it.sa;
+  it.forward := eval.kind != K_BUBBLE & eval.kind != K_START & same_sa(eval, c, s);
 end;
 
 -- One clock: the evaluate stage works on its item against the write-back
@@ -280,9 +319,9 @@ begin
   next_item := pipe[DEPTH-1];
   read_stage(next_item);
   if wb.valid then
-    lowest[wb.sa] := wb.low;
+    lowest[wb.chan][wb.sa] := wb.low;
     if !wb.token then
-      next_pn[wb.sa] := wb.next;
+      next_pn[wb.chan][wb.sa] := wb.next;
     end;
   end;
   wb := w;
@@ -295,20 +334,20 @@ begin
   pipe[0] := it;
 end;
 
-procedure new_frame(var it: item_t; kind: kind_t; sa: sa_t; pn: value_t; authentic: boolean);
+procedure new_frame(var it: item_t; kind: kind_t; c: chan_t; s: sa_t; pn: value_t; authentic: boolean);
 begin
   clear_item(it);
   it.kind := kind;
-  it.sa := sa;
-  it.true_pn := pn;
+  it.chan := c;
+  it.sa := s;
   if xpn then
     it.wire_pn := pn % LOW;
   else
     it.wire_pn := pn;
   end;
-  it.authentic := authentic;
   pre_check(it);
-  reference_frame(it);
+  it.pre_good := authentic & it.pre_pn = pn;
+  reference_frame(it, pn, authentic);
 end;
 
 ruleset x: boolean; r: boolean do
@@ -320,19 +359,19 @@ ruleset x: boolean; r: boolean do
     end;
     clear_item(eval);
     clear_write(wb);
-    for s: sa_t do
-      lowest[s] := 0;
-      next_pn[s] := 0;
-      ref_lowest[s] := 0;
-      ref_next[s] := 0;
+    for c: chan_t do
+      for s: sa_t do
+        lowest[c][s] := 0;
+        next_pn[c][s] := 0;
+        ref_lowest[c][s] := 0;
+        ref_next[c][s] := 0;
+      end;
+      open_valid[c] := false;
+      undefine open_sa[c];
+      clear_park(park[c]);
+      in_open[c] := false;
+      clear_item(in_frame[c]);
     end;
-    open_valid := false;
-    undefine open_sa;
-    parked_valid := false;
-    undefine parked_sa;
-    undefine parked_value;
-    in_open := false;
-    clear_item(in_frame);
   end;
 end;
 
@@ -345,7 +384,7 @@ begin
   cycle(it);
 end;
 
-ruleset s: sa_t; v: 0..TOKEN_MAX do
+ruleset c: chan_t; s: sa_t; v: 0..TOKEN_MAX do
   rule "lowestPN commit"
     true
   ==>
@@ -353,50 +392,57 @@ ruleset s: sa_t; v: 0..TOKEN_MAX do
   begin
     clear_item(it);
     it.kind := K_TOKEN;
+    it.chan := c;
     it.sa := s;
     it.token_value := v;
-    ref_lowest[s] := v;
+    ref_lowest[c][s] := v;
     cycle(it);
   end;
 end;
 
 -- A sender never runs 2^32 PNs ahead of the receiver's view, so frames
 -- whose PN is a whole lower-half period above it are not generated
-ruleset s: sa_t; p: 0..PN_SENT_MAX; a: boolean do
+ruleset c: chan_t; s: sa_t; p: 0..PN_SENT_MAX; a: boolean do
   rule "whole frame"
-    !in_open & (!xpn | p < pre_view(s) + LOW)
+    !in_open[c] & (!xpn | p < pre_view(c, s) + LOW)
   ==>
   var it: item_t;
   begin
-    new_frame(it, K_WHOLE, s, p, a);
+    new_frame(it, K_WHOLE, c, s, p, a);
     cycle(it);
   end;
 
   rule "frame start"
-    !in_open & (!xpn | p < pre_view(s) + LOW)
+    !in_open[c] & (!xpn | p < pre_view(c, s) + LOW)
   ==>
   var it: item_t;
   begin
-    new_frame(it, K_END, s, p, a);
-    in_frame := it;
-    in_open := true;
+    new_frame(it, K_END, c, s, p, a);
+    in_frame[c] := it;
+    in_open[c] := true;
     clear_item(it);
     it.kind := K_START;
+    it.chan := c;
     it.sa := s;
     cycle(it);
   end;
 end;
 
-rule "frame end"
-  in_open
-==>
-begin
-  in_open := false;
-  cycle(in_frame);
-  clear_item(in_frame);
+ruleset c: chan_t do
+  rule "frame end"
+    in_open[c]
+  ==>
+  begin
+    in_open[c] := false;
+    cycle(in_frame[c]);
+    clear_item(in_frame[c]);
+  end;
 end;
 
 invariant "quiet state matches the reference"
-  (in_open | parked_valid | eval.kind != K_BUBBLE | wb.valid
+  (exists c: chan_t do in_open[c] | park[c].valid endexists
+   | eval.kind != K_BUBBLE | wb.valid
    | exists i: 0..DEPTH-1 do pipe[i].kind != K_BUBBLE endexists)
-  | forall s: sa_t do lowest[s] = ref_lowest[s] & next_pn[s] = ref_next[s] endforall;
+  | forall c: chan_t do forall s: sa_t do
+      lowest[c][s] = ref_lowest[c][s] & next_pn[c][s] = ref_next[c][s]
+    endforall endforall;
