@@ -513,7 +513,8 @@ design carries its fix.
      - Serious
      - The final stage keeps the open frame's SA and the parked token per
        channel, and the pre-check reads the token of its own channel.
-     - * ``make model`` (``orb_replay_chan``, two interleaved channels).
+     - * ``make model`` (``orb_replay`` with ``NUM_CHAN`` = 2, two
+         interleaved channels).
        * ``irx_validator_chan_lowpn_xpn_l``, ``irx_validator_chan_lowpn_pn32_l``
          and ``irx_validator_chan_park_next_l`` (``irx_validator.list``).
        * ``tb_chan_lowpn`` (``tb_chan.list``): ``lowestPN`` commits of two
