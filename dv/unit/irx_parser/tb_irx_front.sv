@@ -569,6 +569,7 @@ module tb_irx_front;
   bit q_used[$];
   frame_t q_frame[$];
   int frames_queued = 0;
+  bit directed = 0;
 
   function automatic void queue_idle();
     q_data.push_back({$urandom, $urandom, $urandom, $urandom});
@@ -757,7 +758,6 @@ module tb_irx_front;
   int tokens_out = 0;
   int last_tok_latency = -1;
   int worst_idle_latency = 0;
-  bit directed = 0;
   int beat_budget = -1;
   int ec_count[4][16];
   int frames_in = 0;
@@ -820,7 +820,6 @@ module tb_irx_front;
       beat_frames[k] = q_frame.pop_front();
     end
   endtask
-
 
   // Monitor
   frame_t cur;

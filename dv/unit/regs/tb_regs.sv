@@ -574,6 +574,11 @@ module tb_regs;
   bit ack_hold[NUM_CHAN];
   bit sc_drained[NUM_CHAN];
 
+  // Receive SC commit in flight per channel
+  logic [`ORB_RXSC_W-1:0] staged_rxsc;
+  logic [`ORB_RXSC_W-1:0] rxsc_expect[NUM_CHAN];
+  int rxsc_sc[NUM_CHAN];
+  longint sc_token_at;
 
   if (!CHAN_CASES) begin : model_stubs
     // Key store tokens of the install stub
@@ -604,7 +609,6 @@ module tb_regs;
     // The base mode puts every command in channel 0
     assign etx_pending_v = NUM_CHAN'(etx_inst_busy);
     assign irx_pending_v = NUM_CHAN'(irx_inst_busy);
-
 
     always @(posedge clk) stub_cycle();
 
@@ -1298,11 +1302,6 @@ module tb_regs;
       staged_rxsc[38:7] = ~sci[31:0];
     end
   endtask
-
-  logic [`ORB_RXSC_W-1:0] staged_rxsc;
-  logic [`ORB_RXSC_W-1:0] rxsc_expect[NUM_CHAN];
-  int rxsc_sc[NUM_CHAN];
-  longint sc_token_at;
 
   // Let a channel's SC drain and check its SC token
   task automatic rxsc_finish(int c);

@@ -73,6 +73,9 @@ module tb_regs_top;
   logic [63:0] valid_pn[2][NUM_TXSA + NUM_RXSA];
   longint sc_token_at[NUM_RXSC];
 
+  // First AXI acceptance after reset, seen by the top configuration
+  longint release_cycle = -1;
+
   if (CTRL_ONLY) begin : control
     logic tok_valid[2];
     logic tok_ready[2] = '{1'b1, 1'b1};
@@ -440,9 +443,6 @@ module tb_regs_top;
       $display("tb_regs_top: %s = %08x", name, data);
     end
   endtask
-
-
-  longint release_cycle = -1;
 
   localparam int SNAPSHOT_LIMIT = 100;
   localparam int SNAPSHOT_MARGIN = 10;
