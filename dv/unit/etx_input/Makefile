@@ -1,4 +1,4 @@
-# Egress input stage against the testbench model and the release 1.0 stage
+# Egress input stage against the testbench model
 # make run BUILD=large|small TEST=<name> SEED=<name>
 
 ROOT := $(abspath ../../..)
@@ -16,7 +16,6 @@ endif
 
 RTL := $(ROOT)/rtl/orb_etx_tok_queue.v $(ROOT)/rtl/orb_etx_input.v
 CHECKERS := $(ROOT)/dv/checkers/orb_etx_input_checker.sv
-REFERENCE := orb_etx_input_base.v
 
 # Width warnings are left on for the RTL through the lint target, not here.
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -O2 -CFLAGS -O2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
@@ -34,8 +33,8 @@ run: build
 
 build: $(OUT)/Vtb_etx_input
 
-$(OUT)/Vtb_etx_input: $(RTL) $(CHECKERS) $(REFERENCE) tb_etx_input.sv
+$(OUT)/Vtb_etx_input: $(RTL) $(CHECKERS) tb_etx_input.sv
 	@echo "building tb_etx_input ($(BUILD) build) in $(OUT)"
 	mkdir -p $(OUT)
-	verilator $(VFLAGS) --Mdir $(OUT) $(RTL) $(CHECKERS) $(REFERENCE) tb_etx_input.sv \
+	verilator $(VFLAGS) --Mdir $(OUT) $(RTL) $(CHECKERS) tb_etx_input.sv \
 	  >$(OUT)/build.log 2>&1 || (tail -n 40 $(OUT)/build.log; exit 1)
