@@ -149,6 +149,7 @@ module tb_etx_input;
   int stop_beat;
   int stop_cycles;
   int tok_burst;
+  int hold_until;
 
   // Stimulus
   stim_t stream[NUM_CHAN][$];
@@ -177,6 +178,7 @@ module tb_etx_input;
   bit frame_open[$];
   model_tok_t tokens[NUM_CHAN][$];
   int current;
+  int idle_rider;
   int model_frames;
   int model_cuts;
   int entries_before;
@@ -207,6 +209,7 @@ module tb_etx_input;
   int subbeats;
   int beats_out;
   int bubbles;
+  int idle_late;
   int token_bubbles;
   int base_exact;
   int passes;
@@ -564,6 +567,7 @@ module tb_etx_input;
       tokens_before[c] = tokens[c].size();
       total_tokens += tokens[c].size();
     end
+    if (idle_rider >= 0) beats_before++;
     entries_before = beats_before + total_tokens;
     busy_cycles = init_busy ? 0 : busy_cycles + 1;
   endtask
@@ -571,6 +575,7 @@ module tb_etx_input;
   // Check a token that leaves against its channel's beats
   task automatic check_token();
     int c;
+    int left;
     model_tok_t t;
     c = chan_mode ? int'(out_tok[`ORB_T_CHAN]) : 0;
     tok_seen++;
@@ -583,11 +588,13 @@ module tb_etx_input;
       fail($sformatf(
            "token %0d of channel %0d out, token %0d expected", out_tok[47:16], c, t.word[47:16]));
     end
-    if (done[c] < t.mark) begin
+    // The idle beat taken for the last output can still be behind this bubble
+    left = done[c];
+    if (idle_rider >= 0 && beats[idle_rider].chan == c && left == t.mark + 1) left = t.mark;
+    if (left < t.mark) begin
       fail($sformatf(
-           "token %0d of channel %0d out before beat %0d of its channel", t.word[47:16], c, done[c]
-           ));
-    end else if (done[c] > t.mark || (current >= 0 && beats[current].chan == c)) begin
+           "token %0d of channel %0d out before beat %0d of its channel", t.word[47:16], c, left));
+    end else if (left > t.mark || (current >= 0 && beats[current].chan == c)) begin
       fail($sformatf(
            "token %0d of channel %0d out after beat %0d, which came after it",
            t.word[47:16],
@@ -694,6 +701,16 @@ module tb_etx_input;
       fail("out_chan or out_sof_len set in the base mode");
     end
     if (!out_valid) return;
+
+    // Settle an idle beat seen with a token, which may have been a bubble ahead of it
+    if (idle_rider >= 0 && out_live == '0 && out_data == beats[idle_rider].data) begin
+      if (!out_tok[`ORB_T_VALID]) begin
+        prev_done_cycle = cycle;
+        idle_rider = -1;
+        idle_late++;
+        return;
+      end
+    end else idle_rider = -1;
 
     // Find the beat: the one between its sub-beats, else the head of its channel
     cand = current;
@@ -815,6 +832,7 @@ module tb_etx_input;
       done[beats[id].chan]++;
       current = -1;
       prev_done_cycle = cycle;
+      if (beats[id].subs == 1 && beats[id].live[0] == '0 && tok_on) idle_rider = id;
       if (beats[id].subs > 1) split_done = cycle;
     end else current = id;
   endtask
@@ -888,7 +906,7 @@ module tb_etx_input;
       end else tok_valid <= 1'b0;
     end else if (!(tok_valid && !tok_ready[tok_chan])) tok_valid <= 1'b0;
 
-    adv <= int'($urandom % 100) < adv_pct;
+    adv <= cycle >= hold_until && int'($urandom % 100) < adv_pct;
   endtask
 
   always #5 clk = !clk;
@@ -921,6 +939,7 @@ module tb_etx_input;
     stop_beat = 0;
     stop_cycles = 0;
     tok_burst = 0;
+    hold_until = 0;
     case (test_name)
       "base_mixed": begin
         chan_en = 1'b0;
@@ -945,6 +964,36 @@ module tb_etx_input;
         tok_pct = 500;
         cut_pct = 5;
         len_max = 100;
+      end
+      "base_holds": begin
+        chan_en   = 1'b0;
+        adv_pct   = 50;
+        valid_pct = 100;
+        cut_pct   = 5;
+      end
+      "holds": begin
+        order     = 1;
+        adv_pct   = 50;
+        valid_pct = 100;
+        cut_pct   = 5;
+      end
+      "base_start_hold": begin
+        chan_en = 1'b0;
+        valid_pct = 100;
+        adv_pct = 100;
+        tok_pct = 0;
+        nosplit = 1'b1;
+        hold_until = 24;
+        frames = 40;
+      end
+      "start_hold": begin
+        order = 0;
+        valid_pct = 100;
+        adv_pct = 100;
+        tok_pct = 0;
+        nosplit = 1'b1;
+        hold_until = 24;
+        frames = 80;
       end
       "base_idle_marks": begin
         chan_en   = 1'b0;
@@ -1127,6 +1176,7 @@ module tb_etx_input;
       tokens_before[c] = 0;
     end
     current = -1;
+    idle_rider = -1;
     last_adv = 0;
     cut_pulses = 0;
     split_done = -10;
@@ -1278,7 +1328,9 @@ module tb_etx_input;
         $display(
             "tb_etx_input: %0d cycles, %0d beats out (%0d extra sub-beats), %0d frames, %0d tokens, %0d cuts",
             cycle, beats_out, subbeats, model_frames, tok_seen, cuts_seen);
-        $display("tb_etx_input: %0d bubbles, %0d of them with a token", bubbles, token_bubbles);
+        $display(
+            "tb_etx_input: %0d bubbles, %0d of them with a token, %0d idle beats after a token bubble",
+            bubbles, token_bubbles, idle_late);
         $display("tb_etx_input: credit rules applied in %0d cycles (ready) and %0d (tokens)",
                  ready_rule, tok_rule);
         $display(
