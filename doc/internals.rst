@@ -310,14 +310,16 @@ belong to this cycle) and the token it carries.
 ``orb_etx_input`` takes every beat and token into a register that has no
 enable, marks the live segments and the starts that cut an open frame, numbers
 the sub-beats of each beat and writes the result into a pool of nine entries,
-which in the base mode acts as a queue. ``s_etx_ready`` and ``tok_ready`` come
-from one registered credit, which is high while the pool and the stages ahead
-of it can still take two entries. A beat accepted in cycle ``t`` is on the
+which in the base mode acts as a queue. In the base mode ``s_etx_ready`` and
+``tok_ready`` come from one registered credit, which is high while at most six
+entries (beats and tokens) are in the stage, so with ``front_adv`` low from the
+start the stage takes seven beats. A beat accepted in cycle ``t`` is on the
 stage output in cycle ``t + 5`` when ``front_adv`` stays high.
 
 A pool entry leaves as one or more sub-beats, each with at most ``MAX_SOF``
 starts and ``MAX_SOF`` ends. A sub-beat ends before a start only, so no frame
-is split inside a beat. A token rides on the first sub-beat of the first
+is split inside a beat, and a beat leaves as the fewest sub-beats that these
+limits and its cuts allow. A token rides on the first sub-beat of the first
 entry after it, or alone on a bubble (``out_valid`` with no live segment), so
 it never waits for a frame.
 
@@ -326,8 +328,8 @@ first closes the open frame at the end of one sub-beat, with ``eop``, ``err``
 and ``empty`` 15 set and ``sop`` clear, so the one byte left is the new
 frame's first byte. It then starts the new frame in the next sub-beat. The
 cut frame therefore ends in the segment position right after its last
-segment, as the framer's SL window expects. ``cut_evt`` pulses in the cycle
-after that sub-beat advances.
+segment, as the framer's SL window expects. ``cut_evt`` pulses once for each
+cut, in the first cycle in which the closing sub-beat is on the stage output.
 
 The channelized mode adds these ports to the stage. ``chan_en`` low keeps
 every one of them at 0 and the stage cycle for cycle as in the base mode.

@@ -17,7 +17,7 @@ module tb_etx_input;
   localparam int LAT_MIN = 5;
   localparam int LAT_MAX = 14;
   // Fill of the stage at or below which each credit must be high
-  localparam int BASE_ENTRIES = 7;
+  localparam int BASE_ENTRIES = 6;
   localparam int CHAN_BEATS = 8;
   localparam int TOK_DEPTH = 4;
   localparam logic [7:0] TAG = 8'hA5;

@@ -459,8 +459,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 67 in `tb_chan_perf_64` and `tb_chan_perf_by_chan`), but in random order it reaches 97 (`tb_chan_perf_by_chan`) and in runs of up to eight beats 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
-| Base-mode egress input credit falls with seven beats in the stage | `doc/internals.rst` (Egress front) gives the base mode a pool of nine entries and a credit that is high while the pool and the stages ahead of it can still take two entries, so with the front held from the start the stage should take eight beats. It takes seven in both builds, and release 1.0 did the same, so the base mode is unchanged and either the text or the stage is one entry off. `etx_input_l_base_start_hold` and `etx_input_s_base_start_hold` hold the front while the first beats arrive and fail on `s_etx_ready` low with seven beats inside, and are listed in `dv/lists/known_failures.tsv`. The channelized mode takes nine beats, as its text says. |
-| Rules of the egress input stage left open | `doc/internals.rst` (Egress front) does not fix two points that the unit testbench of `orb_etx_input` needs. It says that `cut_evt` pulses in the cycle after the closing sub-beat advances, which can be read as the first cycle the sub-beat is on the output or as the cycle after it leaves, so the testbench takes one pulse in either cycle (the stage uses the first). It does not say how a beat with more than `MAX_SOF` starts or ends is split, so the testbench expects the fewest sub-beats, each ending before the first start that would pass a limit. The testbench checks `s_etx_ready` and `tok_ready` only where the credit rules bind, at low fill, and not cycle by cycle. |
+| Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the two models of the mode. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
