@@ -23,7 +23,7 @@ module orb_irx_input #(
     input  wire [             NUM_SEG-1:0] s_irx_err,
 
     input  wire                  tok_valid,
-    output wire                  tok_ready,
+    output wire [  NUM_CHAN-1:0] tok_ready,
     input  wire [`ORB_TOK_W-1:0] tok,
 
     output wire                            i_valid,
@@ -122,6 +122,7 @@ module orb_irx_input #(
   reg [NUM_CHAN*TOK_SLOTS*`ORB_TOK_W-1:0] tok_slot_reg;
   reg [NUM_CHAN*TOK_SLOTS*CNT_W-1:0] tok_wait_reg;
   reg [NUM_CHAN*TCNT_W-1:0] tok_count_reg;
+  reg [NUM_CHAN-1:0] tok_credit_reg;
 
   // Output registers
   reg out_valid_reg;
@@ -193,7 +194,8 @@ module orb_irx_input #(
   wire final_part = (cut == LAST_CUT);
   wire pop = adv && releasable && final_part;
   wire push = s_irx_valid && s_irx_ready;
-  wire tok_accept = tok_valid && tok_ready;
+  reg tok_chan_ready;
+  wire tok_accept = tok_valid && tok_chan_ready;
   wire tok_emit = adv && |tok_due;
 
   // Arrival side of the arriving beat's channel
@@ -290,15 +292,15 @@ module orb_irx_input #(
   wire [CNT_W-1:0] limit = chan_on ? POOL_LIMIT : BASE_LIMIT;
   assign s_irx_ready = !rst && adv && !init_busy && (used_reg != limit);
 
-  // Take a token while every channel's queue has room
+  // Take a token of a channel while that channel's queue has room
   wire [TCNT_W-1:0] tok_limit = chan_on ? TOK_LIMIT : TOK_ONE;
-  reg tok_room;
+  assign tok_ready = {NUM_CHAN{!rst && !init_busy}} & tok_credit_reg;
+
   always @* begin
-    tok_room = 1'b1;
+    tok_chan_ready = 1'b0;
     for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
-    if (tok_count_reg[TCNT_W*ch+:TCNT_W] >= tok_limit) tok_room = 1'b0;
+    if (tok_chan == ch[CHAN_W-1:0]) tok_chan_ready = tok_ready[ch];
   end
-  assign tok_ready = !rst && !init_busy && tok_room;
 
   // Normalise arriving segments
   integer k;
@@ -666,6 +668,14 @@ module orb_irx_input #(
     tok_wait_reg <= tok_wait_next;
     if (rst) tok_count_reg <= {NUM_CHAN * TCNT_W{1'b0}};
     else tok_count_reg <= tok_count_next;
+  end
+
+  // Register each channel's credit from its queue fill of the next cycle
+  always @(posedge clk) begin
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      if (rst) tok_credit_reg[ch] <= 1'b1;
+      else tok_credit_reg[ch] <= tok_count_next[TCNT_W*ch+:TCNT_W] < tok_limit;
+    end
   end
 
   // Register the emitted part

@@ -36,8 +36,11 @@ module orb_irx_input_checker #(
     input logic [4*NUM_SEG-1:0] s_irx_empty,
     input logic [NUM_SEG-1:0] s_irx_err,
     input logic tok_valid,
-    input logic tok_ready,
+    input logic [NUM_CHAN-1:0] tok_ready,
     input logic [287:0] tok,
+    input logic [1:0] tok_chan,
+    input logic tok_emit,
+    input logic [1:0] emit_chan,
     input logic releasable,
     input logic final_part,
     input logic i_valid,
@@ -95,12 +98,59 @@ module orb_irx_input_checker #(
   ))
   else $error("%m: s_irx beat changed while waiting");
 
+  // A source may offer another channel's token in place of one whose
+  // channel has no credit, but keeps offering a token
   a_tok_hold :
-  assert property (@(posedge clk) disable iff (rst) tok_valid && !tok_ready |=> tok_valid
-      && $stable(
+  assert property (@(posedge clk) disable iff (rst) !chan_on && tok_valid && !tok_ready[0]
+      |=> tok_valid && $stable(
       tok
   ))
   else $error("%m: token changed while waiting");
+
+  a_tok_hold_chan :
+  assert property (@(posedge clk) disable iff (rst) chan_on && tok_valid
+      && !tok_ready[int'(tok_chan)%NUM_CHAN] |=> tok_valid)
+  else $error("%m: token withdrawn while waiting");
+
+  // Count each channel's queued tokens apart from the stage, from the tokens
+  // offered with that channel's credit. Every credit bit must follow that
+  // count of earlier cycles, so no bit can follow the arriving token, and the
+  // stage's queues must hold exactly the tokens taken with credit.
+  int   tok_held  [NUM_CHAN];
+  int   tok_limit;
+  logic credit_ok;
+  logic taken_ok;
+  assign tok_limit = chan_on ? TOK_SLOTS : 1;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NUM_CHAN; c++) tok_held[c] <= 0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++)
+      tok_held[c] <= tok_held[c] + int'(tok_valid && tok_ready[c] && int'(tok_chan) == c)
+          - int'(tok_emit && int'(emit_chan) == c);
+    end
+  end
+
+  always_comb begin
+    credit_ok = 1'b1;
+    for (int c = 0; c < NUM_CHAN; c++)
+    if (tok_ready[c] != (!rst && !init_busy && tok_held[c] < tok_limit)) credit_ok = 1'b0;
+    taken_ok = 1'b1;
+    for (int c = 0; c < NUM_CHAN; c++)
+    if (int'(tok_count_reg[TCNT_W*c+:TCNT_W]) != tok_held[c]) taken_ok = 1'b0;
+  end
+
+  a_tok_credit :
+  assert property (@(posedge clk) credit_ok)
+  else $error("%m: a token credit differs from its channel's queue fill");
+
+  a_tok_taken :
+  assert property (@(posedge clk) disable iff (rst) taken_ok)
+  else $error("%m: a token queue took a token without its channel's credit");
+
+  a_tok_base_chan :
+  assert property (@(posedge clk) disable iff (rst) !chan_on |-> tok_chan == '0)
+  else $error("%m: token of a channel other than 0 in the base mode");
 
   // Ready falls only for advance, initialisation, reset and the splitter
   logic split_reg;
@@ -197,11 +247,11 @@ module orb_irx_input_checker #(
   else $error("%m: a channel other than 0 in the base mode");
 
   a_ready_init :
-  assert property (@(posedge clk) init_busy |-> !s_irx_ready && !tok_ready)
+  assert property (@(posedge clk) init_busy |-> !s_irx_ready && tok_ready == '0)
   else $error("%m: input accepted during initialisation");
 
   a_ready_reset :
-  assert property (@(posedge clk) rst |-> !s_irx_ready && !tok_ready)
+  assert property (@(posedge clk) rst |-> !s_irx_ready && tok_ready == '0)
   else $error("%m: input accepted during reset");
 
   // Limits after the splitter
@@ -226,6 +276,10 @@ module orb_irx_input_checker #(
 
   c_split :
   cover property (@(posedge clk) disable iff (rst) adv && releasable && !final_part);
+
+  c_tok_pass :
+  cover property (@(posedge clk) disable iff (rst) chan_on && tok_valid
+      && tok_ready[int'(tok_chan)%NUM_CHAN] && tok_ready != '1);
 
 endmodule
 

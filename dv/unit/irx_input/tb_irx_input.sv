@@ -25,7 +25,7 @@ module tb_irx_input;
   logic [4*NUM_SEG-1:0] s_empty;
   logic [NUM_SEG-1:0] s_err;
   logic tok_valid;
-  wire tok_ready;
+  wire [NUM_CHAN-1:0] tok_ready;
   logic [TOK_W-1:0] tok;
 
   wire i_valid;
@@ -316,8 +316,36 @@ module tb_irx_input;
     return -1;
   endfunction
 
-  // Tokens
-  logic [TOK_W-1:0] tok_q[$];
+  // Tokens waiting per channel, with the cycle each was queued
+  logic [TOK_W-1:0] tok_q[NUM_CHAN][$];
+  int tok_since[NUM_CHAN][$];
+  int tok_wait_max[NUM_CHAN];
+
+  function automatic void push_token(logic [TOK_W-1:0] t);
+    int c = int'(t[`ORB_T_CHAN]);
+    tok_q[c].push_back(t);
+    tok_since[c].push_back(cycle);
+  endfunction
+
+  function automatic int tokens_waiting();
+    int n = 0;
+    for (int c = 0; c < NUM_CHAN; c++) n += tok_q[c].size();
+    return n;
+  endfunction
+
+  // Offer a token of a channel with credit, or else any waiting token
+  function automatic int pick_token_chan();
+    int start = rnd(0, NUM_CHAN - 1);
+    for (int i = 0; i < NUM_CHAN; i++) begin
+      int c = (start + i) % NUM_CHAN;
+      if (tok_q[c].size() != 0 && tok_ready[c]) return c;
+    end
+    for (int i = 0; i < NUM_CHAN; i++) begin
+      int c = (start + i) % NUM_CHAN;
+      if (tok_q[c].size() != 0) return c;
+    end
+    return -1;
+  endfunction
 
   function automatic logic [TOK_W-1:0] make_token(int chan);
     logic [TOK_W-1:0] t = '0;
@@ -359,7 +387,7 @@ module tb_irx_input;
         beats_per_chan[s_chan]++;
         s_valid <= 1'b0;
       end
-      if (tok_valid && tok_ready) begin
+      if (tok_valid && tok_ready[tok[`ORB_T_CHAN]]) begin
         event_t ev;
         int c;
         ev = new;
@@ -369,12 +397,15 @@ module tb_irx_input;
         ev.segs_before = segs_in[c];
         expect_q[c].push_back(ev);
         tokens_in++;
+        if (cycle - tok_since[c][0] > tok_wait_max[c]) tok_wait_max[c] = cycle - tok_since[c][0];
+        void'(tok_q[c].pop_front());
+        void'(tok_since[c].pop_front());
         tok_valid <= 1'b0;
       end
 
       // Count the cycles in which the credit is withheld
       if (driving && check_ready && adv && !init_busy && !s_ready) ready_low++;
-      if (driving && !init_busy && !tok_ready) tok_ready_low++;
+      if (driving && !init_busy && tok_ready != '1) tok_ready_low++;
       if (int'(input_stage.used_reg) > max_used) max_used = int'(input_stage.used_reg);
 
       if (driving) begin
@@ -384,13 +415,12 @@ module tb_irx_input;
           c = next_chan();
           if (c >= 0) load_beat(c);
         end
-        if ((!tok_valid || tok_ready) && tok_q.size() != 0) begin
+        if (chance(pct_tok)) push_token(make_token(rnd(0, NUM_CHAN - 1)));
+        c = pick_token_chan();
+        if (c >= 0) begin
           tok_valid <= 1'b1;
-          tok <= tok_q.pop_front();
-        end else if ((!tok_valid || tok_ready) && chance(pct_tok)) begin
-          tok_valid <= 1'b1;
-          tok <= make_token(rnd(0, NUM_CHAN - 1));
-        end
+          tok <= tok_q[c][0];
+        end else tok_valid <= 1'b0;
       end
     end
   end
@@ -508,7 +538,7 @@ module tb_irx_input;
       if (seg_q[c].size() != 0 || expect_q[c].size() != 0 || frames_queued[c] < frames_wanted)
         return 0;
     end
-    return !s_valid && !tok_valid && tok_q.size() == 0;
+    return !s_valid && !tok_valid && tokens_waiting() == 0;
   endfunction
 
   task automatic do_reset();
@@ -549,6 +579,54 @@ module tb_irx_input;
     repeat (50) @(posedge clk);
     if (segs_out[c] >= held)
       fail($sformatf("channel %0d: held beat left without its next beat", c));
+  endtask
+
+  // Fill a stopped channel's token queue, then send tokens of the other
+  // channels and check that they and their beats pass at full rate
+  localparam int PASS_WAIT = 8;
+  task automatic credit_case(int stop, int window);
+    int frames_before;
+    int tokens_before;
+    int beats_before;
+    int beats_other;
+    int credit_low[NUM_CHAN];
+    stop_mid_frame(stop, window);
+    for (int i = 0; i < 6; i++) push_token(make_token(stop));
+    repeat (20) @(posedge clk);
+    if (tok_ready[stop]) fail($sformatf("channel %0d credit high with its queue full", stop));
+    if (tok_q[stop].size() != 2)
+      fail($sformatf("channel %0d: %0d tokens taken, expected 4", stop, 6 - tok_q[stop].size()));
+    for (int c = 0; c < NUM_CHAN; c++) tok_wait_max[c] = 0;
+    frames_before = frames_out;
+    tokens_before = tokens_out;
+    beats_before  = 0;
+    for (int c = 0; c < NUM_CHAN; c++) if (c != stop) beats_before += beats_per_chan[c];
+    for (int n = 0; n < window; n++) begin
+      @(posedge clk);
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (c != stop && chance(8)) push_token(make_token(c));
+        if (!tok_ready[c]) credit_low[c]++;
+      end
+    end
+    beats_other = -beats_before;
+    for (int c = 0; c < NUM_CHAN; c++) if (c != stop) beats_other += beats_per_chan[c];
+    $display(
+        "cycle %0d: in %0d cycles with channel %0d held, %0d beats, %0d frames and %0d tokens passed",
+        cycle, window, stop, beats_other, frames_out - frames_before, tokens_out - tokens_before);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      $display("channel %0d: credit low %0d cycles, longest token wait %0d cycles", c,
+               credit_low[c], tok_wait_max[c]);
+      if (c == stop) begin
+        if (credit_low[c] != window) fail($sformatf("channel %0d credit rose while held", c));
+      end else if (tok_wait_max[c] > PASS_WAIT)
+        fail($sformatf("a token of channel %0d waited %0d cycles", c, tok_wait_max[c]));
+    end
+    if (beats_other < window * 9 / 10)
+      fail($sformatf("only %0d beats of other channels in %0d cycles", beats_other, window));
+    if (tokens_out - tokens_before < window / 20)
+      fail($sformatf("only %0d tokens of other channels passed", tokens_out - tokens_before));
+    if (tok_q[stop].size() != 2) fail("tokens of the held channel moved");
+    stopped[stop] = 0;
   endtask
 
   int unsigned seed_value;
@@ -608,6 +686,12 @@ module tb_irx_input;
         pct_tok = 5;
         check_ready = 0;
       end
+      "chan_credit": begin
+        size_kind = 4;
+        order_kind = 1;
+        frames_wanted = 400;
+        check_ready = 0;
+      end
       "chan_stalls": begin
         size_kind = 4;
         order_kind = 1;
@@ -635,23 +719,26 @@ module tb_irx_input;
       $display("cycle %0d: %0d frames passed the stopped channel, channel resumes", cycle,
                frames_out - saved_frames);
       stopped[2] = 0;
+    end else if (seed_name == "chan_credit") begin
+      credit_case(1, 1000);
     end else if (seed_name == "chan_tokens") begin
       // Fill a stopped channel's token queue, with tokens of the others too
       stop_mid_frame(1, 500);
-      for (int i = 0; i < 5; i++) tok_q.push_back(make_token(1));
-      tok_q.push_back(make_token(3));
+      for (int i = 0; i < 5; i++) push_token(make_token(1));
+      push_token(make_token(3));
       repeat (200) @(posedge clk);
-      if (tok_ready) fail("tok_ready high with a stopped channel's token queue full");
+      if (tok_ready[1]) fail("tok_ready high with a stopped channel's token queue full");
       if (tokens_out > tokens_in) fail("token count off");
+      if (tok_q[3].size() != 0) fail("a token of channel 3 waits behind the stopped channel");
       $display("cycle %0d: channel 1 token queue full, %0d tokens waiting, resuming", cycle,
-               tok_q.size() + int'(tok_valid));
+               tokens_waiting());
       stopped[1] = 0;
       // Two tokens of one channel back to back behind held beats
       repeat (500) @(posedge clk);
       for (int r = 0; r < 20; r++) begin
         repeat (rnd(5, 40)) @(posedge clk);
-        tok_q.push_back(make_token(r % NUM_CHAN));
-        tok_q.push_back(make_token(r % NUM_CHAN));
+        push_token(make_token(r % NUM_CHAN));
+        push_token(make_token(r % NUM_CHAN));
       end
     end
 
