@@ -30,7 +30,7 @@ module orb_etx #(
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] m_etx_empty,
     output wire [             NUM_SEG-1:0] m_etx_err,
     input  wire                            tok_valid,
-    output wire                            tok_ready,
+    output wire [            NUM_CHAN-1:0] tok_ready,
     input  wire [          `ORB_TOK_W-1:0] tok,
     output wire                            tok_ack_valid,
     output wire                            tok_ack_src,

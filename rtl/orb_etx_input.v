@@ -21,7 +21,7 @@ module orb_etx_input #(
     input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] s_etx_empty,
     input  wire [             NUM_SEG-1:0] s_etx_err,
     input  wire                            tok_valid,
-    output wire                            tok_ready,
+    output wire [            NUM_CHAN-1:0] tok_ready,
     input  wire [          `ORB_TOK_W-1:0] tok,
     output reg                             out_valid,
     output reg  [         `ORB_CHAN_W-1:0] out_chan,
@@ -142,14 +142,16 @@ module orb_etx_input #(
   reg [EMPTY_W-1:0] emit_empty;
   reg [MAX_SOF*LEN_W-1:0] emit_len;
 
-  wire tok_credit;
+  wire [NUM_CHAN-1:0] tok_credit;
   wire [NUM_CHAN-1:0] tok_hold;
   wire tok_out_valid;
   wire [`ORB_TOK_W-1:0] tok_out;
   wire [CHAN_W-1:0] tok_out_chan;
 
   wire accept = s_etx_valid && s_etx_ready;
-  wire tok_take = tok_valid && tok_ready;
+  wire [CHAN_W-1:0] tok_chan = chan_on ? tok[`ORB_T_CHAN] : {CHAN_W{1'b0}};
+  reg tok_chan_ready;
+  wire tok_take = tok_valid && tok_chan_ready;
   wire base_tok_take = tok_take && !chan_on;
   wire pend_on = pend_tok_reg[`ORB_T_VALID];
   wire create = accept || pend_on || base_tok_take;
@@ -161,9 +163,19 @@ module orb_etx_input #(
   wire [OCC_W-1:0] occ_next = occ_reg + {{(OCC_W - 1) {1'b0}}, create} -
       {{(OCC_W - 1) {1'b0}}, pop};
 
-  // Beats and base-mode tokens share one credit
+  // Beats and base-mode tokens share one credit, and each channel has a token
+  // credit of its own in the channelized mode
   assign s_etx_ready = credit_reg && !rst && !init_busy;
-  assign tok_ready   = (chan_on ? tok_credit : credit_reg) && !rst && !init_busy;
+  assign tok_ready = {NUM_CHAN{!rst && !init_busy}} &
+      (chan_on ? tok_credit : {NUM_CHAN{credit_reg}});
+
+  always @(*) begin : token_credit
+    integer c;
+    tok_chan_ready = 1'b0;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (tok_chan == c[CHAN_W-1:0]) tok_chan_ready = tok_ready[c];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -535,7 +547,7 @@ module orb_etx_input #(
           .out_chan       (tok_out_chan)
       );
     end else begin : g_no_tokens
-      assign tok_credit    = 1'b0;
+      assign tok_credit    = {NUM_CHAN{1'b0}};
       assign tok_hold      = {NUM_CHAN{1'b0}};
       assign tok_out_valid = 1'b0;
       assign tok_out       = {`ORB_TOK_W{1'b0}};

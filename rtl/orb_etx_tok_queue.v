@@ -18,7 +18,7 @@ module orb_etx_tok_queue #(
     input  wire                   lead_valid,
     input  wire [`ORB_CHAN_W-1:0] lead_chan,
     input  wire                   adv,
-    output reg                    credit,
+    output reg  [   NUM_CHAN-1:0] credit,
     output reg  [   NUM_CHAN-1:0] hold,
     output wire                   out_valid,
     output reg  [ `ORB_TOK_W-1:0] out_tok,
@@ -54,7 +54,7 @@ module orb_etx_tok_queue #(
   reg  [       NUM_CHAN*MARK_W-1:0] second_mark;
   reg  [           `ORB_CHAN_W-1:0] pick;
   reg  [        NUM_CHAN*OCC_W-1:0] occ_next;
-  reg                               room;
+  reg  [              NUM_CHAN-1:0] room;
   reg  [                MARK_W-1:0] cap_mark;
 
   wire [           `ORB_CHAN_W-1:0] tok_chan = tok[`ORB_T_CHAN];
@@ -105,22 +105,22 @@ module orb_etx_tok_queue #(
     end
   end
 
-  // Count tokens taken and not yet left, per channel
+  // Count tokens taken and not yet left, and give each channel a credit
+  // while its queue has room
   always @(*) begin : occ_count
     integer c;
-    room = 1'b1;
     for (c = 0; c < NUM_CHAN; c = c + 1) begin
       occ_next[c*OCC_W+:OCC_W] = occ_reg[c*OCC_W+:OCC_W] +
           {{(OCC_W - 1) {1'b0}}, tok_take && tok_chan == c[`ORB_CHAN_W-1:0]} -
           {{(OCC_W - 1) {1'b0}}, leave && pick == c[`ORB_CHAN_W-1:0]};
-      if (occ_next[c*OCC_W+:OCC_W] > OCC_OPEN) room = 1'b0;
+      room[c] = occ_next[c*OCC_W+:OCC_W] <= OCC_OPEN;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       occ_reg <= {NUM_CHAN * OCC_W{1'b0}};
-      credit  <= 1'b0;
+      credit  <= {NUM_CHAN{1'b0}};
     end else begin
       occ_reg <= occ_next;
       credit  <= room;

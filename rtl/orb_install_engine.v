@@ -29,7 +29,7 @@ module orb_install_engine #(
     output wire                          inst_done,
     // Tokens
     output wire                          tok_valid,
-    input  wire                          tok_ready,
+    input  wire [          NUM_CHAN-1:0] tok_ready,
     output wire [        `ORB_TOK_W-1:0] tok,
     input  wire                          tok_ack_valid,
     input  wire                          tok_ack_src,
@@ -93,8 +93,6 @@ module orb_install_engine #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Token arbiter
-  reg                            tok_hold_reg;
-  reg  [         CHAN_IDX_W-1:0] tok_hold_chan_reg;
   reg                            tok_any;
   reg  [         CHAN_IDX_W-1:0] tok_pick;
   reg  [         `ORB_TOK_W-1:0] tok_word;
@@ -302,17 +300,19 @@ module orb_install_engine #(
     end
   endgenerate
 
-  // Pick the lowest channel that waits, for tokens, writes and key expansion
+  // Pick the lowest channel that waits, for tokens, writes and key expansion.
+  // A token waits only while its own channel has no credit, so the tokens of
+  // other channels pass it.
   always @(*) begin : pick
     integer index;
-    tok_any = tok_hold_reg;
-    tok_pick = tok_hold_chan_reg;
+    tok_any = 1'b0;
+    tok_pick = {CHAN_IDX_W{1'b0}};
     write_any = 1'b0;
     write_pick = {CHAN_IDX_W{1'b0}};
     queue_any = 1'b0;
     queue_pick = {CHAN_IDX_W{1'b0}};
     for (index = NUM_CHAN - 1; index >= 0; index = index - 1) begin
-      if (!tok_hold_reg && tok_want[index]) begin
+      if (tok_want[index] && tok_ready[index]) begin
         tok_any  = 1'b1;
         tok_pick = index[CHAN_IDX_W-1:0];
       end
@@ -327,18 +327,8 @@ module orb_install_engine #(
     end
   end
 
-  // Keep an offered token until it is taken
-  assign tok_fire = tok_any && tok_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tok_hold_reg      <= 1'b0;
-      tok_hold_chan_reg <= {CHAN_IDX_W{1'b0}};
-    end else begin
-      tok_hold_reg      <= tok_any && !tok_ready;
-      tok_hold_chan_reg <= tok_pick;
-    end
-  end
+  // Offer a token only with its channel's credit, so every offer is taken
+  assign tok_fire = tok_any;
 
   // Tokens
   always @(*) begin

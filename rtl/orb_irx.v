@@ -30,7 +30,7 @@ module orb_irx #(
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] m_irx_empty,
     output wire [             NUM_SEG-1:0] m_irx_err,
     input  wire                            tok_valid,
-    output wire                            tok_ready,
+    output wire [            NUM_CHAN-1:0] tok_ready,
     input  wire [          `ORB_TOK_W-1:0] tok,
     output wire                            tok_ack_valid,
     output wire                            tok_ack_src,
@@ -80,10 +80,6 @@ module orb_irx #(
   wire [`ORB_TOK_W-1:0] i_tok;
   wire [`ORB_CHAN_W-1:0] i_chan;
 
-  // Take a token only while every channel has credit
-  wire [NUM_CHAN-1:0] input_tok_ready;
-  assign tok_ready = &input_tok_ready;
-
   // Four channels in the large build, one in the small build
   orb_irx_input #(
       .NUM_SEG (NUM_SEG),
@@ -104,7 +100,7 @@ module orb_irx #(
       .s_irx_empty(s_irx_empty),
       .s_irx_err  (s_irx_err),
       .tok_valid  (tok_valid),
-      .tok_ready  (input_tok_ready),
+      .tok_ready  (tok_ready),
       .tok        (tok),
       .i_valid    (i_valid),
       .i_chan     (i_chan),

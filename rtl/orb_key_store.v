@@ -30,7 +30,7 @@ module orb_key_store #(
     output wire [MAX_SOF*`ORB_HPW_W-1:0] etx_hpw_rd_data,
     // Egress tokens and install command
     output wire                          etx_tok_valid,
-    input  wire                          etx_tok_ready,
+    input  wire [          NUM_CHAN-1:0] etx_tok_ready,
     output wire [        `ORB_TOK_W-1:0] etx_tok,
     input  wire                          etx_tok_ack_valid,
     input  wire                          etx_tok_ack_src,
@@ -59,7 +59,7 @@ module orb_key_store #(
     output wire [MAX_SOF*`ORB_HPW_W-1:0] irx_hpw_rd_data,
     // Ingress tokens and install command
     output wire                          irx_tok_valid,
-    input  wire                          irx_tok_ready,
+    input  wire [          NUM_CHAN-1:0] irx_tok_ready,
     output wire [        `ORB_TOK_W-1:0] irx_tok,
     input  wire                          irx_tok_ack_valid,
     input  wire                          irx_tok_ack_src,
@@ -99,7 +99,7 @@ module orb_key_store #(
   wire [           2*MAX_SOF-1:0] hpw_rd_en_dir;
   wire [         2*LANE_SA_W-1:0] hpw_rd_addr_dir;
   wire [2*MAX_SOF*`ORB_HPW_W-1:0] hpw_rd_data_dir;
-  wire [                     1:0] tok_ready_dir;
+  wire [          2*NUM_CHAN-1:0] tok_ready_dir;
   wire [                     1:0] tok_ack_valid_dir;
   wire [                     1:0] tok_ack_src_dir;
   wire [       2*`ORB_CHAN_W-1:0] tok_ack_chan_dir;
@@ -261,7 +261,7 @@ module orb_key_store #(
           .inst_pending (inst_pending_dir[dir*NUM_CHAN+:NUM_CHAN]),
           .inst_done    (inst_done_dir[dir]),
           .tok_valid    (tok_valid_dir[dir]),
-          .tok_ready    (tok_ready_dir[dir]),
+          .tok_ready    (tok_ready_dir[dir*NUM_CHAN+:NUM_CHAN]),
           .tok          (tok_dir[dir*`ORB_TOK_W+:`ORB_TOK_W]),
           .tok_ack_valid(tok_ack_valid_dir[dir]),
           .tok_ack_src  (tok_ack_src_dir[dir]),

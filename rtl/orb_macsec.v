@@ -87,20 +87,20 @@ module orb_macsec #(
   wire                          irx_m_ready;
 
   wire                          etx_tok_valid;
-  wire                          etx_tok_ready;
+  wire [          NUM_CHAN-1:0] etx_tok_ready;
   wire [        `ORB_TOK_W-1:0] etx_tok;
   wire                          etx_tok_ack_valid;
   wire                          etx_tok_ack_src;
   wire                          irx_tok_valid;
-  wire                          irx_tok_ready;
+  wire [          NUM_CHAN-1:0] irx_tok_ready;
   wire [        `ORB_TOK_W-1:0] irx_tok;
   wire                          irx_tok_ack_valid;
   wire                          irx_tok_ack_src;
   wire                          ks_etx_tok_valid;
-  wire                          ks_etx_tok_ready;
+  wire [          NUM_CHAN-1:0] ks_etx_tok_ready;
   wire [        `ORB_TOK_W-1:0] ks_etx_tok;
   wire                          ks_irx_tok_valid;
-  wire                          ks_irx_tok_ready;
+  wire [          NUM_CHAN-1:0] ks_irx_tok_ready;
   wire [        `ORB_TOK_W-1:0] ks_irx_tok;
 
   wire [           MAX_SOF-1:0] etx_sel_valid;

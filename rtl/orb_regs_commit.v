@@ -33,20 +33,20 @@ module orb_regs_commit #(
     output wire                          wr_fire,
     // Tokens to the direction pipelines
     output wire                          etx_tok_valid,
-    input  wire                          etx_tok_ready,
+    input  wire [          NUM_CHAN-1:0] etx_tok_ready,
     output wire [        `ORB_TOK_W-1:0] etx_tok,
     output wire                          irx_tok_valid,
-    input  wire                          irx_tok_ready,
+    input  wire [          NUM_CHAN-1:0] irx_tok_ready,
     output wire [        `ORB_TOK_W-1:0] irx_tok,
     input  wire                          irx_tok_ack_valid,
     input  wire                          irx_tok_ack_src,
     input  wire [       `ORB_CHAN_W-1:0] irx_tok_ack_chan,
     // Tokens from the key store
     input  wire                          ks_etx_tok_valid,
-    output wire                          ks_etx_tok_ready,
+    output wire [          NUM_CHAN-1:0] ks_etx_tok_ready,
     input  wire [        `ORB_TOK_W-1:0] ks_etx_tok,
     input  wire                          ks_irx_tok_valid,
-    output wire                          ks_irx_tok_ready,
+    output wire [          NUM_CHAN-1:0] ks_irx_tok_ready,
     input  wire [        `ORB_TOK_W-1:0] ks_irx_tok,
     // Receive SC drain queries, one per channel
     output wire [NUM_CHAN*`ORB_SC_W-1:0] q_sc,
@@ -155,8 +155,11 @@ module orb_regs_commit #(
   reg  [          `ORB_TOK_W-1:0] rxsc_word;
 
   wire                            chan_on;
-  wire                            etx_free;
-  wire                            irx_free;
+  wire [            NUM_CHAN-1:0] etx_free;
+  wire [            NUM_CHAN-1:0] irx_free;
+  wire [         `ORB_CHAN_W-1:0] commit_chan;
+  wire                            commit_etx_free;
+  wire                            commit_irx_free;
   wire                            regs_etx_valid;
   wire                            regs_irx_valid;
   wire                            regs_tok_fire;
@@ -187,18 +190,23 @@ module orb_regs_commit #(
   assign wr_rxsc_chan = token_chan(chan_on, `ORB_TOK_RXSC, s_axil_wdata[`ORB_COMMIT_INDEX]);
   assign ack_chan = chan_on ? irx_tok_ack_chan : {`ORB_CHAN_W{1'b0}};
 
-  // Token slots are free when the key store is not using them
-  assign etx_free = etx_tok_ready && !ks_etx_tok_valid;
-  assign irx_free = irx_tok_ready && !ks_irx_tok_valid;
+  // A channel's token slot is free when the channel has credit and the key
+  // store is not using the slot. The key store offers a token only with its
+  // channel's credit, so its offer always takes the slot.
+  assign etx_free = etx_tok_ready & {NUM_CHAN{!ks_etx_tok_valid}};
+  assign irx_free = irx_tok_ready & {NUM_CHAN{!ks_irx_tok_valid}};
+  assign commit_chan = token_chan(chan_on, commit_op_reg, commit_index_reg);
+  assign commit_etx_free = etx_free[commit_chan[CHAN_IDX_W-1:0]];
+  assign commit_irx_free = irx_free[commit_chan[CHAN_IDX_W-1:0]];
 
   // Hold a receive SC commit while its channel has one pending
   assign rxsc_held = rxsc_busy[wr_rxsc_chan[CHAN_IDX_W-1:0]] || rxsc_any;
 
   // Accept address and data together
   // The receive SC commit sends its stop token in the accepting cycle, so it
-  // waits for a free ingress token slot before it is accepted.
+  // waits for a free ingress token slot of its channel before it is accepted.
   assign wr_fire = accept_ok && (wstate_reg == W_IDLE) && s_axil_awvalid && s_axil_wvalid &&
-      (!wr_is_rxsc || (irx_free && !rxsc_held));
+      (!wr_is_rxsc || (irx_free[wr_rxsc_chan[CHAN_IDX_W-1:0]] && !rxsc_held));
   assign s_axil_awready = wr_fire;
   assign s_axil_wready = wr_fire;
 
@@ -218,7 +226,7 @@ module orb_regs_commit #(
     end else begin
       tok_word[`ORB_T_OP] = commit_op_reg;
       tok_word[`ORB_T_INDEX] = commit_index_reg;
-      tok_word[`ORB_T_CHAN] = token_chan(chan_on, commit_op_reg, commit_index_reg);
+      tok_word[`ORB_T_CHAN] = commit_chan;
       case (commit_op_reg)
         `ORB_TOK_RULE: tok_data[`ORB_RULE_REC_W-1:0] = stage_rule;
         `ORB_TOK_SECY: tok_data[`ORB_POLICY_W-1:0] = stage_policy;
@@ -246,23 +254,26 @@ module orb_regs_commit #(
     };
   end
 
-  // Offer commit tokens only into free slots, so an offer always transfers
-  // and the key store keeps its own offers stable.
-  assign commit_uses_irx = (wstate_reg == W_TOKEN) && (commit_op_reg == `ORB_TOK_SECY ||
-      commit_op_reg == `ORB_TOK_PORT || commit_op_reg == `ORB_TOK_LOWPN);
-  assign rxsc_offer = rxsc_any && irx_free && !commit_uses_irx;
-  assign rxsc_fire = rxsc_offer;
+  // Offer commit tokens only into free slots of their channel, so an offer
+  // always transfers. A commit token that can go now goes ahead of a receive
+  // SC token, and one that waits for its channel's credit lets it pass.
   assign commit_etx_valid = (wstate_reg == W_TOKEN) && (
-      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) && etx_free && irx_free) ||
-      ((commit_op_reg == `ORB_TOK_RULE || commit_op_reg == `ORB_TOK_TXSC_AN) && etx_free));
+      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) &&
+      commit_etx_free && commit_irx_free) ||
+      ((commit_op_reg == `ORB_TOK_RULE || commit_op_reg == `ORB_TOK_TXSC_AN) && commit_etx_free));
   assign commit_irx_valid = (wstate_reg == W_TOKEN) && (
-      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) && etx_free && irx_free) ||
-      (commit_op_reg == `ORB_TOK_LOWPN && irx_free));
+      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) &&
+      commit_etx_free && commit_irx_free) ||
+      (commit_op_reg == `ORB_TOK_LOWPN && commit_irx_free));
+  assign commit_uses_irx = commit_irx_valid;
+  assign rxsc_offer = rxsc_any && !commit_uses_irx;
+  assign rxsc_fire = rxsc_offer;
   assign regs_etx_valid = commit_etx_valid;
   assign regs_irx_valid = (wr_fire && wr_is_rxsc) ||
       ((wstate_reg == W_TOKEN) && (
-      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) && etx_free && irx_free) ||
-      (commit_op_reg == `ORB_TOK_LOWPN && irx_free))) || rxsc_offer;
+      ((commit_op_reg == `ORB_TOK_SECY || commit_op_reg == `ORB_TOK_PORT) &&
+      commit_etx_free && commit_irx_free) ||
+      (commit_op_reg == `ORB_TOK_LOWPN && commit_irx_free))) || rxsc_offer;
   assign regs_tok_fire = commit_etx_valid || commit_irx_valid;
 
   // Merge with the key store tokens
@@ -402,13 +413,14 @@ module orb_regs_commit #(
     end
   endgenerate
 
-  // Send the lowest channel's drained commit first
+  // Send the lowest channel's drained commit first, among the channels with
+  // a free ingress slot
   always @(*) begin : pick
     integer index;
     rxsc_any  = 1'b0;
     rxsc_pick = {CHAN_IDX_W{1'b0}};
     for (index = NUM_CHAN - 1; index >= 0; index = index - 1) begin
-      if (rxsc_want[index]) begin
+      if (rxsc_want[index] && irx_free[index]) begin
         rxsc_any  = 1'b1;
         rxsc_pick = index[CHAN_IDX_W-1:0];
       end

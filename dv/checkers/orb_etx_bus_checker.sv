@@ -20,7 +20,7 @@ module orb_etx_bus_checker #(
     input logic [  4*NUM_SEG-1:0] m_empty,
     input logic [    NUM_SEG-1:0] m_err,
     input logic                   tok_valid,
-    input logic                   tok_ready,
+    input logic [   NUM_CHAN-1:0] tok_ready,
     input logic [    MAX_SOF-1:0] sel_valid,
     input logic [    MAX_SOF-1:0] ret_valid
 );
@@ -100,7 +100,7 @@ module orb_etx_bus_checker #(
   else $error("s_etx valid dropped before it was taken");
 
   a_s_closed :
-  assert property (@(posedge clk) (rst || init_busy) |-> (!s_ready && !tok_ready))
+  assert property (@(posedge clk) (rst || init_busy) |-> (!s_ready && tok_ready == '0))
   else $error("input accepted during reset or initialisation");
 
   a_m_reset :

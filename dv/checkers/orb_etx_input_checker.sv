@@ -8,6 +8,7 @@ module orb_etx_input_checker #(
 ) (
     input logic clk,
     input logic rst,
+    input logic init_busy,
     input logic chan_on,
     input logic adv,
     input logic accept,
@@ -15,6 +16,8 @@ module orb_etx_input_checker #(
     input logic [128*NUM_SEG-1:0] s_etx_data,
     input logic [NUM_SEG-1:0] s_etx_sop,
     input logic [NUM_SEG-1:0] s_etx_eop,
+    input logic tok_valid,
+    input logic [NUM_CHAN-1:0] tok_ready,
     input logic tok_take,
     input logic [287:0] tok,
     input logic split_valid,
@@ -129,6 +132,29 @@ module orb_etx_input_checker #(
   assert property (@(posedge clk) disable iff (rst) tok_room_ok)
   else $error("%m: token queue overflow");
 
+  // Take a token only with the credit of its own channel
+  int tok_chan_of;
+  assign tok_chan_of = chan_on ? int'(tok[287:286]) % NUM_CHAN : 0;
+
+  a_token_credit :
+  assert property (@(posedge clk) disable iff (rst) tok_take |-> tok_valid && tok_ready[tok_chan_of])
+  else $error("%m: token taken without its channel's credit");
+
+  // Each channel's credit follows that channel's queued tokens of earlier
+  // cycles only, never the arriving token
+  logic rst_past;
+  logic credit_ok;
+  always_ff @(posedge clk) rst_past <= rst;
+  always_comb begin
+    credit_ok = 1'b1;
+    for (int c = 0; c < NUM_CHAN; c++)
+    if (tok_ready[c] != (!init_busy && !rst_past && marks[c].size() < TOK_DEPTH)) credit_ok = 1'b0;
+  end
+
+  a_token_credit_reg :
+  assert property (@(posedge clk) disable iff (rst) chan_on |-> credit_ok)
+  else $error("%m: a token credit differs from its channel's queue fill");
+
 endmodule
 
 bind orb_etx_input orb_etx_input_checker #(
@@ -139,6 +165,7 @@ bind orb_etx_input orb_etx_input_checker #(
 ) u_etx_input_checker (
     .clk         (clk),
     .rst         (rst),
+    .init_busy   (init_busy),
     .chan_on     (chan_on),
     .adv         (adv),
     .accept      (accept),
@@ -146,6 +173,8 @@ bind orb_etx_input orb_etx_input_checker #(
     .s_etx_data  (s_etx_data),
     .s_etx_sop   (s_etx_sop),
     .s_etx_eop   (s_etx_eop),
+    .tok_valid   (tok_valid),
+    .tok_ready   (tok_ready),
     .tok_take    (tok_take),
     .tok         (tok),
     .split_valid (split_valid_reg),

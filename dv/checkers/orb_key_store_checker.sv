@@ -21,10 +21,10 @@ module orb_key_store_checker #(
     input logic [MAX_SOF-1:0] irx_ret_valid,
     input logic [MAX_SOF*`ORB_SA_W-1:0] irx_ret_sa,
     input logic etx_tok_valid,
-    input logic etx_tok_ready,
+    input logic [NUM_CHAN-1:0] etx_tok_ready,
     input logic [`ORB_TOK_W-1:0] etx_tok,
     input logic irx_tok_valid,
-    input logic irx_tok_ready,
+    input logic [NUM_CHAN-1:0] irx_tok_ready,
     input logic [`ORB_TOK_W-1:0] irx_tok,
     input logic etx_inst_valid,
     input logic etx_inst_ready,
@@ -193,20 +193,39 @@ module orb_key_store_checker #(
   assert property (@(posedge clk) disable iff (rst) done_mismatch == 2'b00)
   else $error("%m: inst_done is not the OR of the channels' completions");
 
+  // Credit of the offered token's channel
+  function automatic logic credit_of(logic [NUM_CHAN-1:0] ready, logic [`ORB_TOK_W-1:0] tok);
+    int chan;
+    chan = (chan_en && NUM_CHAN > 1) ? int'(tok[`ORB_T_CHAN]) % NUM_CHAN : 0;
+    return ready[chan];
+  endfunction
+
+  wire etx_credit = credit_of(etx_tok_ready, etx_tok);
+  wire irx_credit = credit_of(irx_tok_ready, irx_tok);
+
   // Tokens hold while they wait
   a_etx_tok_hold :
   assert property (@(posedge clk) disable iff (rst)
-      etx_tok_valid && !etx_tok_ready |=> etx_tok_valid && $stable(
+      etx_tok_valid && !etx_credit |=> etx_tok_valid && $stable(
       etx_tok
   ))
   else $error("%m: egress token changed while waiting");
 
   a_irx_tok_hold :
   assert property (@(posedge clk) disable iff (rst)
-      irx_tok_valid && !irx_tok_ready |=> irx_tok_valid && $stable(
+      irx_tok_valid && !irx_credit |=> irx_tok_valid && $stable(
       irx_tok
   ))
   else $error("%m: ingress token changed while waiting");
+
+  // A token is offered only with its channel's credit
+  a_etx_tok_credit :
+  assert property (@(posedge clk) disable iff (rst) etx_tok_valid |-> etx_credit)
+  else $error("%m: egress token offered without its channel's credit");
+
+  a_irx_tok_credit :
+  assert property (@(posedge clk) disable iff (rst) irx_tok_valid |-> irx_credit)
+  else $error("%m: ingress token offered without its channel's credit");
 
 endmodule
 

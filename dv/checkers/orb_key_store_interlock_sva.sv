@@ -17,7 +17,7 @@ module orb_key_store_interlock_sva #(
     input logic [          2*MAX_SOF-1:0] ret_valid_dir,
     input logic [2*MAX_SOF*`ORB_SA_W-1:0] ret_sa_dir,
     input logic [                    1:0] tok_valid_dir,
-    input logic [                    1:0] tok_ready_dir,
+    input logic [           2*NUM_CHAN-1:0] tok_ready_dir,
     input logic [       2*`ORB_TOK_W-1:0] tok_dir,
     input logic [                    1:0] tok_ack_valid_dir,
     input logic [                    1:0] tok_ack_src_dir,
@@ -78,6 +78,7 @@ module orb_key_store_interlock_sva #(
       wire ack = ack_any && ack_chan == c;
       wire offer = tok_valid_dir[d] && tok[`ORB_T_OP] == `ORB_TOK_SA_VALID && tok_chan == c;
       wire port_busy = tok_valid_dir[d] && !offer;
+      wire credit = tok_ready_dir[d*NUM_CHAN+c];
 
       logic install;
       logic acked;
@@ -105,12 +106,12 @@ module orb_key_store_interlock_sva #(
 
       a_install_response :
       assert property (@(posedge clk) disable iff (rst)
-          ready && since_ready >= WAIT_CYCLES |-> offer || port_busy)
+          ready && since_ready >= WAIT_CYCLES |-> offer || port_busy || !credit)
       else $error("%m: install of slot %0d held %0d cycles after its drain", slot, since_ready);
 
       a_install_done :
       assert property (@(posedge clk) disable iff (rst)
-          offer && tok_ready_dir[d] |-> done_chan_dir[d*NUM_CHAN+c])
+          offer && credit |-> done_chan_dir[d*NUM_CHAN+c])
       else $error("%m: valid token taken without the install completing");
     end
   end

@@ -12,16 +12,16 @@ module orb_regs_checker #(
     input logic rst,
     input logic chan_en,
     input logic etx_tok_valid,
-    input logic etx_tok_ready,
+    input logic [NUM_CHAN-1:0] etx_tok_ready,
     input logic [`ORB_TOK_W-1:0] etx_tok,
     input logic irx_tok_valid,
-    input logic irx_tok_ready,
+    input logic [NUM_CHAN-1:0] irx_tok_ready,
     input logic [`ORB_TOK_W-1:0] irx_tok,
     input logic ks_etx_tok_valid,
-    input logic ks_etx_tok_ready,
+    input logic [NUM_CHAN-1:0] ks_etx_tok_ready,
     input logic [`ORB_TOK_W-1:0] ks_etx_tok,
     input logic ks_irx_tok_valid,
-    input logic ks_irx_tok_ready,
+    input logic [NUM_CHAN-1:0] ks_irx_tok_ready,
     input logic [`ORB_TOK_W-1:0] ks_irx_tok,
     input logic etx_inst_valid,
     input logic etx_inst_ready,
@@ -67,17 +67,27 @@ module orb_regs_checker #(
       irx_from_regs |-> int'(irx_tok[`ORB_T_CHAN]) == part_chan(irx_tok))
   else $error("%m: ingress register token of op %0d names channel %0d", irx_op, irx_tok[`ORB_T_CHAN]);
 
+  // Credit of the offered token's channel
+  function automatic logic credit_of(logic [NUM_CHAN-1:0] ready, logic [`ORB_TOK_W-1:0] tok);
+    int chan;
+    chan = (chan_en && NUM_CHAN > 1) ? int'(tok[`ORB_T_CHAN]) % NUM_CHAN : 0;
+    return ready[chan];
+  endfunction
+
+  wire etx_credit = credit_of(etx_tok_ready, etx_tok);
+  wire irx_credit = credit_of(irx_tok_ready, irx_tok);
+
   // Offered tokens hold until taken
   a_etx_tok_hold :
   assert property (@(posedge clk) disable iff (rst)
-      etx_tok_valid && !etx_tok_ready |=> etx_tok_valid && $stable(
+      etx_tok_valid && !etx_credit |=> etx_tok_valid && $stable(
       etx_tok
   ))
   else $error("%m: egress token changed while waiting");
 
   a_irx_tok_hold :
   assert property (@(posedge clk) disable iff (rst)
-      irx_tok_valid && !irx_tok_ready |=> irx_tok_valid && $stable(
+      irx_tok_valid && !irx_credit |=> irx_tok_valid && $stable(
       irx_tok
   ))
   else $error("%m: ingress token changed while waiting");
@@ -98,13 +108,13 @@ module orb_regs_checker #(
       ks_etx_tok_ready == etx_tok_ready && ks_irx_tok_ready == irx_tok_ready)
   else $error("%m: key store ready differs from the direction ready");
 
-  // Register tokens are offered only into a free slot
+  // Register tokens are offered only into a free slot of their channel
   a_etx_regs_taken :
-  assert property (@(posedge clk) disable iff (rst) etx_from_regs |-> etx_tok_ready)
+  assert property (@(posedge clk) disable iff (rst) etx_from_regs |-> etx_credit)
   else $error("%m: register token offered to a busy egress slot");
 
   a_irx_regs_taken :
-  assert property (@(posedge clk) disable iff (rst) irx_from_regs |-> irx_tok_ready)
+  assert property (@(posedge clk) disable iff (rst) irx_from_regs |-> irx_credit)
   else $error("%m: register token offered to a busy ingress slot");
 
   a_regs_src :

@@ -290,11 +290,9 @@ module orb_key_store_interlock_formal #(
       wire mul_active = dut.gen_dir[dir].u_engine.u_mul.busy_reg ||
           dut.gen_dir[dir].u_engine.u_mul.done_reg || dut.gen_dir[dir].u_engine.mul_start_reg;
       wire shared_agree = (dut.gen_dir[dir].u_engine.write_chan_reg == 1'b0) &&
-          (dut.gen_dir[dir].u_engine.tok_hold_chan_reg == 1'b0) &&
           (dut.gen_dir[dir].u_engine.calc_chan_reg == 1'b0) &&
           !dut.gen_dir[dir].u_engine.gen_chan[0].calc_wait_reg &&
           (write_busy == (engine_state == 3'd4)) &&
-          (!dut.gen_dir[dir].u_engine.tok_hold_reg || engine_state == 3'd1 || engine_state == 3'd5) &&
           (!dut.gen_dir[dir].u_engine.calc_busy_reg || (!dut.gen_dir[dir].u_engine.gen_chan[0].calc_done_reg &&
           dut.gen_dir[dir].u_engine.gen_chan[0].op_reg == `ORB_INST_INSTALL &&
           (engine_state == 3'd1 || engine_state == 3'd2 || engine_state == 3'd3))) &&
@@ -368,10 +366,11 @@ module orb_key_store_interlock_formal #(
       end
 
       // A held install offers its valid token within DRAIN_CYCLES of being
-      // ready, and completes in the cycle the token is taken
+      // ready, or at once when its credit returns later, and completes in the
+      // cycle the token is taken
       always @(posedge clk) begin
         if (!rst && CHECKED && CHECK_RESPONSE) begin
-          assert (!(ready && !offer && since_ready_reg >= DRAIN_CYCLES));
+          assert (!(ready && !offer && tok_ready_dir[dir] && since_ready_reg >= DRAIN_CYCLES));
           if (offer && tok_ready_dir[dir]) assert (inst_done_dir[dir]);
         end
       end

@@ -59,8 +59,10 @@ module tb_etx_input;
   logic [EW-1:0] s_empty;
   logic [NUM_SEG-1:0] s_err;
   logic tok_valid;
-  wire tok_ready;
+  wire [NUM_CHAN-1:0] tok_credit;
   logic [TOK_W-1:0] tok;
+  // Credit of the offered token's channel
+  wire tok_ready = tok_credit[chan_mode?int'(tok[`ORB_T_CHAN])%NUM_CHAN : 0];
 
   wire out_valid;
   wire [1:0] out_chan;
@@ -105,7 +107,7 @@ module tb_etx_input;
       .s_etx_empty(s_empty),
       .s_etx_err  (s_err),
       .tok_valid  (tok_valid),
-      .tok_ready  (tok_ready),
+      .tok_ready  (tok_credit),
       .tok        (tok),
       .out_valid  (out_valid),
       .out_chan   (out_chan),

@@ -32,7 +32,8 @@ module tb_etx_top;
   logic [4*NUM_SEG-1:0] m_empty;
   logic [NUM_SEG-1:0] m_err;
   logic tok_valid;
-  logic tok_ready;
+  wire [(NUM_SEG > 2 ? 4 : 1)-1:0] tok_credit;
+  wire tok_ready = tok_credit[0];
   logic [`ORB_TOK_W-1:0] tok;
   logic tok_ack_valid;
   logic tok_ack_src;
@@ -88,7 +89,7 @@ module tb_etx_top;
       .m_etx_empty  (m_empty),
       .m_etx_err    (m_err),
       .tok_valid    (tok_valid),
-      .tok_ready    (tok_ready),
+      .tok_ready    (tok_credit),
       .tok          (tok),
       .tok_ack_valid(tok_ack_valid),
       .tok_ack_src  (tok_ack_src),

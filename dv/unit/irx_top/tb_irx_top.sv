@@ -33,7 +33,8 @@ module tb_irx_top;
   wire [NS-1:0] m_sop, m_eop, m_err;
   wire [4*NS-1:0] m_empty;
   logic tok_valid;
-  wire tok_ready;
+  wire [(NS > 2 ? 4 : 1)-1:0] tok_credit;
+  wire tok_ready = tok_credit[0];
   logic [`ORB_TOK_W-1:0] tok;
   wire tok_ack_valid, tok_ack_src;
   wire [MS-1:0] sel_valid, ret_valid, key_rd_en, hpw_rd_en, rec_valid;
@@ -74,7 +75,7 @@ module tb_irx_top;
       .m_irx_empty    (m_empty),
       .m_irx_err      (m_err),
       .tok_valid      (tok_valid),
-      .tok_ready      (tok_ready),
+      .tok_ready      (tok_credit),
       .tok            (tok),
       .tok_ack_valid  (tok_ack_valid),
       .tok_ack_src    (tok_ack_src),

@@ -69,10 +69,12 @@ module tb_regs;
   logic irx_tok_ack_valid = 1'b0;
   logic irx_tok_ack_src = 1'b0;
   logic ks_etx_tok_valid;
-  logic ks_etx_tok_ready;
+  wire [NUM_CHAN-1:0] ks_etx_credit;
+  wire ks_etx_tok_ready = ks_etx_credit[0];
   logic [`ORB_TOK_W-1:0] ks_etx_tok;
   logic ks_irx_tok_valid;
-  logic ks_irx_tok_ready;
+  wire [NUM_CHAN-1:0] ks_irx_credit;
+  wire ks_irx_tok_ready = ks_irx_credit[0];
   logic [`ORB_TOK_W-1:0] ks_irx_tok;
   logic [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
   logic [NUM_CHAN-1:0] q_sc_idle;
@@ -149,19 +151,19 @@ module tb_regs;
       .s_axil_rresp       (s_axil_rresp),
       .irq                (irq),
       .etx_tok_valid      (etx_tok_valid),
-      .etx_tok_ready      (etx_tok_ready),
+      .etx_tok_ready      ({NUM_CHAN{etx_tok_ready}}),
       .etx_tok            (etx_tok),
       .irx_tok_valid      (irx_tok_valid),
-      .irx_tok_ready      (irx_tok_ready),
+      .irx_tok_ready      ({NUM_CHAN{irx_tok_ready}}),
       .irx_tok            (irx_tok),
       .irx_tok_ack_valid  (irx_tok_ack_valid),
       .irx_tok_ack_src    (irx_tok_ack_src),
       .irx_tok_ack_chan   (2'd0),
       .ks_etx_tok_valid   (ks_etx_tok_valid),
-      .ks_etx_tok_ready   (ks_etx_tok_ready),
+      .ks_etx_tok_ready   (ks_etx_credit),
       .ks_etx_tok         (ks_etx_tok),
       .ks_irx_tok_valid   (ks_irx_tok_valid),
-      .ks_irx_tok_ready   (ks_irx_tok_ready),
+      .ks_irx_tok_ready   (ks_irx_credit),
       .ks_irx_tok         (ks_irx_tok),
       .q_sc               (q_sc),
       .q_sc_idle          (q_sc_idle),

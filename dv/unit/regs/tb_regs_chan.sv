@@ -60,7 +60,10 @@ module tb_regs_chan;
   logic irx_tok_ack_src = 1'b0;
   logic [1:0] irx_tok_ack_chan = 2'd0;
   logic ks_tok_valid[2];
-  logic ks_tok_ready[2];
+  wire [NUM_CHAN-1:0] ks_credit[2];
+  wire ks_tok_ready[2];
+  assign ks_tok_ready[0] = ks_credit[0][0];
+  assign ks_tok_ready[1] = ks_credit[1][0];
   logic [`ORB_TOK_W-1:0] ks_tok[2];
   logic [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
   logic [NUM_CHAN-1:0] q_sc_idle;
@@ -119,19 +122,19 @@ module tb_regs_chan;
       .s_axil_rresp       (s_axil_rresp),
       .irq                (irq),
       .etx_tok_valid      (etx_tok_valid),
-      .etx_tok_ready      (etx_tok_ready),
+      .etx_tok_ready      ({NUM_CHAN{etx_tok_ready}}),
       .etx_tok            (etx_tok),
       .irx_tok_valid      (irx_tok_valid),
-      .irx_tok_ready      (irx_tok_ready),
+      .irx_tok_ready      ({NUM_CHAN{irx_tok_ready}}),
       .irx_tok            (irx_tok),
       .irx_tok_ack_valid  (irx_tok_ack_valid),
       .irx_tok_ack_src    (irx_tok_ack_src),
       .irx_tok_ack_chan   (irx_tok_ack_chan),
       .ks_etx_tok_valid   (ks_tok_valid[0]),
-      .ks_etx_tok_ready   (ks_tok_ready[0]),
+      .ks_etx_tok_ready   (ks_credit[0]),
       .ks_etx_tok         (ks_tok[0]),
       .ks_irx_tok_valid   (ks_tok_valid[1]),
-      .ks_irx_tok_ready   (ks_tok_ready[1]),
+      .ks_irx_tok_ready   (ks_credit[1]),
       .ks_irx_tok         (ks_tok[1]),
       .q_sc               (q_sc),
       .q_sc_idle          (q_sc_idle),

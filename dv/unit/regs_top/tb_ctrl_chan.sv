@@ -56,14 +56,14 @@ module tb_ctrl_chan;
 
   // Direction token ports, driven by the selection stage model below
   logic tok_valid[2];
-  logic tok_ready[2] = '{1'b1, 1'b1};
+  logic [NUM_CHAN-1:0] tok_ready[2] = '{'1, '1};
   logic [`ORB_TOK_W-1:0] tok[2];
   logic ack_valid[2] = '{1'b0, 1'b0};
   logic ack_src[2] = '{1'b0, 1'b0};
   logic [1:0] ack_chan[2] = '{2'd0, 2'd0};
 
   logic ks_tok_valid[2];
-  logic ks_tok_ready[2];
+  logic [NUM_CHAN-1:0] ks_tok_ready[2];
   logic [`ORB_TOK_W-1:0] ks_tok[2];
   logic [NUM_CHAN*`ORB_SC_W-1:0] q_sc;
   logic [NUM_CHAN-1:0] q_sc_idle;
@@ -254,35 +254,51 @@ module tb_ctrl_chan;
   );
 
   // ---------------------------------------------------------------------------
-  // Selection stage model: tokens wait per channel and are acknowledged in
-  // their channel's order, a channel that is stalled acknowledges nothing
+  // Input stage and selection stage model. Each channel queues up to four
+  // tokens per direction and gives a registered credit while its queue has
+  // room. A stopped channel releases none of its tokens. Released tokens are
+  // acknowledged in their channel's order, and a channel that is stalled
+  // acknowledges nothing.
 
   typedef struct {
     longint due;
     logic src;
   } ack_t;
   ack_t ack_queue[2][NUM_CHAN][$];
+  localparam int TOK_SLOTS = 4;
   bit stalled[2][NUM_CHAN];
+  bit stopped[2][NUM_CHAN];
+  logic [`ORB_TOK_W-1:0] held_q[2][NUM_CHAN][$];
+  int applied[2][NUM_CHAN];
   longint valid_at[2][NUM_TXSA + NUM_RXSA];
   logic [63:0] valid_pn[2][NUM_TXSA + NUM_RXSA];
   longint sc_token_at[NUM_RXSC];
 
+  function automatic void apply_token(int d, logic [`ORB_TOK_W-1:0] t);
+    int c = int'(t[`ORB_T_CHAN]);
+    int index = int'(t[`ORB_T_INDEX]);
+    if (t[`ORB_T_ACK]) ack_queue[d][c].push_back('{cycle + 6, t[`ORB_T_SRC]});
+    if (t[`ORB_T_OP] == `ORB_TOK_SA_VALID) begin
+      valid_at[d][index] = cycle;
+      valid_pn[d][index] = t[`ORB_T_DATA+0][63:0];
+    end
+    if (t[`ORB_T_OP] == `ORB_TOK_RXSC) sc_token_at[index] = cycle;
+    applied[d][c]++;
+  endfunction
+
   always @(posedge clk) begin : selection
     bit sent;
     int c;
-    int index;
     for (int d = 0; d < 2; d++) begin
       sent = 1'b0;
       ack_valid[d] <= 1'b0;
-      if (!rst && tok_valid[d] && tok_ready[d]) begin
+      if (!rst && tok_valid[d]) begin
         c = int'(tok[d][`ORB_T_CHAN]);
-        index = int'(tok[d][`ORB_T_INDEX]);
-        if (tok[d][`ORB_T_ACK]) ack_queue[d][c].push_back('{cycle + 6, tok[d][`ORB_T_SRC]});
-        if (tok[d][`ORB_T_OP] == `ORB_TOK_SA_VALID) begin
-          valid_at[d][index] = cycle;
-          valid_pn[d][index] = tok[d][`ORB_T_DATA+0][63:0];
-        end
-        if (tok[d][`ORB_T_OP] == `ORB_TOK_RXSC) sc_token_at[index] = cycle;
+        if (tok_ready[d][c]) held_q[d][c].push_back(tok[d]);
+      end
+      for (int k = 0; k < NUM_CHAN; k++) begin
+        if (!stopped[d][k] && held_q[d][k].size() != 0) apply_token(d, held_q[d][k].pop_front());
+        tok_ready[d][k] <= held_q[d][k].size() < TOK_SLOTS;
       end
       for (int k = 0; k < NUM_CHAN && !sent; k++) begin
         if (!stalled[d][k] && ack_queue[d][k].size() != 0 && ack_queue[d][k][0].due <= cycle) begin
@@ -432,9 +448,109 @@ module tb_ctrl_chan;
              s, worst, last_response - valid_at[0][tx_slot(s, 9)]);
   endtask
 
+  // Check that a write was answered without waiting for its channel
+  task automatic expect_quick(string what);
+    if (last_response - last_accept > 2)
+      fail($sformatf("%s answered %0d cycles after it was taken", what,
+                     last_response - last_accept));
+  endtask
+
+  // A stopped channel fills both of its token queues with writes that are all
+  // answered, and the commits, receive SC commit and install of every other
+  // channel then pass it. The next write of the stopped channel that needs a
+  // token holds the write channel until the channel moves.
+  task automatic stopped_credit(int s);
+    int sc_stop = s * (NUM_RXSC / NUM_CHAN) + 5;
+    logic [63:0] pn = {$urandom(), $urandom()};
+    longint inst_word;
+    longint resume_at;
+    int applied_before[2][NUM_CHAN];
+    for (int d = 0; d < 2; d++) for (int c = 0; c < NUM_CHAN; c++) applied_before[d][c] = applied[d][c];
+    stopped[0][s] = 1'b1;
+    stopped[1][s] = 1'b1;
+
+    // Four ingress places: a receive SC commit takes two, an install and a
+    // lowestPN commit one each
+    sc_token_at[sc_stop] = -1;
+    axi_write(`ORB_REG_COMMIT, (sc_stop << 16) | `ORB_TOK_RXSC);
+    expect_quick("receive SC commit of the stopped channel");
+    install(1, rx_slot(s, 20), pn, inst_word);
+    expect_quick("install of the stopped channel");
+    axi_write(`ORB_REG_COMMIT, (rx_slot(s, 21) << 16) | `ORB_TOK_LOWPN);
+    expect_quick("lowestPN commit of the stopped channel");
+
+    // Four egress places, four rule commits
+    for (int k = 0; k < 4; k++) begin
+      axi_write(`ORB_REG_COMMIT, ((s * (NUM_RULE / NUM_CHAN) + k) << 16) | `ORB_TOK_RULE);
+      expect_quick($sformatf("rule commit %0d of the stopped channel", k));
+    end
+    repeat (4) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      if (held_q[d][s].size() != TOK_SLOTS)
+        fail($sformatf("stopped channel holds %0d tokens in direction %0d, expected %0d",
+                       held_q[d][s].size(), d, TOK_SLOTS));
+      if (tok_ready[d][s]) fail($sformatf("stopped channel has credit in direction %0d", d));
+    end
+
+    // Every other channel commits, commits a receive SC and installs
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (c != s) begin
+        logic [63:0] other_pn = {$urandom(), $urandom()};
+        int sc = c * (NUM_RXSC / NUM_CHAN) + 6;
+        longint last_word;
+        axi_write(`ORB_REG_COMMIT, ((c * (NUM_RULE / NUM_CHAN) + 1) << 16) | `ORB_TOK_RULE);
+        expect_quick($sformatf("rule commit of channel %0d", c));
+        axi_write(`ORB_REG_COMMIT, ((c * (NUM_SECY / NUM_CHAN) + 2) << 16) | `ORB_TOK_SECY);
+        expect_quick($sformatf("SecY commit of channel %0d", c));
+        axi_write(`ORB_REG_COMMIT, (rx_slot(c, 22) << 16) | `ORB_TOK_LOWPN);
+        expect_quick($sformatf("lowestPN commit of channel %0d", c));
+        sc_token_at[sc] = -1;
+        axi_write(`ORB_REG_COMMIT, (sc << 16) | `ORB_TOK_RXSC);
+        expect_quick($sformatf("receive SC commit of channel %0d", c));
+        install(1, rx_slot(c, 23), other_pn, last_word);
+        expect_quick($sformatf("install of channel %0d", c));
+        wait_valid(1, rx_slot(c, 23), last_word, other_pn, INSTALL_LIMIT,
+                   $sformatf("install of channel %0d beside the stopped channel", c));
+        if (sc_token_at[sc] < 0) fail($sformatf("SC token of channel %0d missing", c));
+        // Rule and SecY egress, SecY, lowestPN, both receive SC tokens and
+        // both install tokens ingress
+        if (applied[0][c] - applied_before[0][c] != 2 || applied[1][c] - applied_before[1][c] != 6)
+          fail($sformatf("channel %0d applied %0d egress and %0d ingress tokens, expected 2 and 6",
+                         c, applied[0][c] - applied_before[0][c],
+                         applied[1][c] - applied_before[1][c]));
+      end
+    end
+    for (int d = 0; d < 2; d++)
+    if (applied[d][s] != applied_before[d][s])
+      fail($sformatf("stopped channel applied a token in direction %0d", d));
+
+    // The next lowestPN commit of the stopped channel finds no place
+    fork
+      axi_write(`ORB_REG_COMMIT, (rx_slot(s, 24) << 16) | `ORB_TOK_LOWPN);
+      begin
+        repeat (300) @(posedge clk);
+        resume_at = cycle;
+        stopped[0][s] = 1'b0;
+        stopped[1][s] = 1'b0;
+      end
+    join
+    if (last_response < resume_at)
+      fail("commit beyond the stopped channel's four places answered while it was stopped");
+    wait_valid(1, rx_slot(s, 20), resume_at, pn, INSTALL_LIMIT,
+               "install of the stopped channel after it moved");
+    while (sc_token_at[sc_stop] < 0 && cycle < resume_at + 100) @(posedge clk);
+    if (sc_token_at[sc_stop] < 0) fail("SC token of the stopped channel missing after it moved");
+    $display("  stopped channel %0d: 3 ingress and 4 egress writes answered, the next held %0d cycles, answered %0d cycles after the channel moved",
+             s, last_response - last_accept, last_response - resume_at);
+  endtask
+
   initial begin
     for (int d = 0; d < 2; d++) begin
-      for (int c = 0; c < NUM_CHAN; c++) stalled[d][c] = 1'b0;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        stalled[d][c] = 1'b0;
+        stopped[d][c] = 1'b0;
+        applied[d][c] = 0;
+      end
       for (int i = 0; i < NUM_TXSA + NUM_RXSA; i++) valid_at[d][i] = -1;
     end
     for (int i = 0; i < NUM_RXSC; i++) sc_token_at[i] = -1;
@@ -449,6 +565,10 @@ module tb_ctrl_chan;
 
     $display("step 2: a stalled channel with an install and a receive SC commit pending");
     stalled_channel($urandom_range(NUM_CHAN - 1, 0));
+
+    $display("step 3: a stopped channel with full token queues");
+    repeat (50) @(posedge clk);
+    stopped_credit($urandom_range(NUM_CHAN - 1, 0));
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
