@@ -522,10 +522,8 @@ other channels keep their throughput and latency meanwhile.
 ``s_irx_ready`` and ``s_etx_ready`` never depend on the channel of the beat
 offered. Both fall only for the reasons of the base mode, and in the
 channelized mode also for one cycle after two commits of one channel fall due
-in one cycle. Each direction holds up to four commits per channel that wait
-behind earlier beats of their channel. While a
-stopped channel holds that many, commits of every channel wait, but beats of
-every channel are still accepted.
+in one cycle. A stopped channel never holds the beats of another channel, and
+its commits wait as `Writes of a stopped channel`_ describes.
 
 Partition
 ~~~~~~~~~
@@ -613,9 +611,44 @@ later frames use the new SC. When ingress is busy in the response cycle, the
 new values enter in the first cycle in which it can take the token, and
 frames of the channel accepted before then also find no SC.
 
-Because AXI writes are answered in order, a ``CMD`` write that waits for its
-channel also holds every later write. You avoid this by writing a second
-install for a channel only after the first has completed.
+Writes of a stopped channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction keeps four places per channel for the commits that wait
+behind earlier beats of their channel. On ingress a channel stopped in the
+middle of a frame holds every commit of its own that is written after it
+stopped, and on egress it holds them while a frame that starts in its last
+beat lacks its first 64 bytes. A commit of the stopped channel that finds a
+place is answered as usual, and the commits, installs and receive SC commits
+of the other channels are answered as if no channel were stopped. Each write
+takes these places of its channel:
+
+=============================== ===============================================
+Write                           Places
+=============================== ===============================================
+``RULE`` or ``TXSC_AN`` commit  One egress.
+``SECY`` or ``PORT`` commit     One egress and one ingress.
+``LOWPN`` commit                One ingress.
+``RXSC`` commit                 Two ingress. The write needs one free place,
+                                and the second is taken when one is free.
+Install ``CMD``                 One in its direction, and one more after the
+                                channel has moved on.
+=============================== ===============================================
+
+A channel stopped with its places empty therefore has up to four commits of
+each direction answered, for example four ``RULE`` and four ``LOWPN``
+commits, or a ``RXSC`` commit, an ingress install and a ``LOWPN`` commit on
+ingress. At most two ``RXSC`` commits and one install per direction are
+answered, because the second install of a direction waits for the first to
+complete. The first write of the stopped channel that finds no place, or a
+second install of one direction, is held until the channel moves. Because
+AXI writes are answered in order, that write also holds every later write of
+every channel, while reads continue. Five ``RULE`` commits of a stopped
+channel, for example, get four responses, and the fifth response and every
+write behind it wait until the channel moves. You avoid this by writing at
+most four commits and one install per direction to a channel that may be
+stopped before you see it move again, and a second install for a channel only
+after the first has completed.
 
 Latency of the mode
 ~~~~~~~~~~~~~~~~~~~

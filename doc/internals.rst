@@ -101,7 +101,15 @@ A token is an ``ORB_TOK_W``-bit word (``ORB_T_*`` fields). It rides with a
 beat (or a bubble) through each pipeline and is applied by every stage that
 owns the table it names before that stage handles the frames of the beat it
 rides with. A direction accepts at most one token per cycle on
-``tok_valid``/``tok_ready``. A token accepted in cycle ``t`` applies to every
+``tok_valid``/``tok_ready``. ``tok_ready`` has one bit per channel, the
+channel's token credit, and a token is taken when ``tok_valid`` and the bit of
+its ``CHAN`` are high. Each bit is a register that is high while the input
+stage can queue one more token of that channel, so no bit depends on the token
+offered in the same cycle. In the base mode every token uses bit 0. The key
+store and the register block offer a token only while its channel's bit is
+high, so every offered token is taken, and a token whose channel has no
+credit waits at its source without holding the tokens of other channels. A
+token accepted in cycle ``t`` applies to every
 frame whose first segment is accepted at the direction's input port after
 ``t``, and to no frame accepted in or before ``t``. ``orb_regs`` raises BVALID
 of a commit in the cycle in which its token is accepted, which gives the
@@ -180,8 +188,9 @@ Signal              Width                    Meaning
 ``hpw_rd_en``       ``MAX_SOF``              H-power memory read.
 ``hpw_rd_addr``     ``MAX_SOF*ORB_SA_W``     Slot.
 ``hpw_rd_data``     ``MAX_SOF*ORB_HPW_W``    As ``key_rd_data``.
-``tok_valid``       1                        Token to ``orb_regs``.
-``tok_ready``       1                        Token taken.
+``tok_valid``       1                        Token to ``orb_regs``, offered
+                                             only with its channel's credit.
+``tok_ready``       ``NUM_CHAN``             Token credit per channel.
 ``tok``             ``ORB_TOK_W``            ``SA_INVAL`` or ``SA_VALID``.
 ``tok_ack_valid``   1                        From the selection stage.
 ``tok_ack_src``     1                        Source of the acknowledged token.
@@ -228,7 +237,9 @@ acknowledgement of its own channel, then for an in-flight count of zero on
 its slot, writes every memory copy and sends ``SA_VALID`` with ``inst_pn`` as
 data. ``inst_ready`` is given in the cycle the ``SA_INVAL`` token is accepted,
 so that the command's write response follows the commit rule. One token
-leaves per cycle, and an offered token stays offered until it is taken. The
+leaves per cycle, that of the lowest channel that has a token to send and
+credit. A channel without credit keeps its token, and its ``CMD`` write stays
+unanswered while that token is ``SA_INVAL``. The
 channels share one key expansion and H-power unit, which serves the waiting
 commands lowest channel first, and one write port, which writes the
 ``MAX_SOF+1`` copies of one slot in consecutive cycles. A channel that waits
@@ -246,11 +257,18 @@ Register block
 ``orb_regs`` takes ``NUM_CHAN`` and ``chan_en``, and reports both in
 ``REG_CHAN``. Its write channel takes one write at a time and answers a
 commit in the cycle its token is accepted, as in `Tokens`_, and an install
-command in the cycle the engine takes it.
+command in the cycle the engine takes it. It takes ``etx_tok_ready`` and
+``irx_tok_ready`` with one bit per channel and passes them to the key store
+as ``ks_etx_tok_ready`` and ``ks_irx_tok_ready``. A channel's slot in a
+direction is free in a cycle in which its credit bit is high and the key
+store offers no token. A commit token is offered when the slots of its
+channel are free in every direction it goes to, so a commit waits only for
+its own channel, but the write channel waits with it.
 
 A receive SC commit has a machine of its own per channel. The write is taken
-only in a cycle where ingress can take a token and the commit's channel holds
-no receive SC commit, and its ``RXSC_OFF`` token leaves in that cycle. The
+only in a cycle where the ingress slot of its channel is free, the commit's
+channel holds no receive SC commit and no machine sends a token, and its
+``RXSC_OFF`` token leaves in that cycle. The
 machine copies the SC index and the staged record. In the base mode it waits
 for the acknowledgement of its channel, two settling cycles and
 ``q_sc_idle`` of its channel, then sends the ``RXSC`` token, and the write
@@ -258,9 +276,16 @@ response waits for that token, so the write channel is held meanwhile. In
 the channelized mode the write response follows the acceptance like a plain
 register write, so a commit of a stalled channel holds no write of another
 channel, and the machine sends the ``RXSC`` token in the next free ingress
-slot without waiting. The token then queues behind the earlier beats of its
-channel. ``RXSC`` tokens of the machines go into free ingress slots after the
-key store's tokens and a waiting commit's token.
+slot of its channel without waiting. The token then queues behind the
+earlier beats of its channel. ``RXSC`` tokens of the machines go into free
+ingress slots of their channels, lowest channel first, after the key store's
+tokens and a commit token that goes in the same cycle. A machine whose
+channel has no credit keeps its token and holds no other channel.
+
+A stopped channel's writes are therefore answered while its token queues in
+the input stages have room, and the first write that finds none holds the
+write channel until the channel moves. ``interface.rst`` (Writes of a
+stopped channel) gives the count for each kind of write.
 
 Statistics records
 ------------------
@@ -287,7 +312,8 @@ Direction units
 ``orb_gcm_core``. Their ports are the direction's two streams (``s_*`` and
 ``m_*`` with ``valid``, ``ready``, ``data``, ``sop``, ``eop``, ``empty`` and
 ``err``), ``init_busy`` (hold the input while high), the token input
-(``tok_valid``, ``tok_ready``, ``tok``), ``tok_ack_valid`` and
+(``tok_valid``, ``tok_ready`` with one bit per channel, ``tok``),
+``tok_ack_valid`` and
 ``tok_ack_src``, the key store ports above (``sel_*``, ``ret_*``,
 ``key_rd_*``, ``hpw_rd_*``), the record ports, and a state read port
 (``sa_rd_addr`` in, and one cycle later ``sa_rd_in_use``, ``sa_rd_next_pn``,
@@ -369,13 +395,16 @@ applied ahead of that beat. The other due tokens go in turn. While two
 tokens of a channel are due, that channel's next beat waits, so that it
 leaves behind both.
 
-``s_etx_ready`` comes from the beat count alone and ``tok_ready`` from the
-token counts alone, each from the previous cycle, never from the arriving
-channel. The beat credit is high while at most eight beats are in the stage,
-and the token credit while every token queue has a free place. A stopped
-channel therefore holds only its own beats and tokens. Once its token queue
-is full, ``tok_ready`` falls for every channel until it moves again, but
-beats of every channel are still taken.
+``s_etx_ready`` comes from the beat count alone and each bit of
+``tok_ready`` from the token count of its channel alone, each from the
+previous cycle, never from the arriving channel. The beat credit is high
+while at most eight beats are in the stage, and a channel's token credit
+while its token queue has a free place. A stopped channel therefore holds
+only its own beats and tokens. Once its token queue is full, its bit of
+``tok_ready`` stays low until it moves again, while tokens and beats of every
+other channel are still taken. ``orb_etx_tok_queue`` gives the credits as
+``credit``, one bit per channel. In the base mode every bit of ``tok_ready``
+is the shared credit of beats and tokens.
 
 Because only one beat per channel can wait, at most five beats sit in the
 pool while ``front_adv`` stays high, and the three stages ahead of it and the
@@ -766,12 +795,11 @@ of its channel held ahead of it and leaves once that count is zero, riding
 the beat of its own channel when that beat leaves in the same cycle, and
 otherwise the beat or bubble of the cycle. A beat never passes a token of its
 channel, so when two tokens of one channel are due together the channel's
-next beat waits one cycle. ``tok_ready`` is high while every channel's queue
-has room. A stopped channel can hold the not-valid token of an install and
-the two tokens of a receive SC commit, and its fourth place keeps
-``tok_ready`` high for the installs and commits of the other channels. A
-channel that stops with four tokens queued holds every token until it
-resumes, and its beats never hold another channel's beats.
+next beat waits one cycle. Bit ``c`` of ``tok_ready`` is a register that is
+high while channel ``c``'s queue has room after the cycle before. A channel
+that stops in the middle of a frame releases no token until it resumes, and
+once four are queued its bit stays low, while the tokens and beats of the
+other channels pass.
 
 With ``chan_en`` low every channel is 0, the fill limit is three beats and the
 token queue one token, and the stage behaves as the base design cycle for
