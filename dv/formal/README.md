@@ -34,7 +34,7 @@ layouts.
 | `tx_sa_read_pn32` | as above | k-induction, depth 6 | `nextPN` as read never falls and never passes 2^32-1 |
 | `tx_sa_read_pn64` | as above, XPN SecY | k-induction, depth 6 | `nextPN` as read never falls, so it never wraps |
 | `key_store_write` | `orb_key_store` with its install engines, `MAX_SOF` 2, 4 transmit and 8 receive slots, `INFLIGHT_W` 3 | k-induction, depth 8 | No key, salt, SSCI or H power of a slot is written while a frame counted on that slot is in flight, both directions |
-| `key_store_response` | as above | k-induction, depth 14 | A held install offers its `SA_VALID` token at most 12 cycles after its slot has drained and its H powers are ready, and completes in the cycle the token is taken |
+| `key_store_response` | as above | k-induction, depth 14 | A held install offers its `SA_VALID` token at most 12 cycles after its slot has drained and its H powers are ready, in a cycle in which its channel has token credit, and completes in the cycle the token is taken |
 | `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a beat with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
 | `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
 
