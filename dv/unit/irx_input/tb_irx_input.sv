@@ -614,6 +614,9 @@ module tb_irx_input;
         "cycle %0d: in %0d cycles with channel %0d held, %0d beats, %0d frames and %0d tokens passed",
         cycle, window, stop, beats_other, frames_out - frames_before, tokens_out - tokens_before);
     for (int c = 0; c < NUM_CHAN; c++) begin
+      // Count a token still waiting as well
+      if (tok_q[c].size() != 0 && cycle - tok_since[c][0] > tok_wait_max[c])
+        tok_wait_max[c] = cycle - tok_since[c][0];
       $display("channel %0d: credit low %0d cycles, longest token wait %0d cycles", c,
                credit_low[c], tok_wait_max[c]);
       if (c == stop) begin
