@@ -71,7 +71,6 @@ module tb_etx_input;
   logic [NUM_SEG-1:0] s_err;
   logic tok_valid;
   logic [TOK_W-1:0] tok;
-  wire [NUM_CHAN-1:0] dut_tok_ready;
   wire [NUM_CHAN-1:0] tok_ready;
 
   wire out_valid;
@@ -105,7 +104,7 @@ module tb_etx_input;
       .s_etx_empty(s_empty),
       .s_etx_err  (s_err),
       .tok_valid  (tok_valid),
-      .tok_ready  (dut_tok_ready),
+      .tok_ready  (tok_ready),
       .tok        (tok),
       .out_valid  (out_valid),
       .out_chan   (out_chan),
@@ -119,12 +118,6 @@ module tb_etx_input;
       .out_sof_len(out_sof_len),
       .cut_evt    (cut_evt)
   );
-
-  // Token credit of the stage. The stage gives one bit for all channels, so it
-  // is copied to every channel. Clear TOK_SHARED once it gives one bit per
-  // channel, and the driver and the credit checks follow.
-  localparam bit TOK_SHARED = 1'b1;
-  assign tok_ready = TOK_SHARED ? {NUM_CHAN{dut_tok_ready[0]}} : dut_tok_ready;
 
   // Test settings
   string test_name;
@@ -536,14 +529,12 @@ module tb_etx_input;
           fail($sformatf("s_etx_ready low with %0d entries in the stage", entries_before));
       end
     end else begin
-      bit all_room = 1'b1;
       if (settled && !split && beats_before <= CHAN_BEATS) begin
         ready_rule++;
         if (!s_ready) fail($sformatf("s_etx_ready low with %0d beats in the stage", beats_before));
       end
-      for (int c = 0; c < NUM_CHAN; c++) if (tokens_before[c] >= TOK_DEPTH) all_room = 1'b0;
       for (int c = 0; c < NUM_CHAN; c++) begin
-        bit room = TOK_SHARED ? all_room : tokens_before[c] < TOK_DEPTH;
+        bit room = tokens_before[c] < TOK_DEPTH;
         if (settled && room) tok_rule++;
         if (settled && room && !tok_ready[c]) begin
           fail($sformatf(
