@@ -443,7 +443,7 @@ GCM core
 --------
 
 ``orb_gcm_core`` has parameters ``NUM_SEG``, ``MAX_SOF``, ``ENCRYPT``,
-``USER_W`` and ``NUM_CHAN``, and runs under one hold enable (every stage holds while it is
+``USER_W``, ``NUM_CHAN`` and ``NEXT_SEG`` (see `Next segment`_), and runs under one hold enable (every stage holds while it is
 low). The core takes ``adv_next``, the value that the enable has in the next
 cycle, and registers its own copies of it, one for each group of stages, so
 that no enable drives more than a few thousand flops. The unit that owns a
@@ -543,6 +543,91 @@ the core's sideband delay one stage before its input, so a unit test of
 bubbles between two beats of a channel change nothing. The final units take
 the open frame's powers, E(J0) and lengths from these contexts, and keep no
 state across beats.
+
+Next segment
+~~~~~~~~~~~~
+
+With ``NEXT_SEG`` 1 the core also decrypts the first segment of the
+channel's next beat beside each beat, so that a later stage can finish a
+beat's last output segment without waiting for the next beat. The ingress
+core has ``NEXT_SEG`` 1 and the egress core 0. With 0 the three inputs are
+not read, ``out_next`` is 0, and the core's logic and behaviour are those
+without the option. The ports have the timing of the ``in_*`` and ``out_*``
+bundles, and the latency stays ``ORB_GCM_CORE_LATENCY``.
+
+===================== ====== ================================================
+Signal                Width  Meaning
+===================== ====== ================================================
+``in_next``           128    First segment of the channel's next beat, bus
+                             byte order. Meaningful when the beat's channel
+                             has a frame open at the beat's end.
+``in_next_dlast``     1      That frame's last secure-data byte is in
+                             ``in_next``.
+``in_next_dlast_pos`` 4      Its byte index in ``in_next``.
+``out_next``          128    ``in_next`` with the C bytes of that frame XORed
+                             with its keystream.
+===================== ====== ================================================
+
+The C bytes of ``out_next`` start at the frame's C start (none before it) and
+end at ``in_next_dlast_pos`` when ``in_next_dlast`` is set, or run to the end
+of the segment otherwise. ``out_next`` equals ``in_next`` when the beat ends
+with no GCM frame with ``CONF`` open, including an integrity-only frame, a
+frame whose ``dlast`` is in the beat's last segment and a beat that ends
+between frames. GHASH never sees ``in_next``, because the segment is hashed
+with its own beat, and the tags do not change.
+
+The farm computes the block that follows the beat's last segment in a lane of
+its own, an extra ``orb_aes_data_pipe`` on the shared round keys. It takes
+the key of the frame open at the beat's end from the key sets that it already
+holds for the beat (the open frame's, or that of the start in the beat), and
+counts the block one past the last segment's. The extra lane's block and the
+block of the last segment lane are funnelled onto ``in_next`` with the
+frame's C offset, in the way that the carry and lane 0 serve segment 0. Lane
+0 of the next beat computes the same block again, so no state is kept across
+beats for it, and the channelized mode needs no new context.
+
+The extra lane is needed because one case does not fit in the segment lanes.
+Each lane gives one block per advancing cycle. A beat needs E(J0) for each
+GCM start, one block for each segment that holds C bytes, and with this
+option one block for the next segment. A lane whose segment needs none of
+these could serve the next segment. The table gives such a lane, for the
+frame left open at the beat's end, in both builds, with and without an SCI.
+
+=========================================== =================================
+Frame open at the beat's end                Lane free for the next block
+=========================================== =================================
+Continues from the previous beat and fills  Segment 0, if its block had been
+the beat                                    computed with the previous beat
+                                            and kept per channel.
+Starts in segment ``s`` above 0             Segment ``s - 1``, which holds the
+                                            end of an ICV or nothing.
+Starts in segment 0, offset 30 (A of 50 or  Segments 1 and 2 (1 in the
+58 bytes)                                   small build), which hold A only.
+Starts in segment 0, offset 50 (A of 70 or  Segments 1 to 3 (1 in the small
+78 bytes)                                   build), which hold A only.
+Starts in segment 0, integrity only         Every segment after 0, and the
+                                            next block is not needed.
+Starts in segment 0, offset 0 (A of 20 or   None. Segment 0 computes E(J0)
+28 bytes)                                   and segments 1 to ``NUM_SEG - 1``
+                                            the counters 2 to ``NUM_SEG``.
+=========================================== =================================
+
+A segment ``s - 1`` before a start never holds C, because the ICV of the
+frame before it takes at least one byte of the segment after that frame's
+``dlast`` segment. In the last row the next segment needs counter
+``NUM_SEG + 1``, so the beat needs ``NUM_SEG + 1`` blocks (nine in the large
+build, three in the small). This holds for every frame with ``CONF`` and
+offset 0 that starts in segment 0 and whose C runs into the next beat, which
+is common traffic, so the lane count cannot stay at ``NUM_SEG``. E(J0) of
+such a frame could only move to the frame's last beat, because a frame that
+fills its beats leaves no free lane before then, and GHASH takes E(J0) with
+the start. Once the extra lane exists it serves every case, and the block
+kept per channel for segment 0 in the first row is not needed.
+
+The extra lane costs one AES data pipeline with its round-key selects (no key
+pipeline), a 20-bit sideband of ``ORB_AES_LANE_LATENCY`` stages, and in the
+core 43 stages of 128 bits that carry ``in_next`` to the output. The small
+ingress farm grows from 2 to 3 data pipelines and the large one from 8 to 9.
 
 Egress framer
 -------------
