@@ -6,7 +6,8 @@
 module orb_aes_farm #(
     parameter NUM_SEG  = 8,
     parameter MAX_SOF  = 2,
-    parameter NUM_CHAN = 1
+    parameter NUM_CHAN = 1,
+    parameter NEXT_SEG = 0
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -20,6 +21,11 @@ module orb_aes_farm #(
     input  wire [            NUM_SEG-1:0] in_dlast,
     input  wire [          4*NUM_SEG-1:0] in_dlast_pos,
     input  wire [MAX_SOF*`ORB_DESC_W-1:0] in_desc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only with NEXT_SEG set
+    input  wire                           in_next_dlast,
+    input  wire [                    3:0] in_next_dlast_pos,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [            MAX_SOF-1:0] key_rd_en,
     output wire [  MAX_SOF*`ORB_SA_W-1:0] key_rd_addr,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,7 +34,8 @@ module orb_aes_farm #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                           out_valid,
     output wire [        128*NUM_SEG-1:0] out_ks,
-    output wire [        MAX_SOF*128-1:0] out_ej0
+    output wire [        MAX_SOF*128-1:0] out_ej0,
+    output wire [                  127:0] out_next_ks
 );
 
   localparam SEG_W = (NUM_SEG > 1) ? $clog2(NUM_SEG) : 1;
@@ -708,6 +715,135 @@ module orb_aes_farm #(
       end
     end
   end
+
+  // Add a lane for the block after the last segment, for the frame still open at the end of
+  // the beat. Segment 0 of the next beat computes the same block again, because a beat whose
+  // frame starts in segment 0 with offset 0 already needs every segment lane.
+  generate
+    if (NEXT_SEG != 0) begin : gen_next
+      reg                s0_next_dlast_reg;
+      reg  [        3:0] s0_next_pos_reg;
+      reg                s1_next_dlast_reg;
+      reg  [        3:0] s1_next_pos_reg;
+      reg  [BLOCK_W-1:0] next_block;
+      reg                next_conf;
+      reg  [        3:0] next_shift;
+      reg  [       15:0] next_mask;
+      reg  [BLOCK_W-1:0] s2_next_counter_reg;
+      reg  [       19:0] s2_next_side_reg;
+      wire [       19:0] next_side;
+      reg  [      127:0] next_first_key;
+      reg  [       95:0] next_iv;
+      reg                next_k256;
+      wire [      127:0] next_lane_out;
+      wire [      255:0] next_window;
+      wire [      255:0] next_shifted;
+      reg  [      127:0] next_ks;
+      reg  [      127:0] out_next_ks_reg;
+
+      // Carry the next segment's dlast with the beat
+      always @(posedge clk) begin
+        if (rst) begin
+          s0_next_dlast_reg <= 1'b0;
+          s0_next_pos_reg   <= 4'd0;
+          s1_next_dlast_reg <= 1'b0;
+          s1_next_pos_reg   <= 4'd0;
+        end else begin
+          if (s0_adv) begin
+            s0_next_dlast_reg <= in_next_dlast;
+            s0_next_pos_reg   <= in_next_dlast_pos;
+          end
+          if (s1_adv) begin
+            s1_next_dlast_reg <= s0_next_dlast_reg;
+            s1_next_pos_reg   <= s0_next_pos_reg;
+          end
+        end
+      end
+
+      // Place C of the open frame in the next segment
+      always @* begin : place_next
+        integer x;
+        next_block = s1_last_block + 1'b1;
+        next_conf  = frame_conf[s1_last_frame];
+        next_shift = frame_shift[s1_last_frame*4+:4];
+        for (x = 0; x < 16; x = x + 1) begin
+          next_mask[x] = s1_open_end && next_conf && !next_block[BLOCK_W-1]
+              && (next_block != 0 || x >= next_shift)
+              && (!s1_next_dlast_reg || x <= s1_next_pos_reg);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          s2_next_counter_reg <= {BLOCK_W{1'b0}};
+          s2_next_side_reg    <= 20'd0;
+        end else if (s2_adv) begin
+          s2_next_counter_reg <= next_block + {{(BLOCK_W - 2) {1'b0}}, 2'd2};
+          s2_next_side_reg    <= {next_shift, next_mask};
+        end
+      end
+
+      orb_delay #(
+          .WIDTH(20),
+          .DEPTH(LANE_LATENCY),
+          .RESET(1)
+      ) next_side_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (s2_next_side_reg),
+          .out_data(next_side)
+      );
+
+      // Run the extra lane on the keys of the last frame
+      always @* begin : select_next_frame
+        integer f;
+        next_first_key = open_key_reg[255:128];
+        next_iv = open_iv_reg;
+        next_k256 = open_k256_reg;
+        for (f = 1; f <= MAX_SOF; f = f + 1) begin
+          if (s2_last_frame_reg == f[FRAME_W-1:0]) begin
+            next_first_key = s2_key_reg[(f-1)*256+128+:128];
+            next_iv = s2_iv_reg[(f-1)*96+:96];
+            next_k256 = s2_k256_reg[f-1];
+          end
+        end
+      end
+
+      orb_aes_data_pipe #(
+          .NUM_KEY (MAX_SOF + 1),
+          .SELECT_W(FRAME_W)
+      ) next_pipe (
+          .clk         (clk),
+          .adv_next    (adv_next),
+          .in_block    ({next_iv, {(32 - BLOCK_W) {1'b0}}, s2_next_counter_reg}),
+          .in_first_key(next_first_key),
+          .in_select   (s2_last_frame_reg),
+          .in_k256     (next_k256),
+          .round_keys  (round_keys),
+          .out_block   (next_lane_out)
+      );
+
+      // Funnel the last lane and the extra lane onto the next segment
+      assign next_window  = {lane_out[(NUM_SEG-1)*128+:128], next_lane_out};
+      assign next_shifted = next_window >> (8 * next_side[19:16]);
+
+      always @* begin : funnel_next
+        integer x;
+        for (x = 0; x < 16; x = x + 1) begin
+          next_ks[8*x+:8] = next_shifted[127-8*x-:8] & {8{next_side[x]}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (out_adv) out_next_ks_reg <= next_ks;
+      end
+
+      assign out_next_ks = out_next_ks_reg;
+    end else begin : gen_no_next
+      assign out_next_ks = 128'd0;
+    end
+  endgenerate
 
   assign out_valid = out_valid_reg;
   assign out_ks    = out_ks_reg;

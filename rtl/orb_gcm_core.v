@@ -8,7 +8,8 @@ module orb_gcm_core #(
     parameter MAX_SOF  = 2,
     parameter ENCRYPT  = 1,
     parameter USER_W   = 1,
-    parameter NUM_CHAN = 1
+    parameter NUM_CHAN = 1,
+    parameter NEXT_SEG = 0
 ) (
     input clk,
     input rst,
@@ -23,6 +24,12 @@ module orb_gcm_core #(
     input [          4*NUM_SEG-1:0] in_dlast_pos,
     input [MAX_SOF*`ORB_DESC_W-1:0] in_desc,
     input [             USER_W-1:0] in_user,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only with NEXT_SEG set
+    input [                  127:0] in_next,
+    input                           in_next_dlast,
+    input [                    3:0] in_next_dlast_pos,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output [           MAX_SOF-1:0] key_rd_en,
     output [ MAX_SOF*`ORB_SA_W-1:0] key_rd_addr,
@@ -37,7 +44,8 @@ module orb_gcm_core #(
     output [     USER_W-1:0] out_user,
     output [`ORB_CHAN_W-1:0] out_chan,
     output [    NUM_SEG-1:0] out_tag_valid,
-    output [MAX_SOF*128-1:0] out_tag
+    output [MAX_SOF*128-1:0] out_tag,
+    output [          127:0] out_next
 );
 
   localparam FARM_LATENCY = `ORB_AES_FARM_LATENCY;
@@ -89,27 +97,35 @@ module orb_gcm_core #(
   wire                   farm_valid;
   wire [128*NUM_SEG-1:0] farm_ks;
   wire [MAX_SOF*128-1:0] farm_ej0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only with NEXT_SEG set
+  wire [          127:0] farm_next_ks;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   orb_aes_farm #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(NEXT_SEG)
   ) u_farm (
-      .clk         (clk),
-      .rst         (rst),
-      .adv_next    (adv_next),
-      .in_valid    (in_valid),
-      .in_chan     (chan),
-      .in_sop      (in_sop),
-      .in_dlast    (in_dlast),
-      .in_dlast_pos(in_dlast_pos),
-      .in_desc     (in_desc),
-      .key_rd_en   (key_rd_en),
-      .key_rd_addr (key_rd_addr),
-      .key_rd_data (key_rd_data),
-      .out_valid   (farm_valid),
-      .out_ks      (farm_ks),
-      .out_ej0     (farm_ej0)
+      .clk              (clk),
+      .rst              (rst),
+      .adv_next         (adv_next),
+      .in_valid         (in_valid),
+      .in_chan          (chan),
+      .in_sop           (in_sop),
+      .in_dlast         (in_dlast),
+      .in_dlast_pos     (in_dlast_pos),
+      .in_desc          (in_desc),
+      .in_next_dlast    (in_next_dlast),
+      .in_next_dlast_pos(in_next_dlast_pos),
+      .key_rd_en        (key_rd_en),
+      .key_rd_addr      (key_rd_addr),
+      .key_rd_data      (key_rd_data),
+      .out_valid        (farm_valid),
+      .out_ks           (farm_ks),
+      .out_ej0          (farm_ej0),
+      .out_next_ks      (farm_next_ks)
   );
 
   // Delay data and sideband to the keystream
@@ -225,5 +241,38 @@ module orb_gcm_core #(
       .in_data ({ks_chan, ks_user}),
       .out_data({out_chan, out_user})
   );
+
+  // Decrypt the next beat's first segment beside the beat
+  generate
+    if (NEXT_SEG != 0) begin : gen_next
+      wire [127:0] ks_next;
+
+      orb_delay #(
+          .WIDTH(128),
+          .DEPTH(FARM_LATENCY),
+          .RESET(0)
+      ) u_ks_next_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (in_next),
+          .out_data(ks_next)
+      );
+
+      orb_delay #(
+          .WIDTH(128),
+          .DEPTH(GHASH_LATENCY),
+          .RESET(0)
+      ) u_out_next_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (ks_next ^ farm_next_ks),
+          .out_data(out_next)
+      );
+    end else begin : gen_no_next
+      assign out_next = 128'd0;
+    end
+  endgenerate
 
 endmodule
