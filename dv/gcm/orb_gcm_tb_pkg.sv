@@ -176,6 +176,7 @@ package orb_gcm_tb_pkg;
     int chan;
     int first_beat;
     int last_beat;
+    int start_seg;
 
     function int header_len();
       return tag_long ? 28 : 20;
@@ -225,6 +226,16 @@ package orb_gcm_tb_pkg;
     bit dlast[];
     bit [3:0] pos[];
     orb_gcm_frame start[$];
+
+    // Frame that runs into the next beat, and its segment index there
+    orb_gcm_frame end_frame;
+    int end_index;
+
+    // First segment of the channel's next beat, as driven and as expected
+    bit [127:0] next_in;
+    bit [127:0] next_result;
+    bit next_dlast;
+    bit [3:0] next_pos;
 
     function new(int num_seg);
       seg = new[num_seg];
@@ -276,8 +287,8 @@ package orb_gcm_tb_pkg;
     endfunction
 
     // With align_end set, the frame is placed so that its dlast falls in
-    // the last segment of a beat.
-    function void add(orb_gcm_frame frame, bit align_end = 1'b0);
+    // the last segment of a beat. With start_at set, it starts in that segment.
+    function void add(orb_gcm_frame frame, bit align_end = 1'b0, int start_at = -1);
       int count = frame.segments();
       int dlast_seg = frame.dlast / 16;
 
@@ -292,6 +303,8 @@ package orb_gcm_tb_pkg;
             (frame.has_dlast && position + dlast_seg < num_seg && ends == max_sof)) begin
           close_beat();
         end else if (align_end && (position + dlast_seg) % num_seg != num_seg - 1) begin
+          position++;
+        end else if (start_at >= 0 && position != start_at) begin
           position++;
         end else begin
           break;
@@ -317,6 +330,7 @@ package orb_gcm_tb_pkg;
           current.sop[position] = 1'b1;
           current.start.push_back(frame);
           frame.first_beat = beats.size() - 1;
+          frame.start_seg = position;
           starts++;
         end
         if (frame.has_dlast && i == dlast_seg) begin
@@ -326,9 +340,33 @@ package orb_gcm_tb_pkg;
           frame.tag_seg = position;
           ends++;
         end
+        if (position == num_seg - 1 && i < count - 1) begin
+          current.end_frame = frame;
+          current.end_index = i + 1;
+        end
         position++;
       end
       frame.last_beat = beats.size() - 1;
+    endfunction
+
+    // Give every beat the first segment of the next one where a frame runs
+    // on, and a random segment where none does
+    function void attach_next();
+      foreach (beats[b]) begin
+        orb_gcm_beat beat = beats[b];
+        if (beat.end_frame != null) begin
+          orb_gcm_beat next = beats[b+1];
+          beat.next_in = next.seg[0];
+          beat.next_result = next.result_seg[0];
+          beat.next_dlast = next.dlast[0];
+          beat.next_pos = next.pos[0];
+        end else begin
+          beat.next_in = rng.block();
+          beat.next_result = beat.next_in;
+          beat.next_dlast = rng.chance(50);
+          beat.next_pos = 4'(rng.next());
+        end
+      end
     endfunction
   endclass
 

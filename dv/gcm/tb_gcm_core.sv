@@ -11,6 +11,7 @@ module automatic tb_gcm_core;
   parameter MAX_SOF = 2;
   parameter ENCRYPT = 1;
   parameter NUM_CHAN = 1;
+  parameter NEXT_SEG = 0;
 
   localparam USER_W = 8;
   localparam NUM_SA = 24;
@@ -29,6 +30,9 @@ module automatic tb_gcm_core;
   bit  [          4*NUM_SEG-1:0] in_dlast_pos;
   bit  [MAX_SOF*`ORB_DESC_W-1:0] in_desc;
   bit  [             USER_W-1:0] in_user;
+  bit  [                  127:0] in_next;
+  bit                            in_next_dlast;
+  bit  [                    3:0] in_next_dlast_pos;
   wire [            MAX_SOF-1:0] key_rd_en;
   wire [  MAX_SOF*`ORB_SA_W-1:0] key_rd_addr;
   bit  [ MAX_SOF*`ORB_KEY_W-1:0] key_rd_data;
@@ -41,38 +45,44 @@ module automatic tb_gcm_core;
   wire [        `ORB_CHAN_W-1:0] out_chan;
   wire [            NUM_SEG-1:0] out_tag_valid;
   wire [        MAX_SOF*128-1:0] out_tag;
+  wire [                  127:0] out_next;
 
   orb_gcm_core #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
       .ENCRYPT (ENCRYPT),
       .USER_W  (USER_W),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(NEXT_SEG)
   ) dut (
-      .clk          (clk),
-      .rst          (rst),
-      .adv_next     (adv_next),
-      .chan_en      (chan_en),
-      .in_valid     (in_valid),
-      .in_chan      (in_chan),
-      .in_data      (in_data),
-      .in_sop       (in_sop),
-      .in_dlast     (in_dlast),
-      .in_dlast_pos (in_dlast_pos),
-      .in_desc      (in_desc),
-      .in_user      (in_user),
-      .key_rd_en    (key_rd_en),
-      .key_rd_addr  (key_rd_addr),
-      .key_rd_data  (key_rd_data),
-      .hpw_rd_en    (hpw_rd_en),
-      .hpw_rd_addr  (hpw_rd_addr),
-      .hpw_rd_data  (hpw_rd_data),
-      .out_valid    (out_valid),
-      .out_data     (out_data),
-      .out_user     (out_user),
-      .out_chan     (out_chan),
-      .out_tag_valid(out_tag_valid),
-      .out_tag      (out_tag)
+      .clk              (clk),
+      .rst              (rst),
+      .adv_next         (adv_next),
+      .chan_en          (chan_en),
+      .in_valid         (in_valid),
+      .in_chan          (in_chan),
+      .in_data          (in_data),
+      .in_sop           (in_sop),
+      .in_dlast         (in_dlast),
+      .in_dlast_pos     (in_dlast_pos),
+      .in_desc          (in_desc),
+      .in_user          (in_user),
+      .in_next          (in_next),
+      .in_next_dlast    (in_next_dlast),
+      .in_next_dlast_pos(in_next_dlast_pos),
+      .key_rd_en        (key_rd_en),
+      .key_rd_addr      (key_rd_addr),
+      .key_rd_data      (key_rd_data),
+      .hpw_rd_en        (hpw_rd_en),
+      .hpw_rd_addr      (hpw_rd_addr),
+      .hpw_rd_data      (hpw_rd_data),
+      .out_valid        (out_valid),
+      .out_data         (out_data),
+      .out_user         (out_user),
+      .out_chan         (out_chan),
+      .out_tag_valid    (out_tag_valid),
+      .out_tag          (out_tag),
+      .out_next         (out_next)
   );
 
   always #5 clk = ~clk;
@@ -139,6 +149,17 @@ module automatic tb_gcm_core;
   int mid_reset;
   int user_base;
   int model_checks;
+  int next_cases;
+  int next_checked;
+  int next_changed;
+  int next_none;
+  int next_integrity;
+  int next_cont;
+  int next_dlast_count;
+  int next_start[8];
+  int next_sci[2];
+  int next_offset[3];
+  int next_suite[4];
 
   // Occupancy model of the core, cleared by reset
   bit model_valid[`ORB_GCM_CORE_LATENCY];
@@ -284,6 +305,37 @@ module automatic tb_gcm_core;
             frame.offset = 2'(offset);
             seal(frame);
             frames.push_back(frame);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Frames that run into the next beat from every start segment, for both
+  // SecTAG sizes, every offset, GCM-AES-128 and XPN-256: C through the next
+  // segment, dlast in it, and integrity only
+  function void next_frames(ref orb_gcm_frame frames[$], ref int starts[$]);
+    int id = 2000;
+    for (int start = 0; start < NUM_SEG; start++) begin
+      for (int tag_long = 0; tag_long < 2; tag_long++) begin
+        for (int offset = 0; offset < 3; offset++) begin
+          for (int pick = 0; pick < 2; pick++) begin
+            for (int kind = 0; kind < 3; kind++) begin
+              orb_gcm_sa sa = sa_list[pick*3];
+              int boundary = 16 * (NUM_SEG - start);
+              int dlast;
+              orb_gcm_frame frame;
+              if (kind == 1) dlast = boundary + rng.range(0, 15);
+              else dlast = boundary + 16 + rng.range(0, 16 * NUM_SEG);
+              if (dlast < 21) dlast = 21;
+              frame = base_frame(id++, sa, dlast + 17);
+              frame.tag_long = 1'(tag_long);
+              frame.offset = 2'(offset);
+              frame.conf = kind != 2;
+              seal(frame);
+              frames.push_back(frame);
+              starts.push_back(start);
+            end
           end
         end
       end
@@ -456,12 +508,57 @@ module automatic tb_gcm_core;
           slot++;
         end
       end
+      check_next(beat, chan, index);
       if (out_user != USER_W'(out_beat + user_base))
         fail($sformatf("beat %0d: user %h", out_beat, out_user));
       if (slot > MAX_SOF) fail($sformatf("beat %0d has %0d tags", out_beat, slot));
       out_beat++;
     end
   end
+
+  // List counts in decimal
+  function string counts(int values[]);
+    string text = "";
+    foreach (values[i]) text = {text, (i == 0) ? "" : "/", $sformatf("%0d", values[i])};
+    return text;
+  endfunction
+
+  // Check the next segment beside each output beat, and count its cases
+  function void check_next(orb_gcm_beat beat, int chan, int index);
+    orb_gcm_frame frame = beat.end_frame;
+    bit [127:0] expected_next = (NEXT_SEG != 0) ? beat.next_result : 128'd0;
+    int a_len;
+    int c_start;
+    int c_len;
+    int first;
+    if (out_next != expected_next)
+      fail($sformatf(
+           "channel %0d beat %0d: next segment %h, expected %h (in %h, frame %0d)",
+           chan,
+           index,
+           out_next,
+           expected_next,
+           beat.next_in,
+           frame == null ? -1 : frame.id
+           ));
+    next_checked++;
+    if (beat.next_result != beat.next_in) next_changed++;
+    if (frame == null) begin
+      next_none++;
+      return;
+    end
+    if (!frame.gcm_en) return;
+    if (!frame.conf) next_integrity++;
+    frame.layout(a_len, c_start, c_len);
+    first = 16 * beat.end_index;
+    if (c_len == 0 || c_start > first + 15 || c_start + c_len <= first) return;
+    if (frame.first_beat == index) next_start[frame.start_seg]++;
+    else next_cont++;
+    next_sci[frame.tag_long]++;
+    next_offset[frame.offset]++;
+    next_suite[frame.suite]++;
+    if (beat.next_dlast) next_dlast_count++;
+  endfunction
 
   // Drive scheduled beats first to last, the first lead ones without a stall or
   // bubble. The enable is chosen a cycle ahead, and adv tells whether this cycle moves.
@@ -472,10 +569,13 @@ module automatic tb_gcm_core;
       adv_next = !rng.chance(stall_percent) || index < lead;
       if (rng.chance(bubble_percent) && index >= lead) begin
         in_valid = 1'b0;
-        in_chan  = chan_en ? `ORB_CHAN_W'(rng.next()) : '0;
-        in_data  = {NUM_SEG{rng.block()}};
-        in_sop   = NUM_SEG'(rng.next());
+        in_chan = chan_en ? `ORB_CHAN_W'(rng.next()) : '0;
+        in_data = {NUM_SEG{rng.block()}};
+        in_sop = NUM_SEG'(rng.next());
         in_dlast = NUM_SEG'(rng.next());
+        in_next = rng.block();
+        in_next_dlast = rng.chance(50);
+        in_next_dlast_pos = 4'(rng.next());
       end else begin
         orb_gcm_beat beat = packers[sched_chan[index]].beats[sched_index[index]];
         in_valid = 1'b1;
@@ -488,6 +588,9 @@ module automatic tb_gcm_core;
           in_dlast_pos[4*k+:4] = beat.pos[k];
         end
         foreach (beat.start[s]) in_desc[s*`ORB_DESC_W+:`ORB_DESC_W] = beat.start[s].desc();
+        in_next = beat.next_in;
+        in_next_dlast = beat.next_dlast;
+        in_next_dlast_pos = beat.next_pos;
         in_user = USER_W'(index + user_base);
         index++;
       end
@@ -525,6 +628,7 @@ module automatic tb_gcm_core;
     for (int c = 0; c < chan_count; c++) begin
       next[c] = 0;
       left += packers[c].beats.size();
+      packers[c].attach_next();
 
       // Note the suite of the frame left open after each beat, or -1
       for (int b = 0; b < packers[c].beats.size(); b++) open_sa_index[c].push_back(-1);
@@ -608,9 +712,9 @@ module automatic tb_gcm_core;
   endfunction
 
   // Place a frame on the bus of its channel
-  function void place(orb_gcm_frame frame, bit align_end = 1'b0);
+  function void place(orb_gcm_frame frame, bit align_end = 1'b0, int start_at = -1);
     frame.chan = (chan_count > 1) ? rng.range(0, chan_count - 1) : 0;
-    packers[frame.chan].add(frame, align_end);
+    packers[frame.chan].add(frame, align_end, start_at);
   endfunction
 
   function void new_packers();
@@ -660,9 +764,11 @@ module automatic tb_gcm_core;
     if (!$value$plusargs("CHANNELS=%d", chan_count)) chan_count = 1;
     if (!$value$plusargs("ORDER=%d", order_mode)) order_mode = 3;
     if (!$value$plusargs("STOP=%d", stop_percent)) stop_percent = 0;
+    if (!$value$plusargs("NEXTCASES=%d", next_cases)) next_cases = 0;
     rng = new(seed_name);
-    $display("orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d NUM_CHAN=%0d latency %0d seed %s",
-             NUM_SEG, MAX_SOF, ENCRYPT, NUM_CHAN, `ORB_GCM_CORE_LATENCY, seed_name);
+    $display(
+        "orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d NUM_CHAN=%0d NEXT_SEG=%0d latency %0d seed %s",
+        NUM_SEG, MAX_SOF, ENCRYPT, NUM_CHAN, NEXT_SEG, `ORB_GCM_CORE_LATENCY, seed_name);
     if (chan_count < 1 || chan_count > NUM_CHAN || chan_count > 4) begin
       $display("ERROR: %0d channels asked of a core with %0d", chan_count, NUM_CHAN);
       $display("FAIL");
@@ -687,6 +793,14 @@ module automatic tb_gcm_core;
       foreach (straddle[i]) place(straddle[i], 1'b1);
       frames = {frames, straddle};
       $display("%0d frames with the ICV across a beat boundary", straddle.size());
+    end
+    if (next_cases != 0) begin
+      orb_gcm_frame runs[$];
+      int starts[$];
+      next_frames(runs, starts);
+      foreach (runs[i]) place(runs[i], 1'b0, starts[i]);
+      frames = {frames, runs};
+      $display("%0d frames into the next beat from every start segment", runs.size());
     end
     if (sweep != 0) begin
       $display("every length from %0d to %0d bytes", min_len, max_len);
@@ -764,6 +878,25 @@ module automatic tb_gcm_core;
       fail($sformatf("%0d beats out of %0d", out_beat, sched_chan.size()));
     if (chan_en && max_len > 1600 && frame_count >= 200 && four_sa_steps == 0)
       fail("no beat with every channel open under different SAs");
+    if (NEXT_SEG != 0) begin
+      $display(
+          "%0d next segments checked, %0d of them decrypted, %0d with C and dlast, %0d continued",
+          next_checked, next_changed, next_dlast_count, next_cont);
+      $display("next segments with C by start segment %s, by SecTAG size %s, offset %s, suite %s",
+               counts(next_start), counts(next_sci), counts(next_offset), counts(next_suite));
+      $display("%0d beats ending with an integrity-only frame, %0d with no frame open",
+               next_integrity, next_none);
+      if (next_changed == 0 || next_none == 0)
+        fail("no decrypted next segment, or no beat without one");
+      if (next_cases != 0) begin
+        bit missing = next_dlast_count == 0 || next_cont == 0 || next_integrity == 0 ||
+            next_suite[0] == 0 || next_suite[3] == 0;
+        for (int k = 0; k < NUM_SEG; k++) if (next_start[k] == 0) missing = 1'b1;
+        foreach (next_sci[i]) if (next_sci[i] == 0) missing = 1'b1;
+        foreach (next_offset[i]) if (next_offset[i] == 0) missing = 1'b1;
+        if (missing) fail("a case of the next segment was not reached");
+      end
+    end
     $display("%0d beats and %0d tags checked, %0d cycles of control outputs checked, %0d errors",
              out_beat, tags_seen, model_checks, errors);
     if (errors == 0 && tags_seen > 0) $display("PASS");

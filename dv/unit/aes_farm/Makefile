@@ -6,7 +6,8 @@ MAX_SOF ?= 2
 # The large build has four channels and the small build one
 NUM_CHAN ?= $(if $(filter 8,$(NUM_SEG)),4,1)
 CHANNELS ?= 1
-BUILD := $(ROOT)/build/aes/farm_$(NUM_SEG)_$(MAX_SOF)_c$(NUM_CHAN)
+NEXT_SEG ?= 0
+BUILD := $(ROOT)/build/aes/farm_$(NUM_SEG)_$(MAX_SOF)_c$(NUM_CHAN)_n$(NEXT_SEG)
 SEED ?= farm_mixed
 FRAMES ?= 400
 STALL ?= 25
@@ -20,7 +21,7 @@ SHELL := /bin/bash
 VERILATOR ?= verilator
 VFLAGS := --binary --output-split-cfuncs 1000 --timing --assert --x-initial unique -j 2 -Wno-fatal \
 	--top-module tb_aes_farm -Mdir $(BUILD) -o tb_aes_farm \
-	-GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) -GNUM_CHAN=$(NUM_CHAN) \
+	-GNUM_SEG=$(NUM_SEG) -GMAX_SOF=$(MAX_SOF) -GNUM_CHAN=$(NUM_CHAN) -GNEXT_SEG=$(NEXT_SEG) \
 	+incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common +incdir+$(ROOT)/dv/unit/aes_farm \
 	-CFLAGS -O2 -LDFLAGS -lcrypto
 
@@ -39,7 +40,7 @@ DEPS := $(SOURCES) $(ROOT)/dv/unit/aes_farm/farm_classes.svh $(ROOT)/rtl/orb_aes
 .PHONY: run build clean
 
 run: build
-	@echo "running tb_aes_farm NUM_SEG=$(NUM_SEG) MAX_SOF=$(MAX_SOF) NUM_CHAN=$(NUM_CHAN) CHANNELS=$(CHANNELS) SEED=$(SEED)"
+	@echo "running tb_aes_farm NUM_SEG=$(NUM_SEG) MAX_SOF=$(MAX_SOF) NUM_CHAN=$(NUM_CHAN) NEXT_SEG=$(NEXT_SEG) CHANNELS=$(CHANNELS) SEED=$(SEED)"
 	cd $(ROOT) && timeout 600 $(BUILD)/tb_aes_farm $(RANDOM_INIT) +seed=$(SEED) +frames=$(FRAMES) \
 		+stall=$(STALL) +bubble=$(BUBBLE) +gap=$(GAP) +long=$(LONG) +channels=$(CHANNELS) | tee $(BUILD)/run_$(SEED).log
 	@grep -qx PASS $(BUILD)/run_$(SEED).log && ! grep -q -e '^FAIL' -e '^%Error' $(BUILD)/run_$(SEED).log

@@ -187,6 +187,10 @@ class farm_beat;
   bit [FARM_MAX_SOF*`ORB_DESC_W-1:0] desc;
   bit [128*FARM_MAX_SEG-1:0] exp_ks;
   bit [128*FARM_MAX_SOF-1:0] exp_ej0;
+  bit next_open;
+  bit next_dlast;
+  bit [3:0] next_pos;
+  bit [127:0] exp_next;
   int index;
   int chan;
   int frame_id[FARM_MAX_SEG];
@@ -281,6 +285,18 @@ class farm_packer;
         if (beat.sop[k]) begin
           beat.exp_ej0[128*slot+:128] = frame.gcm ? frame.ej0 : 128'd0;
           slot++;
+        end
+      end
+
+      // Predict the next beat's first segment for a frame that runs on
+      if (beat.frame_id[num_seg-1] >= 0) begin
+        farm_frame frame = frames[beat.frame_id[num_seg-1]];
+        int next_seg = beat.frame_seg[num_seg-1] + 1;
+        if (next_seg < frame.segments()) begin
+          beat.next_open = 1;
+          beat.next_dlast = frame.has_dlast && frame.dlast_index / 16 == next_seg;
+          beat.next_pos = 4'(frame.dlast_index % 16);
+          for (int x = 0; x < 16; x++) beat.exp_next[8*x+:8] = frame.ks_byte(16 * next_seg + x);
         end
       end
     end

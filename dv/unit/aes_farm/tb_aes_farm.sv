@@ -7,7 +7,8 @@
 module tb_aes_farm #(
     parameter int NUM_SEG = 8,
     parameter int MAX_SOF = 2,
-    parameter int NUM_CHAN = 1
+    parameter int NUM_CHAN = 1,
+    parameter int NEXT_SEG = 0
 );
   import orb_aes_tb_pkg::*;
 
@@ -26,17 +27,21 @@ module tb_aes_farm #(
   logic [NUM_SEG-1:0] in_dlast;
   logic [4*NUM_SEG-1:0] in_dlast_pos;
   logic [MAX_SOF*`ORB_DESC_W-1:0] in_desc;
+  logic in_next_dlast;
+  logic [3:0] in_next_dlast_pos;
   wire [MAX_SOF-1:0] key_rd_en;
   wire [MAX_SOF*`ORB_SA_W-1:0] key_rd_addr;
   logic [MAX_SOF*`ORB_KEY_W-1:0] key_rd_data;
   wire out_valid;
   wire [128*NUM_SEG-1:0] out_ks;
   wire [MAX_SOF*128-1:0] out_ej0;
+  wire [127:0] out_next_ks;
 
   orb_aes_farm #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(NEXT_SEG)
   ) dut (
       .clk         (clk),
       .rst         (rst),
@@ -47,12 +52,15 @@ module tb_aes_farm #(
       .in_dlast    (in_dlast),
       .in_dlast_pos(in_dlast_pos),
       .in_desc     (in_desc),
+      .in_next_dlast(in_next_dlast),
+      .in_next_dlast_pos(in_next_dlast_pos),
       .key_rd_en   (key_rd_en),
       .key_rd_addr (key_rd_addr),
       .key_rd_data (key_rd_data),
       .out_valid   (out_valid),
       .out_ks      (out_ks),
-      .out_ej0     (out_ej0)
+      .out_ej0     (out_ej0),
+      .out_next_ks (out_next_ks)
   );
 
   always #5 clk = ~clk;
@@ -72,6 +80,9 @@ module tb_aes_farm #(
   int beats_checked = 0;
   int bytes_checked = 0;
   int ej0_checked = 0;
+  int next_checked = 0;
+  int next_bytes = 0;
+  int next_dlast_checked = 0;
   int key_reads = 0;
   int expected_reads = 0;
 
@@ -126,6 +137,22 @@ module tb_aes_farm #(
         describe(beat, s);
       end
       if (beat.exp_ej0[128*s+:128] != 0) ej0_checked++;
+    end
+
+    // Check the next segment's keystream, zero without the option or without an open C
+    begin
+      bit [127:0] exp_next = (NEXT_SEG != 0) ? beat.exp_next : 128'd0;
+      for (int x = 0; x < 16; x++) begin
+        if (out_next_ks[8*x+:8] !== exp_next[8*x+:8])
+          report($sformatf("cycle %0d channel %0d beat %0d next segment byte %0d (frame %0d): ks %h, expected %h",
+                           cycle, beat.chan, beat.index, x, beat.frame_id[NUM_SEG-1], out_next_ks[8*x+:8],
+                           exp_next[8*x+:8]));
+        if (exp_next[8*x+:8] != 0) next_bytes++;
+      end
+      if (exp_next != 0) begin
+        next_checked++;
+        if (beat.next_dlast) next_dlast_checked++;
+      end
     end
   endfunction
 
@@ -235,6 +262,8 @@ module tb_aes_farm #(
     in_dlast = '0;
     in_dlast_pos = '0;
     in_desc = '0;
+    in_next_dlast = 1'b0;
+    in_next_dlast_pos = '0;
     key_rd_data = '0;
     read_pending = '0;
     read_addr = '0;
@@ -271,7 +300,18 @@ module tb_aes_farm #(
         in_dlast = beat.dlast[NUM_SEG-1:0];
         in_dlast_pos = beat.dlast_pos[4*NUM_SEG-1:0];
         in_desc = beat.desc[MAX_SOF*`ORB_DESC_W-1:0];
+
+        // Mark the open frame's dlast in the next segment, noise with no frame open
+        if (beat.next_open) begin
+          in_next_dlast = beat.next_dlast;
+          in_next_dlast_pos = beat.next_pos;
+        end else begin
+          in_next_dlast = rng.chance(50);
+          in_next_dlast_pos = 4'(rng.next64());
+        end
       end else begin
+        in_next_dlast = rng.chance(50);
+        in_next_dlast_pos = 4'(rng.next64());
         in_sop = NUM_SEG'(rng.next64());
         in_dlast = NUM_SEG'(rng.next64());
         in_dlast_pos = (4 * NUM_SEG)'(rng.next64());
@@ -297,6 +337,12 @@ module tb_aes_farm #(
 
     if (key_reads != expected_reads)
       report($sformatf("%0d key reads, expected %0d", key_reads, expected_reads));
+    if (NEXT_SEG != 0) begin
+      $display("%0d next segments with keystream (%0d bytes), %0d of them with the frame's dlast",
+               next_checked, next_bytes, next_dlast_checked);
+      if (next_checked == 0 || next_dlast_checked == 0)
+        report("no next segment with keystream, or none with a dlast");
+    end
     $display("%0d beats checked, %0d keystream bytes, %0d E(J0) values, %0d key reads, %0d errors",
              beats_checked, bytes_checked, ej0_checked, key_reads, errors);
     if (errors == 0 && next_beat == total_beats && beats_checked >= total_beats) $display("PASS");

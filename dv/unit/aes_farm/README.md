@@ -8,7 +8,7 @@ You run one configuration from the repository root with:
 make -C dv/unit/aes_farm run NUM_SEG=8 MAX_SOF=2 SEED=mixed_traffic
 ```
 
-The seed name is hashed to the generator state, so a run is repeated exactly by giving the same name and knobs. Builds go to `build/aes/farm_<NUM_SEG>_<MAX_SOF>_c<NUM_CHAN>`.
+The seed name is hashed to the generator state, so a run is repeated exactly by giving the same name and knobs. Builds go to `build/aes/farm_<NUM_SEG>_<MAX_SOF>_c<NUM_CHAN>_n<NEXT_SEG>`.
 
 ## Knobs
 
@@ -18,6 +18,7 @@ The seed name is hashed to the generator state, so a run is repeated exactly by 
 | `MAX_SOF` | 2 | Starts per beat |
 | `NUM_CHAN` | 4 with `NUM_SEG` 8, else 1 | Channel contexts of the farm |
 | `CHANNELS` | 1 | Interleaved channels, more than 1 for the channelized mode |
+| `NEXT_SEG` | 0 | Build the farm with the lane for the next beat's first segment |
 | `SEED` | `farm_mixed` | Seed name |
 | `FRAMES` | 400 | Frames in the run |
 | `STALL` | 25 | Percentage of cycles with `adv` low |
@@ -28,6 +29,8 @@ The seed name is hashed to the generator state, so a run is repeated exactly by 
 ## What is checked
 
 On every advancing cycle the output must show the beat that entered `ORB_AES_FARM_LATENCY` advancing cycles earlier. For a beat, `out_valid` must match, every byte of `out_ks` must equal the predicted keystream (zero outside C) and every slot of `out_ej0` must equal E(J0) of its start, or zero for a frame without `GCM_EN`. The number of key reads must equal the number of GCM frames, and a read while `adv` is low is an error.
+
+With `NEXT_SEG` 1, `out_next_ks` must equal the keystream of the first segment of the channel's next beat for the frame that runs past the beat's end, zero outside its C bytes, and zero when no frame runs on. The testbench drives `in_next_dlast` and `in_next_dlast_pos` from that frame's `dlast`, and random values when no frame runs on. The run fails if no next segment had keystream, or none had the frame's `dlast`. With `NEXT_SEG` 0, `out_next_ks` must be zero.
 
 The key memory model answers a read exactly one cycle later and drives random data in every other cycle. Random data is also driven on `in_*` during stalls and bubbles. The bound checker `dv/checkers/orb_aes_farm_checker.sv` adds assertions on the read rules and on the start and `dlast` limits of each beat.
 
