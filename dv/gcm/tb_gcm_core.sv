@@ -160,6 +160,7 @@ module automatic tb_gcm_core;
   int next_sci[2];
   int next_offset[3];
   int next_suite[4];
+  bit next_reached[8][2][3][2];
 
   // Occupancy model of the core, cleared by reset
   bit model_valid[`ORB_GCM_CORE_LATENCY];
@@ -552,8 +553,13 @@ module automatic tb_gcm_core;
     frame.layout(a_len, c_start, c_len);
     first = 16 * beat.end_index;
     if (c_len == 0 || c_start > first + 15 || c_start + c_len <= first) return;
-    if (frame.first_beat == index) next_start[frame.start_seg]++;
-    else next_cont++;
+    if (frame.first_beat == index) begin
+      next_start[frame.start_seg]++;
+      if (frame.suite == `ORB_SUITE_AES128 || frame.suite == `ORB_SUITE_XPN256)
+        next_reached[frame.start_seg][frame.tag_long][frame.offset][frame.suite[1]] = 1'b1;
+    end else begin
+      next_cont++;
+    end
     next_sci[frame.tag_long]++;
     next_offset[frame.offset]++;
     next_suite[frame.suite]++;
@@ -892,6 +898,23 @@ module automatic tb_gcm_core;
         bit missing = next_dlast_count == 0 || next_cont == 0 || next_integrity == 0 ||
             next_suite[0] == 0 || next_suite[3] == 0;
         for (int k = 0; k < NUM_SEG; k++) if (next_start[k] == 0) missing = 1'b1;
+
+        // Every start, SecTAG size, offset and suite whose C can reach the next segment
+        for (int k = 0; k < NUM_SEG; k++) begin
+          for (int tag_long = 0; tag_long < 2; tag_long++) begin
+            for (int offset = 0; offset < 3; offset++) begin
+              int a_len = (tag_long ? 28 : 20) + (offset == 1 ? 30 : offset == 2 ? 50 : 0);
+              for (int xpn = 0; xpn < 2; xpn++) begin
+                if (NUM_SEG - k >= a_len / 16 && !next_reached[k][tag_long][offset][xpn]) begin
+                  $display(
+                      "ERROR: no C in the next segment from segment %0d, long %0d, offset %0d, %s",
+                      k, tag_long, offset, xpn ? "XPN-256" : "AES-128");
+                  missing = 1'b1;
+                end
+              end
+            end
+          end
+        end
         foreach (next_sci[i]) if (next_sci[i] == 0) missing = 1'b1;
         foreach (next_offset[i]) if (next_offset[i] == 0) missing = 1'b1;
         if (missing) fail("a case of the next segment was not reached");
