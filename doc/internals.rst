@@ -622,12 +622,31 @@ is common traffic, so the lane count cannot stay at ``NUM_SEG``. E(J0) of
 such a frame could only move to the frame's last beat, because a frame that
 fills its beats leaves no free lane before then, and GHASH takes E(J0) with
 the start. Once the extra lane exists it serves every case, and the block
-kept per channel for segment 0 in the first row is not needed.
+kept per channel for segment 0 in the first row is not needed. The count
+holds for each beat on its own, so the channelized mode gives the same
+result. Beats of other channels between two beats of a channel only change
+the context that the open frame's key and placement come from.
 
 The extra lane costs one AES data pipeline with its round-key selects (no key
-pipeline), a 20-bit sideband of ``ORB_AES_LANE_LATENCY`` stages, and in the
-core 43 stages of 128 bits that carry ``in_next`` to the output. The small
-ingress farm grows from 2 to 3 data pipelines and the large one from 8 to 9.
+pipeline) and a 20-bit sideband of ``ORB_AES_LANE_LATENCY`` stages. The core
+adds 43 stages of 128 bits that carry ``in_next`` to the output (5,504
+flip-flops). The small ingress farm grows from 2 to 3 data pipelines and the
+large one from 8 to 9. You can repeat the figures of the small farm with
+``ORB_PARAMS="NEXT_SEG=1" scripts/run_synth.sh orb_aes_farm small`` (flat
+synthesis, slow corner).
+
+============ ========= =========== ============ =================== ==================
+``NEXT_SEG`` Cells     Flip-flops  Area (um^2)  Worst setup (ps)    Worst hold (ps)
+============ ========= =========== ============ =================== ==================
+0            291,718   26,157      38,120       +1,378.8            +32.6
+1            381,924   30,715      49,387       +1,385.5            +32.6
+============ ========= =========== ============ =================== ==================
+
+The extra lane adds 90,206 cells (31 %) to the small farm. With ``NEXT_SEG``
+1 the worst path runs from the mix stage of round 1 to the S-box stage of
+round 2 in the extra lane, through 21 logic levels. The large farm was not
+synthesized with the option. Its lanes are the same data pipeline, so it is
+expected to grow by about 90,000 cells, under a tenth of its size.
 
 Egress framer
 -------------
