@@ -30,6 +30,9 @@ module orb_irx_input #(
     output wire [         `ORB_CHAN_W-1:0] i_chan,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] i_data,
     output wire [          `ORB_SEG_W-1:0] i_next,
+    output wire                            i_next_valid,
+    output wire                            i_next_dlast,
+    output wire [        `ORB_EMPTY_W-1:0] i_next_dlast_pos,
     output wire [             NUM_SEG-1:0] i_sop,
     output wire [             NUM_SEG-1:0] i_eop,
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] i_empty,
@@ -62,6 +65,9 @@ module orb_irx_input #(
   localparam CNT_W = $clog2(POOL) + 1;
   localparam RANK_W = $clog2(POOL);
   localparam TCNT_W = $clog2(TOK_SLOTS + 1);
+  // A held beat's head waits this long for a free cycle before it takes its
+  // turn among the whole beats
+  localparam AGE_W = 3;
   localparam PTR_W = $clog2(NUM_SEG + 1);
   localparam [PTR_W-1:0] MAX_CNT = MAX_SOF[PTR_W-1:0];
   localparam [PTR_W-1:0] LAST_CUT = NUM_SEG[PTR_W-1:0];
@@ -107,6 +113,12 @@ module orb_irx_input #(
   reg [CNT_W-1:0] used_reg;
   reg [PTR_W-1:0] head_ptr_reg;
   reg [POOL-1:0] split_slot_reg;
+  // Start of the frame open at each slot's end (NUM_SEG when none is open),
+  // whether the segments before it may leave ahead of the beat, and whether
+  // they have left
+  reg [POOL*PTR_W-1:0] slot_last_reg;
+  reg [POOL-1:0] slot_split_reg;
+  reg [POOL-1:0] slot_sent_reg;
 
   // Per-channel fill, open frame at arrival, and frame open across the head
   reg [NUM_CHAN*CNT_W-1:0] count_reg;
@@ -116,6 +128,10 @@ module orb_irx_input #(
   reg [NUM_CHAN*3-1:0] cont_dseg_reg;
   reg [NUM_CHAN*4-1:0] cont_dpos_reg;
   reg [NUM_CHAN*3-1:0] cont_index_reg;
+  // The channel's last released beat ended inside a frame whose dlast lies in
+  // the first segment of the channel's next beat
+  reg [NUM_CHAN-1:0] due_reg;
+  reg [NUM_CHAN*AGE_W-1:0] due_age_reg;
 
   // Per-channel token queues, each token with the count of its channel's
   // beats still held ahead of it
@@ -128,6 +144,9 @@ module orb_irx_input #(
   reg [CHAN_W-1:0] out_chan_reg;
   reg [BEAT_W-1:0] out_data_reg;
   reg [SEG_W-1:0] out_next_reg;
+  reg out_next_valid_reg;
+  reg out_next_dlast_reg;
+  reg [3:0] out_next_dlast_pos_reg;
   reg [NUM_SEG-1:0] out_sop_reg;
   reg [NUM_SEG-1:0] out_eop_reg;
   reg [NUM_SEG*4-1:0] out_empty_reg;
@@ -145,6 +164,8 @@ module orb_irx_input #(
   reg [NUM_SEG*4-1:0] arr_empty;
   reg [NUM_SEG:0] arr_open;
   reg arr_patch;
+  reg [PTR_W-1:0] arr_last;
+  reg arr_split;
 
   // Head frame starts
   reg [NUM_SEG-1:0] start_good;
@@ -161,6 +182,9 @@ module orb_irx_input #(
   reg [2:0] last_dseg;
   reg [3:0] last_dpos;
   reg [2:0] last_index;
+  reg next_open;
+  reg next_dlast;
+  reg [3:0] next_dlast_pos;
 
   // Window seen from the head
   reg [WSEG*SEG_W-1:0] win_data;
@@ -171,6 +195,8 @@ module orb_irx_input #(
   reg [WSEG*4-1:0] win_empty;
 
   // Splitter
+  reg [PTR_W-1:0] base_ptr;
+  reg [PTR_W-1:0] end_ptr;
   reg [PTR_W-1:0] cut;
   reg [NUM_SEG-1:0] part;
   reg [SEG_W*MAX_SOF-1:0] part_icv;
@@ -180,7 +206,16 @@ module orb_irx_input #(
   reg [NUM_CHAN-1:0] tok_due;
   reg [NUM_CHAN-1:0] tok_block;
   reg [POOL-1:0] slot_ready;
+  reg [NUM_CHAN-1:0] chan_early;
+  reg [NUM_CHAN-1:0] chan_urgent;
+  reg [POOL-1:0] slot_early;
+  reg [POOL-1:0] slot_urgent;
+  reg [POOL-1:0] slot_turn;
   reg [POOL-1:0] oldest;
+  reg [POOL-1:0] oldest_early;
+  reg early;
+  reg pick_sent;
+  reg [PTR_W-1:0] pick_last;
   reg [POOL-1:0] pick;
   reg [CHAN_W-1:0] sel_chan;
   reg cont_good;
@@ -190,8 +225,9 @@ module orb_irx_input #(
   reg [2:0] cont_index;
 
   wire releasable = |pick;
-  wire final_part = (cut == LAST_CUT);
-  wire pop = adv && releasable && final_part;
+  wire final_part = (cut == end_ptr);
+  wire whole = !early || pick_last == LAST_CUT;
+  wire pop = adv && releasable && final_part && whole;
   wire push = s_irx_valid && s_irx_ready;
   wire tok_accept = tok_valid && tok_ready;
   wire tok_emit = adv && |tok_due;
@@ -229,6 +265,12 @@ module orb_irx_input #(
     end
   end
 
+  // Send a head in a cycle that a whole beat could take only while the pool
+  // holds two beats less than its limit. The next cycle then holds one less
+  // than the limit, so a whole beat can always leave and ready stays high.
+  wire [CNT_W-1:0] limit;
+  wire room_for_head = used_reg < limit - 1'b1;
+
   // Release a channel's oldest beat once the window behind it is full or no
   // frame is open at the channel's newest beat. A second token that is due
   // holds the channel back, because only one token leaves per cycle.
@@ -242,29 +284,60 @@ module orb_irx_input #(
           && tok_wait_reg[CNT_W*(TOK_SLOTS*ch+1)+:CNT_W] == {CNT_W{1'b0}};
       chan_ready[ch] = chan_count != {CNT_W{1'b0}} && (chan_count >= FULL_CNT || !arr_open_reg[ch])
           && !tok_block[ch];
+      chan_early[ch] = chan_count != {CNT_W{1'b0}} && !(chan_count >= FULL_CNT || !arr_open_reg[ch])
+          && !tok_block[ch] && due_reg[ch];
+      chan_urgent[ch] = chan_early[ch] && (&due_age_reg[AGE_W*ch+:AGE_W]) && room_for_head;
     end
   end
 
-  // Pick the oldest slot that may leave, or keep the beat being split
+  // Pick the oldest slot that may leave, or keep the beat being split. The
+  // head of a held beat goes in a cycle that no whole beat takes, or once it
+  // has waited seven cycles and the pool has room, in age order.
   always @* begin
     for (s = 0; s < POOL; s = s + 1) begin
-      slot_ready[s] = 1'b0;
-      for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
-      if (slot_chan_reg[CHAN_W*s+:CHAN_W] == ch[CHAN_W-1:0])
-        slot_ready[s] = slot_valid_reg[s] && slot_rank_reg[RANK_W*s+:RANK_W] == {RANK_W{1'b0}}
-            && chan_ready[ch];
+      slot_ready[s]  = 1'b0;
+      slot_early[s]  = 1'b0;
+      slot_urgent[s] = 1'b0;
+      for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+        if (slot_chan_reg[CHAN_W*s+:CHAN_W] == ch[CHAN_W-1:0]) begin
+          slot_ready[s] = slot_valid_reg[s] && slot_rank_reg[RANK_W*s+:RANK_W] == {RANK_W{1'b0}}
+              && chan_ready[ch];
+          slot_early[s] = slot_valid_reg[s] && slot_rank_reg[RANK_W*s+:RANK_W] == {RANK_W{1'b0}}
+              && chan_early[ch] && slot_split_reg[s] && !slot_sent_reg[s];
+          slot_urgent[s] = slot_early[s] && chan_urgent[ch];
+        end
+      end
     end
+    slot_turn = slot_ready | slot_urgent;
     for (s = 0; s < POOL; s = s + 1) begin
-      oldest[s] = slot_ready[s];
-      for (t = 0; t < POOL; t = t + 1)
-      if (t != s && slot_ready[t] && slot_older_reg[POOL*t+s]) oldest[s] = 1'b0;
+      oldest[s] = slot_turn[s];
+      oldest_early[s] = slot_early[s];
+      for (t = 0; t < POOL; t = t + 1) begin
+        if (t != s && slot_turn[t] && slot_older_reg[POOL*t+s]) oldest[s] = 1'b0;
+        if (t != s && slot_early[t] && slot_older_reg[POOL*t+s]) oldest_early[s] = 1'b0;
+      end
     end
-    if (head_ptr_reg != {PTR_W{1'b0}}) pick = split_slot_reg & slot_ready;
-    else pick = oldest;
+    if (head_ptr_reg != {PTR_W{1'b0}}) pick = split_slot_reg & (slot_ready | slot_early);
+    else if (|slot_turn) pick = oldest;
+    else pick = oldest_early;
+    early = |(pick & slot_early);
 
     sel_chan = {CHAN_W{1'b0}};
-    for (s = 0; s < POOL; s = s + 1)
-    if (pick[s]) sel_chan = sel_chan | slot_chan_reg[CHAN_W*s+:CHAN_W];
+    pick_sent = 1'b0;
+    pick_last = {PTR_W{1'b0}};
+    for (s = 0; s < POOL; s = s + 1) begin
+      if (pick[s]) begin
+        sel_chan  = sel_chan | slot_chan_reg[CHAN_W*s+:CHAN_W];
+        pick_sent = pick_sent | slot_sent_reg[s];
+        pick_last = pick_last | slot_last_reg[PTR_W*s+:PTR_W];
+      end
+    end
+
+    // Start after the parts already sent, and end a head at the open frame
+    if (head_ptr_reg != {PTR_W{1'b0}}) base_ptr = head_ptr_reg;
+    else if (pick_sent) base_ptr = pick_last;
+    else base_ptr = {PTR_W{1'b0}};
+    end_ptr = early ? pick_last : LAST_CUT;
   end
 
   // Select the context of the picked channel
@@ -287,7 +360,7 @@ module orb_irx_input #(
 
   // Hold the input once the spare entry has filled during a split. The base
   // mode keeps the fill limit of one channel.
-  wire [CNT_W-1:0] limit = chan_on ? POOL_LIMIT : BASE_LIMIT;
+  assign limit = chan_on ? POOL_LIMIT : BASE_LIMIT;
   assign s_irx_ready = !rst && adv && !init_busy && (used_reg != limit);
 
   // Take a token while every channel's queue has room
@@ -309,6 +382,10 @@ module orb_irx_input #(
       arr_open[k+1] = arr_use[k] && !s_irx_eop[k];
     end
     arr_patch = s_irx_sop[0] && arr_open[0];
+    arr_last  = {PTR_W{1'b0}};
+    for (k = 1; k < NUM_SEG; k = k + 1) if (s_irx_sop[k]) arr_last = k[PTR_W-1:0];
+    if (!arr_open[NUM_SEG]) arr_last = LAST_CUT;
+    arr_split = arr_last != {PTR_W{1'b0}};
     for (k = 0; k < NUM_SEG; k = k + 1) begin
       arr_eop[k] = arr_use[k] && s_irx_eop[k];
       arr_err[k] = arr_eop[k] && s_irx_err[k];
@@ -419,28 +496,41 @@ module orb_irx_input #(
     end
   end
 
+  // Find the last secure-data byte of the frame open at the head's end in the
+  // first segment of the channel's next beat, which travels with the head
+  always @* begin
+    next_open = win_use[NUM_SEG-1] && !win_eop[NUM_SEG-1];
+    if (last_sl) begin
+      next_dlast = last_index == last_dseg;
+      next_dlast_pos = last_dpos;
+    end else begin
+      next_dlast = !win_eop[NUM_SEG] && win_eop[NUM_SEG+1] && !win_sop[NUM_SEG+1];
+      next_dlast_pos = 4'd15 - win_empty[4*(NUM_SEG+1)+:4];
+    end
+    next_dlast = next_dlast && last_good;
+  end
+
   // Cut the head at the last frame boundary that keeps the limits
   reg [PTR_W-1:0] count_sop;
   reg [PTR_W-1:0] count_eop;
   reg [PTR_W-1:0] count_dlast;
   integer c;
   always @* begin
-    cut = head_ptr_reg + 1'b1;
+    cut = base_ptr + 1'b1;
     count_sop = {PTR_W{1'b0}};
     count_eop = {PTR_W{1'b0}};
     count_dlast = {PTR_W{1'b0}};
     for (c = 1; c <= NUM_SEG; c = c + 1) begin
-      if (c[PTR_W-1:0] > head_ptr_reg) begin
+      if (c[PTR_W-1:0] > base_ptr && c[PTR_W-1:0] <= end_ptr) begin
         count_sop   = count_sop + {{(PTR_W - 1) {1'b0}}, win_sop[c-1]};
         count_eop   = count_eop + {{(PTR_W - 1) {1'b0}}, win_eop[c-1]};
         count_dlast = count_dlast + {{(PTR_W - 1) {1'b0}}, head_dlast[c-1]};
-        if ((c == NUM_SEG || !win_use[c] || win_sop[c])
+        if ((c[PTR_W-1:0] == end_ptr || !win_use[c] || win_sop[c])
             && count_sop <= MAX_CNT && count_eop <= MAX_CNT && count_dlast <= MAX_CNT)
           cut = c[PTR_W-1:0];
       end
     end
-    for (k = 0; k < NUM_SEG; k = k + 1)
-    part[k] = k[PTR_W-1:0] >= head_ptr_reg && k[PTR_W-1:0] < cut;
+    for (k = 0; k < NUM_SEG; k = k + 1) part[k] = k[PTR_W-1:0] >= base_ptr && k[PTR_W-1:0] < cut;
   end
 
   // Pick the ICV of each end slot, counting dlast from the split pointer so
@@ -456,7 +546,7 @@ module orb_irx_input #(
       pair_pos = 4'd0;
       rank = {PTR_W{1'b0}};
       for (k = 0; k < NUM_SEG; k = k + 1) begin
-        if (head_dlast[k] && k[PTR_W-1:0] >= head_ptr_reg) begin
+        if (head_dlast[k] && k[PTR_W-1:0] >= base_ptr) begin
           if (rank == slot[PTR_W-1:0]) begin
             pair = win_data[SEG_W*k+:2*SEG_W];
             pair_pos = head_dlast_pos[4*k+:4];
@@ -505,6 +595,8 @@ module orb_irx_input #(
         slot_err_reg[NUM_SEG*s+:NUM_SEG] <= arr_err;
         slot_empty_reg[4*NUM_SEG*s+:4*NUM_SEG] <= arr_empty;
         slot_chan_reg[CHAN_W*s+:CHAN_W] <= arr_chan;
+        slot_last_reg[PTR_W*s+:PTR_W] <= arr_last;
+        slot_split_reg[s] <= arr_split;
       end
 
       // Close the channel's newest held beat when a start cuts its frame short
@@ -540,9 +632,12 @@ module orb_irx_input #(
       slot_use_reg   <= {POOL * NUM_SEG{1'b0}};
       slot_sop_reg   <= {POOL * NUM_SEG{1'b0}};
       slot_eop_reg   <= {POOL * NUM_SEG{1'b0}};
+      slot_sent_reg  <= {POOL{1'b0}};
     end else begin
       for (s = 0; s < POOL; s = s + 1) begin
         if (pop && pick[s]) slot_valid_reg[s] <= 1'b0;
+        if (adv && early && final_part && !whole && pick[s]) slot_sent_reg[s] <= 1'b1;
+        if (push && push_slot[s]) slot_sent_reg[s] <= 1'b0;
         if (push && push_slot[s]) begin
           slot_valid_reg[s] <= 1'b1;
           slot_use_reg[NUM_SEG*s+:NUM_SEG] <= arr_use;
@@ -567,6 +662,8 @@ module orb_irx_input #(
       cont_dseg_reg <= {NUM_CHAN * 3{1'b0}};
       cont_dpos_reg <= {NUM_CHAN * 4{1'b0}};
       cont_index_reg <= {NUM_CHAN * 3{1'b0}};
+      due_reg <= {NUM_CHAN{1'b0}};
+      due_age_reg <= {NUM_CHAN * AGE_W{1'b0}};
     end else begin
       used_reg <= used_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
       for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
@@ -574,12 +671,17 @@ module orb_irx_input #(
             + {{(CNT_W - 1) {1'b0}}, push && arr_chan == ch[CHAN_W-1:0]}
             - {{(CNT_W - 1) {1'b0}}, pop && sel_chan == ch[CHAN_W-1:0]};
         if (push && arr_chan == ch[CHAN_W-1:0]) arr_open_reg[ch] <= arr_open[NUM_SEG];
+        if (!due_reg[ch]) due_age_reg[AGE_W*ch+:AGE_W] <= {AGE_W{1'b0}};
+        else if (!(&due_age_reg[AGE_W*ch+:AGE_W]))
+          due_age_reg[AGE_W*ch+:AGE_W] <= due_age_reg[AGE_W*ch+:AGE_W] + 1'b1;
         if (pop && sel_chan == ch[CHAN_W-1:0]) begin
           cont_good_reg[ch] <= last_good;
           cont_sl_reg[ch] <= last_sl;
           cont_dseg_reg[3*ch+:3] <= last_dseg;
           cont_dpos_reg[4*ch+:4] <= last_dpos;
           cont_index_reg[3*ch+:3] <= last_index;
+          due_reg[ch] <= next_dlast;
+          due_age_reg[AGE_W*ch+:AGE_W] <= {AGE_W{1'b0}};
         end
       end
       if (adv && releasable) begin
@@ -672,20 +774,24 @@ module orb_irx_input #(
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-      out_chan_reg  <= {CHAN_W{1'b0}};
-      out_sop_reg   <= {NUM_SEG{1'b0}};
-      out_eop_reg   <= {NUM_SEG{1'b0}};
+      out_chan_reg <= {CHAN_W{1'b0}};
+      out_sop_reg <= {NUM_SEG{1'b0}};
+      out_eop_reg <= {NUM_SEG{1'b0}};
       out_dlast_reg <= {NUM_SEG{1'b0}};
-      out_err_reg   <= {NUM_SEG{1'b0}};
-      out_tok_reg   <= {`ORB_TOK_W{1'b0}};
+      out_err_reg <= {NUM_SEG{1'b0}};
+      out_tok_reg <= {`ORB_TOK_W{1'b0}};
+      out_next_valid_reg <= 1'b0;
+      out_next_dlast_reg <= 1'b0;
     end else if (adv_out) begin
       out_valid_reg <= releasable && |(win_use[NUM_SEG-1:0] & part);
-      out_chan_reg  <= releasable ? sel_chan : {CHAN_W{1'b0}};
-      out_sop_reg   <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
-      out_eop_reg   <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
+      out_chan_reg <= releasable ? sel_chan : {CHAN_W{1'b0}};
+      out_sop_reg <= releasable ? win_sop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
+      out_eop_reg <= releasable ? win_eop[NUM_SEG-1:0] & part : {NUM_SEG{1'b0}};
       out_dlast_reg <= releasable ? head_dlast & part : {NUM_SEG{1'b0}};
-      out_err_reg   <= releasable ? head_err & part : {NUM_SEG{1'b0}};
-      out_tok_reg   <= tok_emit ? emit_tok : {`ORB_TOK_W{1'b0}};
+      out_err_reg <= releasable ? head_err & part : {NUM_SEG{1'b0}};
+      out_tok_reg <= tok_emit ? emit_tok : {`ORB_TOK_W{1'b0}};
+      out_next_valid_reg <= releasable && final_part && !early && next_open;
+      out_next_dlast_reg <= releasable && final_part && !early && next_dlast;
     end
   end
 
@@ -693,6 +799,7 @@ module orb_irx_input #(
     if (adv_out) begin
       out_data_reg <= win_data[BEAT_W-1:0];
       out_next_reg <= win_data[BEAT_W+:SEG_W];
+      out_next_dlast_pos_reg <= next_dlast_pos;
       out_empty_reg <= win_empty[4*NUM_SEG-1:0];
       out_dlast_pos_reg <= head_dlast_pos;
       out_icv_reg <= part_icv;
@@ -704,6 +811,9 @@ module orb_irx_input #(
   assign i_chan = out_chan_reg;
   assign i_data = out_data_reg;
   assign i_next = out_next_reg;
+  assign i_next_valid = out_next_valid_reg;
+  assign i_next_dlast = out_next_dlast_reg;
+  assign i_next_dlast_pos = out_next_dlast_pos_reg;
   assign i_sop = out_sop_reg;
   assign i_eop = out_eop_reg;
   assign i_empty = out_empty_reg;

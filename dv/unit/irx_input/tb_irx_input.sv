@@ -32,6 +32,9 @@ module tb_irx_input;
   wire [1:0] i_chan;
   wire [128*NUM_SEG-1:0] i_data;
   wire [127:0] i_next;
+  wire i_next_valid;
+  wire i_next_dlast;
+  wire [3:0] i_next_dlast_pos;
   wire [NUM_SEG-1:0] i_sop;
   wire [NUM_SEG-1:0] i_eop;
   wire [4*NUM_SEG-1:0] i_empty;
@@ -47,35 +50,38 @@ module tb_irx_input;
       .MAX_SOF (MAX_SOF),
       .NUM_CHAN(NUM_CHAN)
   ) input_stage (
-      .clk        (clk),
-      .rst        (rst),
-      .adv_next   (adv_next),
-      .init_busy  (init_busy),
-      .chan_en    (1'b1),
-      .s_irx_valid(s_valid),
-      .s_irx_chan (s_chan),
-      .s_irx_ready(s_ready),
-      .s_irx_data (s_data),
-      .s_irx_sop  (s_sop),
-      .s_irx_eop  (s_eop),
-      .s_irx_empty(s_empty),
-      .s_irx_err  (s_err),
-      .tok_valid  (tok_valid),
-      .tok_ready  (tok_ready),
-      .tok        (tok),
-      .i_valid    (i_valid),
-      .i_chan     (i_chan),
-      .i_data     (i_data),
-      .i_next     (i_next),
-      .i_sop      (i_sop),
-      .i_eop      (i_eop),
-      .i_empty    (i_empty),
-      .i_err      (i_err),
-      .i_dlast    (i_dlast),
-      .i_dlast_pos(i_dlast_pos),
-      .i_icv      (i_icv),
-      .i_len_bad  (i_len_bad),
-      .i_tok      (i_tok)
+      .clk             (clk),
+      .rst             (rst),
+      .adv_next        (adv_next),
+      .init_busy       (init_busy),
+      .chan_en         (1'b1),
+      .s_irx_valid     (s_valid),
+      .s_irx_chan      (s_chan),
+      .s_irx_ready     (s_ready),
+      .s_irx_data      (s_data),
+      .s_irx_sop       (s_sop),
+      .s_irx_eop       (s_eop),
+      .s_irx_empty     (s_empty),
+      .s_irx_err       (s_err),
+      .tok_valid       (tok_valid),
+      .tok_ready       (tok_ready),
+      .tok             (tok),
+      .i_valid         (i_valid),
+      .i_chan          (i_chan),
+      .i_data          (i_data),
+      .i_next          (i_next),
+      .i_next_valid    (i_next_valid),
+      .i_next_dlast    (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
+      .i_sop           (i_sop),
+      .i_eop           (i_eop),
+      .i_empty         (i_empty),
+      .i_err           (i_err),
+      .i_dlast         (i_dlast),
+      .i_dlast_pos     (i_dlast_pos),
+      .i_icv           (i_icv),
+      .i_len_bad       (i_len_bad),
+      .i_tok           (i_tok)
   );
 
   always #5 clk = ~clk;
@@ -83,6 +89,7 @@ module tb_irx_input;
   // Scenario knobs
   string seed_name;
   int frames_wanted = 400;
+  localparam int END_WAIT_LIMIT = 16;
   int size_kind = 4;  // 0: 64, 1: 65, 2: 1518, 3: 9216, 4: mix, 5: mix per channel
   int order_kind = 0;  // 0: round robin, 1: random, 2: runs of 1 to 8
   int pct_stall = 0;
@@ -180,6 +187,8 @@ module tb_irx_input;
     bit err;
     bit used;
     int frame;
+    int owner;
+    int index;
   } seg_t;
 
   seg_t seg_q[NUM_CHAN][$];
@@ -200,6 +209,8 @@ module tb_irx_input;
       g.err   = g.eop && f.err;
       g.used  = 1;
       g.frame = (s == 0) ? f.id : -1;
+      g.owner = f.id;
+      g.index = s;
       seg_q[f.chan].push_back(g);
     end
     frames_queued[f.chan]++;
@@ -215,6 +226,8 @@ module tb_irx_input;
       g.err   = 0;
       g.used  = 0;
       g.frame = -1;
+      g.owner = -1;
+      g.index = 0;
       seg_q[chan].push_back(g);
     end
   endfunction
@@ -253,6 +266,13 @@ module tb_irx_input;
   // Build the next beat of a channel, with at most MAX_SOF starts
   logic [NUM_SEG-1:0] beat_frame_valid;
   int beat_frame[NUM_SEG];
+  int beat_end[NUM_SEG];
+  int beat_first_dlast;
+  // Cycle in which the beat with a frame's end was taken, for the frames whose
+  // dlast lies in the first segment of that beat
+  int end_taken[int];
+  int end_wait_max = 0;
+  int end_wait_count = 0;
   int beat_used;
 
   task automatic load_beat(int chan);
@@ -264,7 +284,17 @@ module tb_irx_input;
       seg_t g;
       if (seg_q[chan].size() == 0) queue_idle(chan, 1);
       if (seg_q[chan][0].sop && starts == MAX_SOF) begin
-        g = '{data: '0, sop: 0, eop: 0, empty: 0, err: 0, used: 0, frame: -1};
+        g = '{
+            data: '0,
+            sop: 0,
+            eop: 0,
+            empty: 0,
+            err: 0,
+            used: 0,
+            frame: -1,
+            owner: -1,
+            index: 0
+        };
       end else g = seg_q[chan].pop_front();
       if (g.sop) starts++;
       beat_used += int'(g.used);
@@ -274,6 +304,14 @@ module tb_irx_input;
       s_empty[4*k+:4] <= g.empty;
       s_err[k] <= g.err;
       beat_frame[k] = g.frame;
+      beat_end[k]   = g.eop ? g.owner : -1;
+      // A frame whose dlast lies in the first segment of a beat
+      if (k == 0) begin
+        beat_first_dlast = -1;
+        if (g.owner >= 0 && frame_by_id[g.owner].cand
+            && frame_by_id[g.owner].cand_off / 16 == g.index)
+          beat_first_dlast = g.owner;
+      end
     end
   endtask
 
@@ -281,6 +319,7 @@ module tb_irx_input;
   int run_chan = 0;
   int run_left = 0;
   int rr_chan = 0;
+  int slow_last = 0;
   bit stopped[NUM_CHAN];
   bit stop_req[NUM_CHAN];
   bit driving = 0;
@@ -301,6 +340,16 @@ module tb_irx_input;
           rr_chan = (rr_chan + 1) % NUM_CHAN;
         end
         1: c = rnd(0, NUM_CHAN - 1);
+        3: begin
+          // Channel 0 sends a beat every 40 cycles, the others in turn between
+          if (cycle - slow_last >= 40 && has_work(0)) begin
+            slow_last = cycle;
+            c = 0;
+          end else begin
+            c = 1 + rr_chan % (NUM_CHAN - 1);
+            rr_chan = rr_chan + 1;
+          end
+        end
         default: begin
           if (run_left == 0 || !has_work(run_chan)) begin
             run_chan = rnd(0, NUM_CHAN - 1);
@@ -350,6 +399,8 @@ module tb_irx_input;
           end
         end
         segs_in[s_chan] += beat_used;
+        for (int k = 0; k < NUM_SEG; k++)
+        if (beat_end[k] >= 0 && beat_end[k] == beat_first_dlast) end_taken[beat_end[k]] = cycle;
         // Stop a channel once a beat of it ends inside a frame
         if (stop_req[s_chan] && seg_q[s_chan].size() != 0 && seg_q[s_chan][0].used
             && !seg_q[s_chan][0].sop) begin
@@ -426,6 +477,11 @@ module tb_irx_input;
           break;
         end
     end else if (got_dlast[c] >= 0) fail($sformatf("frame %0d has a dlast", f.id));
+    if (end_taken.exists(f.id)) begin
+      end_wait_count++;
+      if (cycle - end_taken[f.id] > end_wait_max) end_wait_max = cycle - end_taken[f.id];
+      end_taken.delete(f.id);
+    end
     frames_out++;
     last_progress = cycle;
     if (frames_out % 500 == 0)
@@ -494,9 +550,56 @@ module tb_irx_input;
             if (i_eop[k]) check_frame_end(c, i_err[k]);
           end else if (i_eop[k] || i_dlast[k]) fail("end or dlast outside a frame");
         end
+        check_next(c);
       end
     end
   end
+
+  // The segment that travels with a beat is the next one of the frame left
+  // open at the beat's end, with that frame's dlast when it lies there
+  int next_seen = 0;
+  int next_dlast_seen = 0;
+  function automatic void check_next(int c);
+    bit want_dlast;
+    int from;
+    if (i_next_valid != (cur[c] != null)) begin
+      fail($sformatf(
+           "channel %0d next segment valid %0d with a frame %0s at the beat's end",
+           c,
+           i_next_valid,
+           cur[c] != null ? "open" : "closed"
+           ));
+      return;
+    end
+    if (cur[c] == null) return;
+    next_seen++;
+    from = got[c].size();
+    for (int b = 0; b < 16; b++)
+    if (from + b < cur[c].bytes.size() && i_next[8*b+:8] != cur[c].bytes[from+b]) begin
+      fail($sformatf("channel %0d frame %0d next segment byte %0d differs", c, cur[c].id, b));
+      break;
+    end
+    want_dlast = cur[c].cand && cur[c].cand_off >= from && cur[c].cand_off < from + 16;
+    if (i_next_dlast != want_dlast)
+      fail($sformatf(
+           "channel %0d frame %0d next dlast %0d, expected %0d",
+           c,
+           cur[c].id,
+           i_next_dlast,
+           want_dlast
+           ));
+    else if (want_dlast) begin
+      next_dlast_seen++;
+      if (int'(i_next_dlast_pos) != cur[c].cand_off - from)
+        fail($sformatf(
+             "channel %0d frame %0d next dlast at %0d, expected %0d",
+             c,
+             cur[c].id,
+             i_next_dlast_pos,
+             cur[c].cand_off - from
+             ));
+    end
+  endfunction
 
   // Wait until the channels that still run have drained
   task automatic wait_cycles(int n);
@@ -608,6 +711,11 @@ module tb_irx_input;
         pct_tok = 5;
         check_ready = 0;
       end
+      "chan_late_next": begin
+        size_kind = 1;
+        order_kind = 3;
+        frames_wanted = 300;
+      end
       "chan_stalls": begin
         size_kind = 4;
         order_kind = 1;
@@ -675,6 +783,17 @@ module tb_irx_input;
              frames_out, tokens_in, tokens_out, ready_low);
     if (tokens_in != tokens_out) fail("tokens lost");
     $display("pool held at most %0d beats, tok_ready low %0d cycles", max_used, tok_ready_low);
+    $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
+             next_dlast_seen);
+    $display(
+        "%0d frames with dlast in the first segment of their last beat, ends out within %0d cycles",
+        end_wait_count, end_wait_max);
+    if (size_kind != 0 && size_kind != 3 && next_dlast_seen == 0)
+      fail("no frame had its dlast in the segment after a beat");
+    // With the channel's next beat 40 cycles away, the head of the beat that
+    // holds such a frame's end must leave without it
+    if (seed_name == "chan_late_next" && (end_wait_count == 0 || end_wait_max > END_WAIT_LIMIT))
+      fail($sformatf("a frame end waited %0d cycles, limit %0d", end_wait_max, END_WAIT_LIMIT));
     // The sequence must fill the pool to five, one below its size
     if (seed_name == "chan_c5" && max_used != 5)
       fail($sformatf("the sequence held %0d beats, expected 5", max_used));
