@@ -24,6 +24,10 @@ module orb_irx_front_buf #(
     input wire [  `ORB_SEG_W*MAX_SOF-1:0] f_icv,
     input wire [          `ORB_TOK_W-1:0] f_tok,
     input wire [         `ORB_CHAN_W-1:0] f_chan,
+    input wire [          `ORB_SEG_W-1:0] f_next,
+    input wire                            f_next_valid,
+    input wire                            f_next_dlast,
+    input wire [        `ORB_EMPTY_W-1:0] f_next_dlast_pos,
 
     output wire                            p_valid,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] p_data,
@@ -36,7 +40,11 @@ module orb_irx_front_buf #(
     output wire [ `ORB_DESC_W*MAX_SOF-1:0] p_desc,
     output wire [  `ORB_SEG_W*MAX_SOF-1:0] p_icv,
     output wire [          `ORB_TOK_W-1:0] p_tok,
-    output wire [         `ORB_CHAN_W-1:0] p_chan
+    output wire [         `ORB_CHAN_W-1:0] p_chan,
+    output wire [          `ORB_SEG_W-1:0] p_next,
+    output wire                            p_next_valid,
+    output wire                            p_next_dlast,
+    output wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos
 );
 
   localparam SEG_W = `ORB_SEG_W;
@@ -56,7 +64,11 @@ module orb_irx_front_buf #(
   localparam E_TOK = E_ICV + SEG_W * MAX_SOF;
   localparam E_CHAN = E_TOK + TOK_W;
   localparam E_VALID = E_CHAN + `ORB_CHAN_W;
-  localparam ENTRY_W = E_VALID + 1;
+  localparam E_NEXT = E_VALID + 1;
+  localparam E_NVALID = E_NEXT + SEG_W;
+  localparam E_NDLAST = E_NVALID + 1;
+  localparam E_NPOS = E_NDLAST + 1;
+  localparam ENTRY_W = E_NPOS + EMPTY_W;
 
   // Front enable copy and the parser output it produced
   reg front_adv_reg;
@@ -70,6 +82,10 @@ module orb_irx_front_buf #(
   reg [1:0] count_reg;
 
   wire [ENTRY_W-1:0] incoming = {
+    f_next_dlast_pos,
+    f_next_dlast,
+    f_next_valid,
+    f_next,
     f_valid,
     f_chan,
     f_tok,
@@ -134,5 +150,9 @@ module orb_irx_front_buf #(
   assign p_icv = shown[E_ICV+:SEG_W*MAX_SOF];
   assign p_tok = shown_live ? shown[E_TOK+:TOK_W] : {TOK_W{1'b0}};
   assign p_chan = shown[E_CHAN+:`ORB_CHAN_W];
+  assign p_next = shown[E_NEXT+:SEG_W];
+  assign p_next_valid = shown_live && shown[E_NVALID];
+  assign p_next_dlast = shown_live && shown[E_NDLAST];
+  assign p_next_dlast_pos = shown[E_NPOS+:EMPTY_W];
 
 endmodule

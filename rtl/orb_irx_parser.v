@@ -17,6 +17,9 @@ module orb_irx_parser #(
     input wire                            i_valid,
     input wire [  `ORB_SEG_W*NUM_SEG-1:0] i_data,
     input wire [          `ORB_SEG_W-1:0] i_next,
+    input wire                            i_next_valid,
+    input wire                            i_next_dlast,
+    input wire [        `ORB_EMPTY_W-1:0] i_next_dlast_pos,
     input wire [             NUM_SEG-1:0] i_sop,
     input wire [             NUM_SEG-1:0] i_eop,
     input wire [`ORB_EMPTY_W*NUM_SEG-1:0] i_empty,
@@ -40,10 +43,14 @@ module orb_irx_parser #(
     output wire [  `ORB_SEG_W*MAX_SOF-1:0] p_icv,
     output wire [          `ORB_TOK_W-1:0] p_tok,
     output wire [         `ORB_CHAN_W-1:0] p_chan,
+    output wire [          `ORB_SEG_W-1:0] p_next,
+    output wire                            p_next_valid,
+    output wire                            p_next_dlast,
+    output wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
 
     output wire                         tok_ack_valid,
     output wire                         tok_ack_src,
-    output wire [        `ORB_CHAN_W-1:0] tok_ack_chan,
+    output wire [      `ORB_CHAN_W-1:0] tok_ack_chan,
     output wire [          MAX_SOF-1:0] sel_valid,
     output wire [`ORB_SA_W*MAX_SOF-1:0] sel_sa
 );
@@ -73,7 +80,11 @@ module orb_irx_parser #(
   localparam B_TOK = B_ICV + SEG_W * MAX_SOF;
   localparam B_CHAN = B_TOK + TOK_W;
   localparam B_VALID = B_CHAN + CHAN_W;
-  localparam BUNDLE_W = B_VALID + 1;
+  localparam B_NEXT = B_VALID + 1;
+  localparam B_NVALID = B_NEXT + SEG_W;
+  localparam B_NDLAST = B_NVALID + 1;
+  localparam B_NPOS = B_NDLAST + 1;
+  localparam BUNDLE_W = B_NPOS + 4;
 
   // Per-start fields carried beside the lookup
   localparam F_VALID = 0;
@@ -154,6 +165,10 @@ module orb_irx_parser #(
   reg [SEG_W*MAX_SOF-1:0] out_icv_reg;
   reg [TOK_W-1:0] out_tok_reg;
   reg [CHAN_W-1:0] out_chan_reg;
+  reg [SEG_W-1:0] out_next_reg;
+  reg out_next_valid_reg;
+  reg out_next_dlast_reg;
+  reg [3:0] out_next_dlast_pos_reg;
   reg ack_valid_reg;
   reg ack_src_reg;
   reg [`ORB_CHAN_W-1:0] ack_chan_reg;
@@ -280,7 +295,21 @@ module orb_irx_parser #(
   end
 
   wire [BUNDLE_W-1:0] beat0 = {
-    i_valid, chan0, i_tok, i_icv, i_dlast_pos, i_dlast, i_err, i_empty, i_eop, i_sop, i_data
+    i_next_dlast_pos,
+    i_next_dlast,
+    i_next_valid,
+    i_next,
+    i_valid,
+    chan0,
+    i_tok,
+    i_icv,
+    i_dlast_pos,
+    i_dlast,
+    i_err,
+    i_empty,
+    i_eop,
+    i_sop,
+    i_data
   };
 
   // Advance the beat and its fields
@@ -540,6 +569,8 @@ module orb_irx_parser #(
       out_err_reg <= {NUM_SEG{1'b0}};
       out_tok_reg <= {TOK_W{1'b0}};
       out_chan_reg <= {CHAN_W{1'b0}};
+      out_next_valid_reg <= 1'b0;
+      out_next_dlast_reg <= 1'b0;
       ack_src_reg <= 1'b0;
       ack_chan_reg <= {`ORB_CHAN_W{1'b0}};
       open_keep_reg <= {NUM_CHAN{1'b0}};
@@ -557,6 +588,8 @@ module orb_irx_parser #(
         out_err_reg <= beat4_reg[B_ERR+:NUM_SEG] & mask4;
         out_tok_reg <= tok4;
         out_chan_reg <= chan4;
+        out_next_valid_reg <= valid4 && beat4_reg[B_NVALID];
+        out_next_dlast_reg <= valid4 && beat4_reg[B_NDLAST] && open_keep_next;
         ack_src_reg <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
         ack_chan_reg <= tok4[`ORB_T_CHAN];
         open_keep_now_reg <= open_keep_ahead;
@@ -574,6 +607,8 @@ module orb_irx_parser #(
       out_dlast_pos_reg <= beat4_reg[B_DPOS+:4*NUM_SEG];
       out_desc_reg <= desc_next;
       out_icv_reg <= icv_next;
+      out_next_reg <= beat4_reg[B_NEXT+:SEG_W];
+      out_next_dlast_pos_reg <= beat4_reg[B_NPOS+:4];
       sel_sa_reg <= sel_sa_next;
     end
   end
@@ -590,6 +625,10 @@ module orb_irx_parser #(
   assign p_icv = out_icv_reg;
   assign p_tok = out_tok_reg;
   assign p_chan = out_chan_reg;
+  assign p_next = out_next_reg;
+  assign p_next_valid = out_next_valid_reg;
+  assign p_next_dlast = out_next_dlast_reg;
+  assign p_next_dlast_pos = out_next_dlast_pos_reg;
   assign tok_ack_valid = ack_valid_reg;
   assign tok_ack_src = ack_src_reg;
   assign tok_ack_chan = ack_chan_reg;

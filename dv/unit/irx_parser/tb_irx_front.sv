@@ -36,6 +36,9 @@ module tb_irx_front;
   wire i_valid;
   wire [128*NUM_SEG-1:0] i_data;
   wire [127:0] i_next;
+  wire i_next_valid;
+  wire i_next_dlast;
+  wire [3:0] i_next_dlast_pos;
   wire [NUM_SEG-1:0] i_sop;
   wire [NUM_SEG-1:0] i_eop;
   wire [4*NUM_SEG-1:0] i_empty;
@@ -70,6 +73,9 @@ module tb_irx_front;
       .i_chan     (),
       .i_data     (i_data),
       .i_next     (i_next),
+      .i_next_valid(i_next_valid),
+      .i_next_dlast(i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
       .i_sop      (i_sop),
       .i_eop      (i_eop),
       .i_empty    (i_empty),
@@ -91,6 +97,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] p_err;
   wire [NUM_SEG-1:0] p_dlast;
   wire [4*NUM_SEG-1:0] p_dlast_pos;
+  wire [127:0] p_next;
+  wire p_next_valid;
+  wire p_next_dlast;
+  wire [3:0] p_next_dlast_pos;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
@@ -113,6 +123,9 @@ module tb_irx_front;
       .i_valid      (i_valid),
       .i_data       (i_data),
       .i_next       (i_next),
+      .i_next_valid (i_next_valid),
+      .i_next_dlast (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
       .i_sop        (i_sop),
       .i_eop        (i_eop),
       .i_empty      (i_empty),
@@ -131,6 +144,10 @@ module tb_irx_front;
       .p_err        (p_err),
       .p_dlast      (p_dlast),
       .p_dlast_pos  (p_dlast_pos),
+      .p_next       (p_next),
+      .p_next_valid (p_next_valid),
+      .p_next_dlast (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos),
       .p_desc       (p_desc),
       .p_icv        (p_icv),
       .p_tok        (p_tok),
@@ -150,6 +167,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] o_err = p_err;
   wire [NUM_SEG-1:0] o_dlast = p_dlast;
   wire [4*NUM_SEG-1:0] o_dlast_pos = p_dlast_pos;
+  wire [127:0] o_next = p_next;
+  wire o_next_valid = p_next_valid;
+  wire o_next_dlast = p_next_dlast;
+  wire [3:0] o_next_pos = p_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = p_icv;
   wire [TOK_W-1:0] o_tok = p_tok;
 `else
@@ -169,6 +190,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] o_err = i_err;
   wire [NUM_SEG-1:0] o_dlast = i_dlast;
   wire [4*NUM_SEG-1:0] o_dlast_pos = i_dlast_pos;
+  wire [127:0] o_next = i_next;
+  wire o_next_valid = i_next_valid;
+  wire o_next_dlast = i_next_dlast;
+  wire [3:0] o_next_pos = i_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = i_icv;
   wire [TOK_W-1:0] o_tok = i_tok;
 `endif
@@ -751,6 +776,7 @@ module tb_irx_front;
   int cycle = 0;
   int last_progress = 0;
   int splits_seen = 0;
+  int heads_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -931,6 +957,7 @@ module tb_irx_front;
       end
 
       if (input_stage.adv && input_stage.releasable && !input_stage.final_part) splits_seen++;
+      if (input_stage.adv && input_stage.releasable && input_stage.early) heads_seen++;
       if (adv) begin
         if (o_tok[`ORB_T_VALID]) begin
           if (expect_q.size() == 0 || !expect_q[0].is_tok) fail("token out of order");
@@ -1025,10 +1052,44 @@ module tb_irx_front;
               end
             end else if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
           end
+          check_next();
         end
       end
     end
   end
+
+  // The segment that travels with a beat is the next one of the frame left
+  // open at the beat's end, with that frame's dlast when it lies there
+  int next_seen = 0;
+  int next_dlast_seen = 0;
+  function automatic void check_next();
+    bit want_dlast;
+    int from;
+    if (o_next_valid != (cur != null)) begin
+      fail($sformatf("next segment valid %0d with a frame %0s at the beat's end", o_next_valid,
+                     cur != null ? "open" : "closed"));
+      return;
+    end
+    if (cur == null) return;
+    next_seen++;
+    from = got.size();
+    for (int b = 0; b < 16; b++)
+    if (from + b < cur.bytes.size() && o_next[8*b+:8] != cur.bytes[from+b]) begin
+      fail($sformatf("frame %0d next segment byte %0d is %02x, expected %02x", cur.id, b,
+                     o_next[8*b+:8], cur.bytes[from+b]));
+      break;
+    end
+    want_dlast = (CHECK_PARSER ? cur.keep : cur.cand) && cur.dlast_off >= from
+        && cur.dlast_off < from + 16;
+    if (o_next_dlast != want_dlast)
+      fail($sformatf("frame %0d next dlast %0d, expected %0d", cur.id, o_next_dlast, want_dlast));
+    else if (want_dlast) begin
+      next_dlast_seen++;
+      if (int'(o_next_pos) != cur.dlast_off - from)
+        fail($sformatf("frame %0d next dlast at %0d, expected %0d", cur.id, o_next_pos,
+                       cur.dlast_off - from));
+    end
+  endfunction
 
   // Wait until every queued frame and token has left
   task automatic wait_drained();
@@ -1221,6 +1282,11 @@ module tb_irx_front;
     if (cur != null) fail("a frame is still open at the end");
     $display("%0d frames in, %0d checked, %0d tokens, %0d acknowledgements, %0d split beats",
              frames_in, frames_out, tokens_sent, acks_seen, splits_seen);
+    $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
+             next_dlast_seen);
+    $display("%0d beat heads left ahead of their beat", heads_seen);
+    if (seed_name == "icv_gaps" && heads_seen == 0) fail("no beat head left ahead of its beat");
+    if (next_dlast_seen == 0) fail("no frame had its dlast in the segment after a beat");
     if (CHECK_PARSER)
       for (int o = 0; o < 16; o++)
       if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);

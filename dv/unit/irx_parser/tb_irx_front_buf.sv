@@ -30,6 +30,10 @@ module tb_irx_front_buf;
   logic [128*MAX_SOF-1:0] f_icv;
   logic [TOK_W-1:0] f_tok;
   logic [`ORB_CHAN_W-1:0] f_chan;
+  logic [127:0] f_next;
+  logic f_next_valid;
+  logic f_next_dlast;
+  logic [3:0] f_next_dlast_pos;
 
   wire p_valid;
   wire [128*NUM_SEG-1:0] p_data;
@@ -43,6 +47,10 @@ module tb_irx_front_buf;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
   wire [`ORB_CHAN_W-1:0] p_chan;
+  wire [127:0] p_next;
+  wire p_next_valid;
+  wire p_next_dlast;
+  wire [3:0] p_next_dlast_pos;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
@@ -64,6 +72,10 @@ module tb_irx_front_buf;
       .f_icv         (f_icv),
       .f_tok         (f_tok),
       .f_chan        (f_chan),
+      .f_next        (f_next),
+      .f_next_valid  (f_next_valid),
+      .f_next_dlast  (f_next_dlast),
+      .f_next_dlast_pos(f_next_dlast_pos),
       .p_valid       (p_valid),
       .p_data        (p_data),
       .p_sop         (p_sop),
@@ -75,7 +87,11 @@ module tb_irx_front_buf;
       .p_desc        (p_desc),
       .p_icv         (p_icv),
       .p_tok         (p_tok),
-      .p_chan        (p_chan)
+      .p_chan        (p_chan),
+      .p_next        (p_next),
+      .p_next_valid  (p_next_valid),
+      .p_next_dlast  (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos)
   );
 
   // Front stand-in: output registers that change only when the front advances
@@ -91,6 +107,7 @@ module tb_irx_front_buf;
   longint unsigned sent_q[$];
   bit sent_tok_q[$];
   bit [`ORB_CHAN_W-1:0] sent_chan_q[$];
+  bit [133:0] sent_next_q[$];
   int chan_seen[4] = '{default: 0};
 
   function automatic void fail(string msg);
@@ -113,6 +130,10 @@ module tb_irx_front_buf;
       f_data <= {$urandom, $urandom, $urandom, $urandom};
       f_valid <= kind != 0;
       f_chan <= `ORB_CHAN_W'($urandom);
+      f_next <= {$urandom, $urandom, $urandom, $urandom};
+      f_next_valid <= kind != 0 && $urandom % 2 == 1;
+      f_next_dlast <= kind != 0 && $urandom % 2 == 1;
+      f_next_dlast_pos <= 4'($urandom);
       f_sop <= (kind != 0) ? NUM_SEG'(1) : '0;
       f_tok <= '0;
       if (kind == 3 || (kind == 0 && $urandom % 2 == 1)) f_tok[`ORB_T_VALID] <= 1'b1;
@@ -135,6 +156,8 @@ module tb_irx_front_buf;
       sent_q.push_back(longint'(f_desc[63:0]));
       sent_tok_q.push_back(f_tok[`ORB_T_VALID]);
       sent_chan_q.push_back(f_chan);
+      sent_next_q.push_back({f_next_dlast_pos, f_next_dlast && f_valid, f_next_valid && f_valid,
+                             f_next});
       produced++;
     end
   end
@@ -150,9 +173,13 @@ module tb_irx_front_buf;
         if (p_valid && p_chan != sent_chan_q[0])
           fail($sformatf("beat of channel %0d shown as channel %0d", sent_chan_q[0], p_chan));
         if (p_valid) chan_seen[p_chan]++;
+        if (p_valid && {p_next_dlast_pos, p_next_dlast, p_next_valid, p_next} != sent_next_q[0])
+          fail("next segment or its marks changed on the way");
+        if (!p_valid && (p_next_valid || p_next_dlast)) fail("next segment marked on a bubble");
         void'(sent_q.pop_front());
         void'(sent_tok_q.pop_front());
         void'(sent_chan_q.pop_front());
+        void'(sent_next_q.pop_front());
       end
       consumed++;
     end

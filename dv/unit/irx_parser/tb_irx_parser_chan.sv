@@ -26,6 +26,9 @@ module tb_irx_parser_chan;
   logic i_valid;
   logic [128*NUM_SEG-1:0] i_data;
   logic [127:0] i_next;
+  logic i_next_valid;
+  logic i_next_dlast;
+  logic [3:0] i_next_dlast_pos;
   logic [NUM_SEG-1:0] i_sop;
   logic [NUM_SEG-1:0] i_eop;
   logic [4*NUM_SEG-1:0] i_empty;
@@ -45,6 +48,10 @@ module tb_irx_parser_chan;
   wire [NUM_SEG-1:0] p_err;
   wire [NUM_SEG-1:0] p_dlast;
   wire [4*NUM_SEG-1:0] p_dlast_pos;
+  wire [127:0] p_next;
+  wire p_next_valid;
+  wire p_next_dlast;
+  wire [3:0] p_next_dlast_pos;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
@@ -61,39 +68,46 @@ module tb_irx_parser_chan;
       .NUM_RXSC(NUM_RXSC),
       .NUM_CHAN(NUM_CHAN)
   ) parser (
-      .clk          (clk),
-      .rst          (rst),
-      .adv_next     (adv_next),
-      .chan_en      (1'b1),
-      .i_valid      (i_valid),
-      .i_data       (i_data),
-      .i_next       (i_next),
-      .i_sop        (i_sop),
-      .i_eop        (i_eop),
-      .i_empty      (i_empty),
-      .i_err        (i_err),
-      .i_dlast      (i_dlast),
-      .i_dlast_pos  (i_dlast_pos),
-      .i_icv        (i_icv),
-      .i_len_bad    (i_len_bad),
-      .i_tok        (i_tok),
-      .i_chan       (i_chan),
-      .p_valid      (p_valid),
-      .p_data       (p_data),
-      .p_sop        (p_sop),
-      .p_eop        (p_eop),
-      .p_empty      (p_empty),
-      .p_err        (p_err),
-      .p_dlast      (p_dlast),
-      .p_dlast_pos  (p_dlast_pos),
-      .p_desc       (p_desc),
-      .p_icv        (p_icv),
-      .p_tok        (p_tok),
-      .p_chan       (p_chan),
-      .tok_ack_valid(tok_ack_valid),
-      .tok_ack_src  (tok_ack_src),
-      .sel_valid    (sel_valid),
-      .sel_sa       (sel_sa)
+      .clk             (clk),
+      .rst             (rst),
+      .adv_next        (adv_next),
+      .chan_en         (1'b1),
+      .i_valid         (i_valid),
+      .i_data          (i_data),
+      .i_next          (i_next),
+      .i_next_valid    (i_next_valid),
+      .i_next_dlast    (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
+      .i_sop           (i_sop),
+      .i_eop           (i_eop),
+      .i_empty         (i_empty),
+      .i_err           (i_err),
+      .i_dlast         (i_dlast),
+      .i_dlast_pos     (i_dlast_pos),
+      .i_icv           (i_icv),
+      .i_len_bad       (i_len_bad),
+      .i_tok           (i_tok),
+      .i_chan          (i_chan),
+      .p_valid         (p_valid),
+      .p_data          (p_data),
+      .p_sop           (p_sop),
+      .p_eop           (p_eop),
+      .p_empty         (p_empty),
+      .p_err           (p_err),
+      .p_dlast         (p_dlast),
+      .p_dlast_pos     (p_dlast_pos),
+      .p_next          (p_next),
+      .p_next_valid    (p_next_valid),
+      .p_next_dlast    (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos),
+      .p_desc          (p_desc),
+      .p_icv           (p_icv),
+      .p_tok           (p_tok),
+      .p_chan          (p_chan),
+      .tok_ack_valid   (tok_ack_valid),
+      .tok_ack_src     (tok_ack_src),
+      .sel_valid       (sel_valid),
+      .sel_sa          (sel_sa)
   );
 
   // Scenario knobs, chosen by seed name
@@ -155,6 +169,7 @@ module tb_irx_parser_chan;
   int n_passed_open = 0;
   int n_stopped_open = 0;
   int n_kept_later = 0;
+  int n_next_dlast = 0;
   int n_switches = 0;
   int chan_beats[4] = '{default: 0};
   int outcome_count[16];
@@ -476,6 +491,10 @@ module tb_irx_parser_chan;
     logic [DESC_W-1:0] mask[MAX_SOF];
     int frame_id[MAX_SOF];
     logic [TOK_W-1:0] tok;
+    logic [127:0] next;
+    bit next_valid;
+    bit next_dlast;
+    bit [3:0] next_pos;
   endclass
 
   beat_t expect_q[$];
@@ -698,12 +717,22 @@ module tb_irx_parser_chan;
       chan_beats[c]++;
       beats_driven++;
       refill(c);
+
+      // Attach the next segment of the frame left open
+      b.next = seg_q[c][0].data;
+      b.next_valid = open_frame[c];
+      b.next_dlast = open_frame[c] && seg_q[c][0].dlast && open_keep[c];
+      b.next_pos = seg_q[c][0].dlast_pos;
+      if (b.next_dlast) n_next_dlast++;
     end
     i_valid <= valid;
     i_chan <= 2'(c);
     i_tok <= t;
     i_data <= data;
     i_next <= valid ? seg_q[c][0].data : '0;
+    i_next_valid <= valid && open_frame[c];
+    i_next_dlast <= valid && open_frame[c] && seg_q[c][0].dlast;
+    i_next_dlast_pos <= seg_q[c][0].dlast_pos;
     i_sop <= sop;
     i_eop <= eop;
     i_empty <= empty;
@@ -724,10 +753,12 @@ module tb_irx_parser_chan;
     adv_next <= !chance(pct_stall);
     if (rst) begin
       i_valid <= 1'b0;
-      i_tok   <= '0;
-      i_sop   <= '0;
-      i_eop   <= '0;
+      i_tok <= '0;
+      i_sop <= '0;
+      i_eop <= '0;
       i_dlast <= '0;
+      i_next_valid <= 1'b0;
+      i_next_dlast <= 1'b0;
     end else if (adv) begin
       logic [TOK_W-1:0] t;
       bit valid;
@@ -800,6 +831,17 @@ module tb_irx_parser_chan;
            ));
     if (p_dlast !== b.dlast)
       fail($sformatf("channel %0d dlast %b, expected %b", b.chan, p_dlast, b.dlast));
+    if (p_next_valid !== b.next_valid || p_next_dlast !== b.next_dlast)
+      fail($sformatf(
+           "channel %0d next marks %0d %0d, expected %0d %0d",
+           b.chan,
+           p_next_valid,
+           p_next_dlast,
+           b.next_valid,
+           b.next_dlast
+           ));
+    if (b.next_valid && p_next !== b.next) fail("next segment differs");
+    if (b.next_dlast && p_next_dlast_pos !== b.next_pos) fail("next dlast position differs");
     for (int k = 0; k < NUM_SEG; k++) begin
       if (p_data[128*k+:128] !== b.data[128*k+:128])
         fail($sformatf("channel %0d segment %0d data differs", b.chan, k));
@@ -875,6 +917,8 @@ module tb_irx_parser_chan;
     $display("%0d beats passed an open frame of another channel, %0d stops in mid-frame",
              n_passed_open, n_stopped_open);
     $display("%0d tails kept in a later beat than the frame start", n_kept_later);
+    $display("%0d kept tails in the segment after a beat", n_next_dlast);
+    if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
     for (int o = 0; o < 16; o++)
     if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
     if (n_twin < 1000 || n_sc_outside < 500 || n_def_outside < 200 || n_implicit < 100 ||
