@@ -23,6 +23,10 @@ module orb_irx_precheck #(
     input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] p_dlast_pos,
     input  wire [ MAX_SOF*`ORB_DESC_W-1:0] p_desc,
     input  wire [         MAX_SOF*128-1:0] p_icv,
+    input  wire [                   127:0] p_next,
+    input  wire                            p_next_valid,
+    input  wire                            p_next_dlast,
+    input  wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
     /* verilator lint_off UNUSEDSIGNAL */
     // The acknowledgement fields of a token are for the selection stage
     input  wire [          `ORB_TOK_W-1:0] p_tok,
@@ -63,7 +67,12 @@ module orb_irx_precheck #(
     output reg  [         MAX_SOF*128-1:0] q_icv,
     output reg  [             MAX_SOF-1:0] q_strip,
     output reg  [             MAX_SOF-1:0] q_replay,
-    output reg                             q_tok
+    output reg                             q_tok,
+    output reg  [                   127:0] q_next,
+    output reg                             q_next_valid,
+    output reg                             q_next_dlast,
+    output reg                             q_gcm_next_dlast,
+    output reg  [        `ORB_EMPTY_W-1:0] q_next_dlast_pos
 );
 
   localparam CNT_W = $clog2(TOK_DEPTH + 1);
@@ -214,35 +223,45 @@ module orb_irx_precheck #(
   reg [         MAX_SOF*128-1:0] look_icv;
   reg [          MAX_SOF*64-1:0] look_low;
   reg                            look_tok;
+  reg [                   127:0] look_next;
+  reg                            look_next_valid;
+  reg                            look_next_dlast;
+  reg [        `ORB_EMPTY_W-1:0] look_next_dlast_pos;
 
   // The validator holds adv low in reset, so the frame marks of this stage
   // are reset too, or they would reach the output at the first advance
   always @(posedge clk) begin
     if (rst) begin
       look_valid <= 1'b0;
-      look_tok   <= 1'b0;
-      look_sop   <= {NUM_SEG{1'b0}};
-      look_eop   <= {NUM_SEG{1'b0}};
-      look_err   <= {NUM_SEG{1'b0}};
+      look_tok <= 1'b0;
+      look_sop <= {NUM_SEG{1'b0}};
+      look_eop <= {NUM_SEG{1'b0}};
+      look_err <= {NUM_SEG{1'b0}};
+      look_next_valid <= 1'b0;
+      look_next_dlast <= 1'b0;
     end else if (adv) begin
       look_valid <= p_valid;
-      look_tok   <= tok_in;
-      look_sop   <= p_valid ? p_sop : {NUM_SEG{1'b0}};
-      look_eop   <= p_valid ? p_eop : {NUM_SEG{1'b0}};
-      look_err   <= p_err;
+      look_tok <= tok_in;
+      look_sop <= p_valid ? p_sop : {NUM_SEG{1'b0}};
+      look_eop <= p_valid ? p_eop : {NUM_SEG{1'b0}};
+      look_err <= p_err;
+      look_next_valid <= p_valid && p_next_valid;
+      look_next_dlast <= p_valid && p_next_dlast;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      look_chan      <= beat_chan;
-      look_data      <= p_data;
-      look_empty     <= p_empty;
-      look_dlast     <= p_valid ? p_dlast : {NUM_SEG{1'b0}};
-      look_dlast_pos <= p_dlast_pos;
-      look_desc      <= p_desc;
-      look_icv       <= p_icv;
-      look_low       <= low_look;
+      look_chan           <= beat_chan;
+      look_data           <= p_data;
+      look_empty          <= p_empty;
+      look_dlast          <= p_valid ? p_dlast : {NUM_SEG{1'b0}};
+      look_dlast_pos      <= p_dlast_pos;
+      look_desc           <= p_desc;
+      look_icv            <= p_icv;
+      look_low            <= low_look;
+      look_next           <= p_next;
+      look_next_dlast_pos <= p_next_dlast_pos;
     end
   end
 
@@ -325,6 +344,9 @@ module orb_irx_precheck #(
       q_err    <= {NUM_SEG{1'b0}};
       q_strip  <= {MAX_SOF{1'b0}};
       q_replay <= {MAX_SOF{1'b0}};
+      q_next_valid <= 1'b0;
+      q_next_dlast <= 1'b0;
+      q_gcm_next_dlast <= 1'b0;
     end else if (adv) begin
       q_valid  <= look_valid;
       q_tok    <= look_tok;
@@ -333,19 +355,24 @@ module orb_irx_precheck #(
       q_err    <= look_err;
       q_strip  <= look_valid ? strip_next : {MAX_SOF{1'b0}};
       q_replay <= look_valid ? replay_next : {MAX_SOF{1'b0}};
+      q_next_valid <= look_next_valid;
+      q_next_dlast <= look_next_dlast;
+      q_gcm_next_dlast <= look_next_dlast && open_gcm;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      q_chan      <= look_chan;
-      q_data      <= look_data;
-      q_empty     <= look_empty;
-      q_dlast     <= look_dlast;
-      q_gcm_dlast <= gcm_dlast;
-      q_dlast_pos <= look_dlast_pos;
-      q_desc      <= desc_next;
-      q_icv       <= look_icv;
+      q_chan           <= look_chan;
+      q_data           <= look_data;
+      q_empty          <= look_empty;
+      q_dlast          <= look_dlast;
+      q_gcm_dlast      <= gcm_dlast;
+      q_dlast_pos      <= look_dlast_pos;
+      q_desc           <= desc_next;
+      q_icv            <= look_icv;
+      q_next           <= look_next;
+      q_next_dlast_pos <= look_next_dlast_pos;
     end
   end
 

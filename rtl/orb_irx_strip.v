@@ -28,6 +28,13 @@ module orb_irx_strip #(
     input  wire                            in_open_strip,
     input  wire                            in_res_valid,
     input  wire                            in_res_err,
+    input  wire [                 128-1:0] in_next,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Observed by the bound checker
+    input  wire                            in_next_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                            in_next_dlast,
+    input  wire [        `ORB_EMPTY_W-1:0] in_next_dlast_pos,
     output wire                            out_valid,
     output wire [         `ORB_CHAN_W-1:0] out_chan,
     output wire [         128*NUM_SEG-1:0] out_data,
@@ -45,17 +52,21 @@ module orb_irx_strip #(
     output wire                            res_late
 );
 
-  // A beat waits here for the next beat (for its last segment) and for the
-  // verdict of a frame whose output ends before its input does. Padded runts
-  // in the small build can need two beats of lookahead.
+  // A beat waits here only for the verdict of a frame whose output ends in it
+  // and whose input ends in a later beat. Padded runts in the small build can
+  // need two beats of lookahead.
   localparam DEPTH = 3;
   localparam SEG_W = 128;
   localparam EW = `ORB_EMPTY_W;
-  localparam BUILD_W = 1 + NUM_SEG * (2 + EW) + 128 * NUM_SEG;
+  localparam BUILD_W = NUM_SEG * (3 + EW) + 128 * NUM_SEG;
+  localparam B_EOP = SEG_W * NUM_SEG;
+  localparam B_EMPTY = B_EOP + NUM_SEG;
+  localparam B_ERR = B_EMPTY + EW * NUM_SEG;
+  localparam B_PEND = B_ERR + NUM_SEG;
 
-  // Strip one beat in place, given the first segment of the next beat of its
-  // channel. Gives {pending, err, empty, eop, data}, where pending marks a
-  // frame whose output ends here and whose verdict comes with a later beat.
+  // Strip one beat in place, given the decrypted first segment of the next
+  // beat of its channel. Gives {pending, err, empty, eop, data}, where pending
+  // marks the end of a frame whose verdict comes with a later beat.
   function [BUILD_W-1:0] build;
     input [128*NUM_SEG-1:0] b_data;
     input [NUM_SEG-1:0] b_sop;
@@ -77,7 +88,7 @@ module orb_irx_strip #(
     reg [NUM_SEG-1:0] f_eop;
     reg [EW*NUM_SEG-1:0] f_empty;
     reg [NUM_SEG-1:0] f_err;
-    reg f_pending;
+    reg [NUM_SEG-1:0] f_pending;
     reg [SEG_W-1:0] cur;
     reg [SEG_W-1:0] nxt;
     reg nxt_dlast;
@@ -89,7 +100,7 @@ module orb_irx_strip #(
     reg end_before;
     integer seg;
     begin
-      f_pending = 1'b0;
+      f_pending = {NUM_SEG{1'b0}};
       f_data = b_data;
       f_eop = {NUM_SEG{1'b0}};
       f_empty = {EW * NUM_SEG{1'b0}};
@@ -136,7 +147,7 @@ module orb_irx_strip #(
             if (b_ends[seg]) f_err[seg] = b_frame_err[seg];
             else begin
               f_err[seg] = b_res_err;
-              f_pending  = 1'b1;
+              f_pending[seg] = 1'b1;
             end
           end
         end else begin
@@ -159,20 +170,23 @@ module orb_irx_strip #(
   reg [             NUM_SEG-1:0] q_long       [0:DEPTH-1];
   reg [             NUM_SEG-1:0] q_ends       [0:DEPTH-1];
   reg [             NUM_SEG-1:0] q_frame_err  [0:DEPTH-1];
+  reg [                 128-1:0] q_next       [0:DEPTH-1];
+  reg [               DEPTH-1:0] q_next_dlast;
+  reg [        `ORB_EMPTY_W-1:0] q_next_pos   [0:DEPTH-1];
   reg [               DEPTH-1:0] q_open_strip;
   reg [               DEPTH-1:0] q_res;
   reg [               DEPTH-1:0] q_res_err;
   reg [                     1:0] count;
 
-  // Build the head beat from itself and the first segment of the next one
+  // Build the head beat from itself and its attached segment
   reg [         128*NUM_SEG-1:0] head_data;
   reg [             NUM_SEG-1:0] head_sop;
   reg [             NUM_SEG-1:0] head_eop;
   reg [          EW*NUM_SEG-1:0] head_empty;
   reg [             NUM_SEG-1:0] head_err;
-  reg                            pending;
+  reg [             NUM_SEG-1:0] head_pending;
   always @(*) begin
-    {pending, head_err, head_empty, head_eop, head_data} = build(
+    {head_pending, head_err, head_empty, head_eop, head_data} = build(
       q_data[0],
       q_sop[0],
       q_eop[0],
@@ -184,11 +198,11 @@ module orb_irx_strip #(
       q_ends[0],
       q_frame_err[0],
       q_res_err[0],
-      q_data[1][0+:SEG_W],
-      q_dlast[1][0],
-      q_dlast_pos[1][0+:EW],
-      !q_sop[1][0] && q_strip[1][0] && (count > 2'd1),
-      q_long[1][0]
+      q_next[0],
+      q_next_dlast[0],
+      q_next_pos[0],
+      q_open_strip[0],
+      q_long[0][NUM_SEG-1]
     );
     head_sop = q_sop[0];
 
@@ -198,12 +212,12 @@ module orb_irx_strip #(
       head_sop = {NUM_SEG{1'b0}};
       head_eop = {NUM_SEG{1'b0}};
       head_err = {NUM_SEG{1'b0}};
+      head_pending = {NUM_SEG{1'b0}};
     end
   end
 
-  // Release the head once its last segment and verdicts are known
-  wire head_ready = (count != 2'd0) &&
-      (!q_open_strip[0] || ((count > 2'd1) && (!pending || q_res[0])));
+  // Release the head once the verdicts of the frames that end in it are known
+  wire head_ready = (count != 2'd0) && (head_pending == {NUM_SEG{1'b0}} || q_res[0]);
   wire pop = adv && head_ready;
   wire push = adv && in_valid && !chan_en;
   wire queue_overflow = push && !pop && (count == DEPTH);
@@ -232,6 +246,9 @@ module orb_irx_strip #(
         q_long[entry]       <= q_long[entry+1];
         q_ends[entry]       <= q_ends[entry+1];
         q_frame_err[entry]  <= q_frame_err[entry+1];
+        q_next[entry]       <= q_next[entry+1];
+        q_next_dlast[entry] <= q_next_dlast[entry+1];
+        q_next_pos[entry]   <= q_next_pos[entry+1];
         q_open_strip[entry] <= q_open_strip[entry+1];
         q_res[entry]        <= q_res[entry+1] || (push && in_res_valid);
         q_res_err[entry]    <= q_res[entry+1] ? q_res_err[entry+1] : in_res_err;
@@ -257,6 +274,9 @@ module orb_irx_strip #(
           q_long[entry]       <= in_long;
           q_ends[entry]       <= in_ends;
           q_frame_err[entry]  <= in_frame_err;
+          q_next[entry]       <= in_next;
+          q_next_dlast[entry] <= in_next_dlast;
+          q_next_pos[entry]   <= in_next_dlast_pos;
           q_open_strip[entry] <= in_open_strip;
           q_res[entry]        <= 1'b0;
           q_res_err[entry]    <= 1'b0;
@@ -265,9 +285,9 @@ module orb_irx_strip #(
     end
   end
 
-  // Channelized mode: each channel holds its beat whose last segment needs the
-  // channel's next beat. That beat releases the held one, and leaves too
-  // unless it holds a strip frame open, so two beats can leave in a cycle.
+  // Channelized mode: a beat leaves as it arrives, unless a frame ends in it
+  // whose verdict comes with the channel's next beat. Then it waits, built,
+  // until that beat arrives and both leave, the held one first.
   generate
     if (NUM_CHAN > 1) begin : gen_chan
       localparam CHAN_IDX_W = $clog2(NUM_CHAN);
@@ -276,39 +296,13 @@ module orb_irx_strip #(
       reg [NUM_SEG-1:0] hold_sop[0:NUM_CHAN-1];
       reg [NUM_SEG-1:0] hold_eop[0:NUM_CHAN-1];
       reg [EW*NUM_SEG-1:0] hold_empty[0:NUM_CHAN-1];
-      reg [NUM_SEG-1:0] hold_dlast[0:NUM_CHAN-1];
-      reg [EW*NUM_SEG-1:0] hold_dlast_pos[0:NUM_CHAN-1];
-      reg [NUM_SEG-1:0] hold_strip[0:NUM_CHAN-1];
-      reg [NUM_SEG-1:0] hold_long[0:NUM_CHAN-1];
-      reg [NUM_SEG-1:0] hold_ends[0:NUM_CHAN-1];
-      reg [NUM_SEG-1:0] hold_frame_err[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_err[0:NUM_CHAN-1];
+      reg [NUM_SEG-1:0] hold_pending[0:NUM_CHAN-1];
 
       wire [CHAN_IDX_W-1:0] index = in_chan[CHAN_IDX_W-1:0];
       wire take = adv && in_valid && chan_en;
-      wire held_out = take && hold_valid[index];
-      wire self_out = take && !in_open_strip;
 
-      // Release the held beat
-      wire [BUILD_W-1:0] held_beat = build(
-          hold_data[index],
-          hold_sop[index],
-          hold_eop[index],
-          hold_empty[index],
-          hold_dlast[index],
-          hold_dlast_pos[index],
-          hold_strip[index],
-          hold_long[index],
-          hold_ends[index],
-          hold_frame_err[index],
-          in_res_err,
-          in_data[0+:SEG_W],
-          in_dlast[0],
-          in_dlast_pos[0+:EW],
-          !in_sop[0] && in_strip[0],
-          in_long[0]
-      );
-
-      // Pass a beat that closes every strip frame it holds
+      // Strip the arriving beat with its attached segment
       wire [BUILD_W-1:0] self_beat = build(
           in_data,
           in_sop,
@@ -321,59 +315,57 @@ module orb_irx_strip #(
           in_ends,
           in_frame_err,
           1'b0,
-          {SEG_W{1'b0}},
-          1'b0,
-          {EW{1'b0}},
-          1'b0,
-          1'b0
+          in_next,
+          in_next_dlast,
+          in_next_dlast_pos,
+          in_open_strip,
+          in_long[NUM_SEG-1]
       );
+      wire self_pending = |self_beat[B_PEND+:NUM_SEG];
+      wire held_out = take && hold_valid[index];
+      wire self_out = take && !self_pending;
+
+      // Complete the held beat with the verdict of the arriving one
+      wire [NUM_SEG-1:0] held_err = hold_err[index] | (hold_pending[index] & {NUM_SEG{in_res_err}});
 
       always @(posedge clk) begin
         if (rst) begin
           hold_valid <= {NUM_CHAN{1'b0}};
         end else if (take) begin
-          hold_valid[index] <= in_open_strip;
+          hold_valid[index] <= self_pending;
         end
       end
 
       always @(posedge clk) begin
-        if (take && in_open_strip) begin
-          hold_data[index]      <= in_data;
-          hold_sop[index]       <= in_sop;
-          hold_eop[index]       <= in_eop;
-          hold_empty[index]     <= in_empty;
-          hold_dlast[index]     <= in_dlast;
-          hold_dlast_pos[index] <= in_dlast_pos;
-          hold_strip[index]     <= in_strip;
-          hold_long[index]      <= in_long;
-          hold_ends[index]      <= in_ends;
-          hold_frame_err[index] <= in_frame_err;
+        if (take && self_pending) begin
+          hold_data[index]    <= self_beat[0+:128*NUM_SEG];
+          hold_sop[index]     <= in_sop;
+          hold_eop[index]     <= self_beat[B_EOP+:NUM_SEG];
+          hold_empty[index]   <= self_beat[B_EMPTY+:EW*NUM_SEG];
+          hold_err[index]     <= self_beat[B_ERR+:NUM_SEG];
+          hold_pending[index] <= self_beat[B_PEND+:NUM_SEG];
         end
       end
 
-      // The pending flag of the first beat is checked on the held beat alone
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [BUILD_W-1:0] first = held_out ? held_beat : self_beat;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [NUM_SEG-1:0] first_sop = held_out ? hold_sop[index] : in_sop;
       assign out_valid = chan_en ? (held_out || self_out) : pop;
       assign out_chan = chan_en ? in_chan : {`ORB_CHAN_W{1'b0}};
-      assign out_data = chan_en ? first[0+:128*NUM_SEG] : head_data;
-      assign out_sop = chan_en ? first_sop : head_sop;
-      assign out_eop = chan_en ? first[128*NUM_SEG+:NUM_SEG] : head_eop;
-      assign out_empty = chan_en ? first[128*NUM_SEG+NUM_SEG+:EW*NUM_SEG] : head_empty;
-      assign out_err = chan_en ? first[BUILD_W-1-NUM_SEG+:NUM_SEG] : head_err;
+      assign out_data = !chan_en ? head_data : held_out ? hold_data[index] : self_beat[0+:128*NUM_SEG];
+      assign out_sop = !chan_en ? head_sop : held_out ? hold_sop[index] : in_sop;
+      assign out_eop = !chan_en ? head_eop : held_out ? hold_eop[index] : self_beat[B_EOP+:NUM_SEG];
+      assign out_empty = !chan_en ? head_empty :
+          held_out ? hold_empty[index] : self_beat[B_EMPTY+:EW*NUM_SEG];
+      assign out_err = !chan_en ? head_err : held_out ? held_err : self_beat[B_ERR+:NUM_SEG];
       assign out2_valid = held_out && self_out;
       assign out2_data = self_beat[0+:128*NUM_SEG];
       assign out2_sop = in_sop;
-      assign out2_eop = self_beat[128*NUM_SEG+:NUM_SEG];
-      assign out2_empty = self_beat[128*NUM_SEG+NUM_SEG+:EW*NUM_SEG];
-      assign out2_err = self_beat[BUILD_W-1-NUM_SEG+:NUM_SEG];
+      assign out2_eop = self_beat[B_EOP+:NUM_SEG];
+      assign out2_empty = self_beat[B_EMPTY+:EW*NUM_SEG];
+      assign out2_err = self_beat[B_ERR+:NUM_SEG];
       assign overflow = queue_overflow;
 
       // The verdict of a frame whose output ends in the held beat comes with
       // the channel's next beat in the large build
-      assign res_late = held_out && held_beat[BUILD_W-1] && !in_res_valid;
+      assign res_late = held_out && !in_res_valid;
     end else begin : gen_one
       assign out_valid = pop;
       assign out_chan = {`ORB_CHAN_W{1'b0}};

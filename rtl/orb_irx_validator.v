@@ -8,7 +8,7 @@ module orb_irx_validator #(
     parameter NUM_RXSC  = 128,
     parameter NUM_RXSA  = 4 * NUM_RXSC,
     parameter TOK_DEPTH = 64,
-    parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1,
+    parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 7,
     parameter NUM_CHAN  = 1
 ) (
     input  wire                            clk,
@@ -28,6 +28,10 @@ module orb_irx_validator #(
     input  wire [ MAX_SOF*`ORB_DESC_W-1:0] p_desc,
     input  wire [         MAX_SOF*128-1:0] p_icv,
     input  wire [          `ORB_TOK_W-1:0] p_tok,
+    input  wire [                   127:0] p_next,
+    input  wire                            p_next_valid,
+    input  wire                            p_next_dlast,
+    input  wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
     output wire                            g_in_valid,
     output wire [         `ORB_CHAN_W-1:0] g_in_chan,
     output wire [         128*NUM_SEG-1:0] g_in_data,
@@ -36,12 +40,16 @@ module orb_irx_validator #(
     output wire [`ORB_EMPTY_W*NUM_SEG-1:0] g_in_dlast_pos,
     output wire [ MAX_SOF*`ORB_DESC_W-1:0] g_in_desc,
     output wire [              USER_W-1:0] g_in_user,
+    output wire [                   127:0] g_in_next,
+    output wire                            g_in_next_dlast,
+    output wire [        `ORB_EMPTY_W-1:0] g_in_next_dlast_pos,
     input  wire                            g_out_valid,
     input  wire [         `ORB_CHAN_W-1:0] g_out_chan,
     input  wire [         128*NUM_SEG-1:0] g_out_data,
     input  wire [              USER_W-1:0] g_out_user,
     input  wire [             NUM_SEG-1:0] g_out_tag_valid,
     input  wire [         MAX_SOF*128-1:0] g_out_tag,
+    input  wire [                   127:0] g_out_next,
     output wire                            m_irx_valid,
     input  wire                            m_irx_ready,
     output wire [         `ORB_CHAN_W-1:0] m_irx_chan,
@@ -72,6 +80,9 @@ module orb_irx_validator #(
   localparam U_STRIP = U_ICV + MAX_SOF * 128;
   localparam U_REPLAY = U_STRIP + MAX_SOF;
   localparam U_TOK = U_REPLAY + MAX_SOF;
+  localparam U_NVALID = U_TOK + 1;
+  localparam U_NDLAST = U_NVALID + 1;
+  localparam U_NPOS = U_NDLAST + 1;
   localparam SLOTS = MAX_SOF + 1;
   localparam SLOT_W = (SLOTS > 2) ? 2 : 1;
   localparam DW = `ORB_DESC_W;
@@ -111,6 +122,8 @@ module orb_irx_validator #(
   wire [MAX_SOF-1:0] q_strip;
   wire [MAX_SOF-1:0] q_replay;
   wire q_tok;
+  wire q_next_valid;
+  wire q_next_dlast;
 
   orb_irx_precheck #(
       .NUM_SEG  (NUM_SEG),
@@ -134,6 +147,10 @@ module orb_irx_validator #(
       .p_desc           (p_desc),
       .p_icv            (p_icv),
       .p_tok            (p_tok),
+      .p_next           (p_next),
+      .p_next_valid     (p_next_valid),
+      .p_next_dlast     (p_next_dlast),
+      .p_next_dlast_pos (p_next_dlast_pos),
       .low_rd_sa        (low_rd_sa),
       .low_rd_data      (low_rd_data),
       .park_valid       (park_valid),
@@ -170,11 +187,19 @@ module orb_irx_validator #(
       .q_icv            (q_icv),
       .q_strip          (q_strip),
       .q_replay         (q_replay),
-      .q_tok            (q_tok)
+      .q_tok            (q_tok),
+      .q_next           (g_in_next),
+      .q_next_valid     (q_next_valid),
+      .q_next_dlast     (q_next_dlast),
+      .q_gcm_next_dlast (g_in_next_dlast),
+      .q_next_dlast_pos (g_in_next_dlast_pos)
   );
 
   assign g_in_sop = q_sop;
   assign g_in_user = {
+    g_in_next_dlast_pos,
+    q_next_dlast,
+    q_next_valid,
     q_tok,
     q_replay,
     q_strip,
@@ -215,6 +240,10 @@ module orb_irx_validator #(
   wire [SLOTS-1:0] b_slot_ends;
   wire b_open_strip;
   wire b_closes_open;
+  wire [127:0] b_next;
+  wire b_next_valid;
+  wire b_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] b_next_pos;
 
   orb_irx_walk #(
       .NUM_SEG (NUM_SEG),
@@ -239,6 +268,10 @@ module orb_irx_validator #(
       .in_strip     (g_out_user[U_STRIP+:MAX_SOF]),
       .in_replay    (g_out_user[U_REPLAY+:MAX_SOF]),
       .in_tok       (g_out_user[U_TOK]),
+      .in_next      (g_out_next),
+      .in_next_valid(g_out_user[U_NVALID]),
+      .in_next_dlast(g_out_user[U_NDLAST]),
+      .in_next_pos  (g_out_user[U_NPOS+:`ORB_EMPTY_W]),
       .in_tag_valid (g_out_tag_valid),
       .in_tag       (g_out_tag),
       .b_valid      (b_valid),
@@ -265,7 +298,11 @@ module orb_irx_validator #(
       .b_slot_long  (b_slot_long),
       .b_slot_ends  (b_slot_ends),
       .b_open_strip (b_open_strip),
-      .b_closes_open(b_closes_open)
+      .b_closes_open(b_closes_open),
+      .b_next       (b_next),
+      .b_next_valid (b_next_valid),
+      .b_next_dlast (b_next_dlast),
+      .b_next_pos   (b_next_pos)
   );
 
   // Replay check and update
@@ -372,6 +409,10 @@ module orb_irx_validator #(
   wire c_open_strip;
   wire c_res_valid;
   wire c_res_err;
+  wire [127:0] c_next;
+  wire c_next_valid;
+  wire c_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] c_next_pos;
 
   orb_irx_verdict #(
       .NUM_SEG(NUM_SEG),
@@ -401,6 +442,10 @@ module orb_irx_validator #(
       .b_slot_ends   (b_slot_ends),
       .b_open_strip  (b_open_strip),
       .b_closes_open (b_closes_open),
+      .b_next        (b_next),
+      .b_next_valid  (b_next_valid),
+      .b_next_dlast  (b_next_dlast),
+      .b_next_pos    (b_next_pos),
       .replay_outcome(replay_outcome),
       .rec_valid     (rec_valid),
       .rec           (rec),
@@ -421,7 +466,11 @@ module orb_irx_validator #(
       .c_err         (c_err),
       .c_open_strip  (c_open_strip),
       .c_res_valid   (c_res_valid),
-      .c_res_err     (c_res_err)
+      .c_res_err     (c_res_err),
+      .c_next        (c_next),
+      .c_next_valid  (c_next_valid),
+      .c_next_dlast  (c_next_dlast),
+      .c_next_pos    (c_next_pos)
   );
 
   wire strip_valid;
@@ -448,40 +497,44 @@ module orb_irx_validator #(
       .NUM_SEG (NUM_SEG),
       .NUM_CHAN(NUM_CHAN)
   ) u_strip (
-      .clk          (clk),
-      .rst          (rst),
-      .adv          (adv),
-      .chan_en      (chan_en),
-      .in_valid     (c_valid),
-      .in_chan      (c_chan),
-      .in_data      (c_data),
-      .in_sop       (c_sop),
-      .in_eop       (c_eop),
-      .in_empty     (c_empty),
-      .in_dlast     (c_dlast),
-      .in_dlast_pos (c_pos),
-      .in_strip     (c_strip),
-      .in_long      (c_long),
-      .in_ends      (c_ends),
-      .in_frame_err (c_err),
-      .in_open_strip(c_open_strip),
-      .in_res_valid (c_res_valid),
-      .in_res_err   (c_res_err),
-      .out_valid    (strip_valid),
-      .out_chan     (strip_chan),
-      .out_data     (strip_data),
-      .out_sop      (strip_sop),
-      .out_eop      (strip_eop),
-      .out_empty    (strip_empty),
-      .out_err      (strip_err),
-      .out2_valid   (strip2_valid),
-      .out2_data    (strip2_data),
-      .out2_sop     (strip2_sop),
-      .out2_eop     (strip2_eop),
-      .out2_empty   (strip2_empty),
-      .out2_err     (strip2_err),
-      .overflow     (strip_overflow),
-      .res_late     (strip_res_late)
+      .clk              (clk),
+      .rst              (rst),
+      .adv              (adv),
+      .chan_en          (chan_en),
+      .in_valid         (c_valid),
+      .in_chan          (c_chan),
+      .in_data          (c_data),
+      .in_sop           (c_sop),
+      .in_eop           (c_eop),
+      .in_empty         (c_empty),
+      .in_dlast         (c_dlast),
+      .in_dlast_pos     (c_pos),
+      .in_strip         (c_strip),
+      .in_long          (c_long),
+      .in_ends          (c_ends),
+      .in_frame_err     (c_err),
+      .in_open_strip    (c_open_strip),
+      .in_res_valid     (c_res_valid),
+      .in_res_err       (c_res_err),
+      .in_next          (c_next),
+      .in_next_valid    (c_next_valid),
+      .in_next_dlast    (c_next_dlast),
+      .in_next_dlast_pos(c_next_pos),
+      .out_valid        (strip_valid),
+      .out_chan         (strip_chan),
+      .out_data         (strip_data),
+      .out_sop          (strip_sop),
+      .out_eop          (strip_eop),
+      .out_empty        (strip_empty),
+      .out_err          (strip_err),
+      .out2_valid       (strip2_valid),
+      .out2_data        (strip2_data),
+      .out2_sop         (strip2_sop),
+      .out2_eop         (strip2_eop),
+      .out2_empty       (strip2_empty),
+      .out2_err         (strip2_err),
+      .overflow         (strip_overflow),
+      .res_late         (strip_res_late)
   );
 
   orb_irx_outbuf #(

@@ -30,6 +30,10 @@ module orb_irx_verdict #(
     input  wire [                 MAX_SOF:0] b_slot_ends,
     input  wire                              b_open_strip,
     input  wire                              b_closes_open,
+    input  wire [                     127:0] b_next,
+    input  wire                              b_next_valid,
+    input  wire                              b_next_dlast,
+    input  wire [          `ORB_EMPTY_W-1:0] b_next_pos,
     input  wire [MAX_SOF*`ORB_OUTCOME_W-1:0] replay_outcome,
     output reg  [               MAX_SOF-1:0] rec_valid,
     output reg  [    MAX_SOF*`ORB_REC_W-1:0] rec,
@@ -50,7 +54,11 @@ module orb_irx_verdict #(
     output reg  [               NUM_SEG-1:0] c_err,
     output reg                               c_open_strip,
     output reg                               c_res_valid,
-    output reg                               c_res_err
+    output reg                               c_res_err,
+    output reg  [                     127:0] c_next,
+    output reg                               c_next_valid,
+    output reg                               c_next_dlast,
+    output reg  [          `ORB_EMPTY_W-1:0] c_next_pos
 );
 
   localparam SLOTS = MAX_SOF + 1;
@@ -77,6 +85,10 @@ module orb_irx_verdict #(
   reg [                SLOTS-1:0] e_slot_ends;
   reg                             e_open_strip;
   reg                             e_closes_open;
+  reg [                    127:0] e_next;
+  reg                             e_next_valid;
+  reg                             e_next_dlast;
+  reg [         `ORB_EMPTY_W-1:0] e_next_pos;
 
   // The validator holds adv low in reset, so the frame marks of this stage
   // are reset too, or they would reach the output at the first advance
@@ -87,8 +99,12 @@ module orb_irx_verdict #(
       e_sop        <= {NUM_SEG{1'b0}};
       e_eop        <= {NUM_SEG{1'b0}};
       e_open_strip <= 1'b0;
+      e_next_valid <= 1'b0;
+      e_next_dlast <= 1'b0;
     end else if (adv) begin
       e_valid      <= b_valid;
+      e_next_valid <= b_next_valid;
+      e_next_dlast <= b_next_dlast;
       e_lane_valid <= b_lane_valid;
       e_sop        <= b_sop;
       e_eop        <= b_eop;
@@ -113,6 +129,8 @@ module orb_irx_verdict #(
       e_slot_long   <= b_slot_long;
       e_slot_ends   <= b_slot_ends;
       e_closes_open <= b_closes_open;
+      e_next        <= b_next;
+      e_next_pos    <= b_next_pos;
     end
   end
 
@@ -210,6 +228,8 @@ module orb_irx_verdict #(
       c_open_strip <= 1'b0;
       c_res_valid  <= 1'b0;
       c_res_err    <= 1'b0;
+      c_next_valid <= 1'b0;
+      c_next_dlast <= 1'b0;
     end else if (adv) begin
       c_valid      <= e_valid;
       c_sop        <= e_sop;
@@ -218,19 +238,23 @@ module orb_irx_verdict #(
       c_open_strip <= e_open_strip;
       c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
       c_res_err    <= slot_err[0];
+      c_next_valid <= e_next_valid;
+      c_next_dlast <= e_next_dlast;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      c_chan  <= e_chan;
-      c_data  <= e_data;
+      c_chan <= e_chan;
+      c_data <= e_data;
       c_empty <= e_empty;
       c_dlast <= e_dlast;
-      c_pos   <= e_pos;
+      c_pos <= e_pos;
       c_strip <= seg_strip;
-      c_long  <= seg_long;
-      c_ends  <= seg_ends;
+      c_long <= seg_long;
+      c_ends <= seg_ends;
+      c_next <= e_next;
+      c_next_pos <= e_next_pos;
     end
   end
 

@@ -25,6 +25,10 @@ module orb_irx_walk #(
     input  wire [              MAX_SOF-1:0] in_strip,
     input  wire [              MAX_SOF-1:0] in_replay,
     input  wire                             in_tok,
+    input  wire [                    127:0] in_next,
+    input  wire                             in_next_valid,
+    input  wire                             in_next_dlast,
+    input  wire [         `ORB_EMPTY_W-1:0] in_next_pos,
     input  wire [              NUM_SEG-1:0] in_tag_valid,
     input  wire [          MAX_SOF*128-1:0] in_tag,
     output reg                              b_valid,
@@ -51,7 +55,11 @@ module orb_irx_walk #(
     output reg  [                MAX_SOF:0] b_slot_long,
     output reg  [                MAX_SOF:0] b_slot_ends,
     output reg                              b_open_strip,
-    output reg                              b_closes_open
+    output reg                              b_closes_open,
+    output reg  [                    127:0] b_next,
+    output reg                              b_next_valid,
+    output reg                              b_next_dlast,
+    output reg  [         `ORB_EMPTY_W-1:0] b_next_pos
 );
 
   localparam SLOTS = MAX_SOF + 1;
@@ -97,14 +105,22 @@ module orb_irx_walk #(
   reg [             MAX_SOF-1:0] a_replay;
   reg [             NUM_SEG-1:0] a_tag_valid;
   reg [     MAX_SOF*MAX_SOF-1:0] a_tag_match;
+  reg [                   127:0] a_next;
+  reg                            a_next_valid;
+  reg                            a_next_dlast;
+  reg [        `ORB_EMPTY_W-1:0] a_next_pos;
 
   always @(posedge clk) begin
     if (rst) begin
       a_valid <= 1'b0;
-      a_tok   <= 1'b0;
+      a_tok <= 1'b0;
+      a_next_valid <= 1'b0;
+      a_next_dlast <= 1'b0;
     end else if (adv) begin
       a_valid <= in_valid;
-      a_tok   <= in_tok;
+      a_tok <= in_tok;
+      a_next_valid <= in_valid && in_next_valid;
+      a_next_dlast <= in_valid && in_next_dlast;
     end
   end
 
@@ -127,6 +143,8 @@ module orb_irx_walk #(
       a_replay    <= in_replay;
       a_tag_valid <= in_valid ? in_tag_valid : {NUM_SEG{1'b0}};
       a_tag_match <= tag_match;
+      a_next      <= in_next;
+      a_next_pos  <= in_next_pos;
     end
   end
 
@@ -385,6 +403,8 @@ module orb_irx_walk #(
       b_eop         <= {NUM_SEG{1'b0}};
       b_open_strip  <= 1'b0;
       b_closes_open <= 1'b0;
+      b_next_valid  <= 1'b0;
+      b_next_dlast  <= 1'b0;
     end else if (adv) begin
       b_valid <= a_valid;
       b_tok <= a_tok;
@@ -398,6 +418,8 @@ module orb_irx_walk #(
       b_eop <= a_eop;
       b_open_strip <= open_strip_next;
       b_closes_open <= open_valid_reg && slot_ends[0];
+      b_next_valid <= a_next_valid;
+      b_next_dlast <= a_next_dlast;
     end
   end
 
@@ -414,6 +436,8 @@ module orb_irx_walk #(
       b_slot_strip <= slot_strip;
       b_slot_long <= slot_long;
       b_slot_ends <= slot_ends;
+      b_next <= a_next;
+      b_next_pos <= a_next_pos;
     end
   end
 

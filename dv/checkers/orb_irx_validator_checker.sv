@@ -28,6 +28,9 @@ module orb_irx_validator_checker #(
     input logic                   tok_overflow,
     input logic                   strip_overflow,
     input logic                   strip_res_late,
+    input logic                   c_valid,
+    input logic                   c_open_strip,
+    input logic                   c_next_valid,
     input logic                   outbuf_overflow
 );
 
@@ -51,6 +54,11 @@ module orb_irx_validator_checker #(
   // A held beat finds the verdict of its pending frame in the next beat
   a_strip_res :
   assert property (@(posedge clk) disable iff (rst) !strip_res_late);
+
+  // A strip frame left open at a beat's end brings the next segment with it
+  a_strip_next :
+  assert property (@(posedge clk) disable iff (rst) adv && c_valid && c_open_strip |-> c_next_valid)
+  else $error("%m: strip frame open at a beat's end without its next segment");
 
   // Channel 0 only in the base mode
   a_base_chan :
@@ -152,5 +160,8 @@ bind orb_irx_validator orb_irx_validator_checker #(
     .tok_overflow   (tok_overflow),
     .strip_overflow (strip_overflow),
     .strip_res_late (strip_res_late),
+    .c_valid        (c_valid),
+    .c_open_strip   (c_open_strip),
+    .c_next_valid   (c_next_valid),
     .outbuf_overflow(outbuf_overflow)
 );

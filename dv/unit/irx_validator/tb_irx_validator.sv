@@ -12,7 +12,7 @@ module tb_irx_validator;
   localparam int NS = NUM_SEG;
   localparam int MS = MAX_SOF;
   localparam int DW = `ORB_DESC_W;
-  localparam int USER_W = 12 * NS + MS * (DW + 130) + 1;
+  localparam int USER_W = 12 * NS + MS * (DW + 130) + 7;
   localparam int SA_COUNT = 8;
   localparam int NUM_CHAN = (MAX_SOF > 1) ? 4 : 1;
   localparam longint WATCHDOG = 2000000;
@@ -62,6 +62,10 @@ module tb_irx_validator;
     logic [MS*128-1:0] icv;
     logic [`ORB_TOK_W-1:0] tok;
     logic [`ORB_CHAN_W-1:0] chan;
+    logic [127:0] next;
+    logic next_valid;
+    logic next_dlast;
+    logic [3:0] next_pos;
     int nsop;
     int neop;
     int ndlast;
@@ -82,6 +86,13 @@ module tb_irx_validator;
   logic [MS*DW-1:0] p_desc;
   logic [MS*128-1:0] p_icv;
   logic [`ORB_TOK_W-1:0] p_tok;
+  logic [127:0] p_next;
+  logic p_next_valid, p_next_dlast;
+  logic [3:0] p_next_dlast_pos;
+  wire [127:0] g_in_next;
+  wire g_in_next_dlast;
+  wire [3:0] g_in_next_dlast_pos;
+  logic [127:0] g_out_next;
   wire g_in_valid;
   wire [`ORB_CHAN_W-1:0] g_in_chan;
   logic [`ORB_CHAN_W-1:0] g_out_chan;
@@ -131,6 +142,14 @@ module tb_irx_validator;
       .p_desc         (p_desc),
       .p_icv          (p_icv),
       .p_tok          (p_tok),
+      .p_next         (p_next),
+      .p_next_valid   (p_next_valid),
+      .p_next_dlast   (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos),
+      .g_in_next      (g_in_next),
+      .g_in_next_dlast(g_in_next_dlast),
+      .g_in_next_dlast_pos(g_in_next_dlast_pos),
+      .g_out_next     (g_out_next),
       .g_in_valid     (g_in_valid),
       .g_in_chan      (g_in_chan),
       .g_in_data      (g_in_data),
@@ -178,6 +197,15 @@ module tb_irx_validator;
   // GCM core model: fixed delay under adv, tags from the IV PN it is given
   localparam int PIPE_W = `ORB_CHAN_W + 1 + 128 * NS + USER_W + NS + MS * 128;
   logic [PIPE_W-1:0] gcm_pipe[GCM_LAT];
+  // The attached segment passes unchanged, as the rest of the data does
+  logic [127:0] next_pipe[GCM_LAT];
+  always @(posedge clk) begin
+    if (adv) begin
+      next_pipe[0] <= g_in_next;
+      for (int i = 1; i < GCM_LAT; i++) next_pipe[i] <= next_pipe[i-1];
+    end
+  end
+  assign g_out_next = next_pipe[GCM_LAT-1];
   logic [MS*128-1:0] gcm_tags;
   logic [NS-1:0] gcm_tag_valid;
   desc_t gcm_open_desc[4];
@@ -256,6 +284,7 @@ module tb_irx_validator;
   int stop_len;
   int cov_stop = 0;
   int cov_cross_tok = 0;
+  int cov_next_dlast = 0;
 
   // Per-SA policy and sequential model state
   int sa_id[SA_COUNT];
@@ -293,6 +322,10 @@ module tb_irx_validator;
     b.icv = '0;
     b.tok = '0;
     b.chan = '0;
+    b.next = '0;
+    b.next_valid = 1'b0;
+    b.next_dlast = 1'b0;
+    b.next_pos = '0;
     b.nsop = 0;
     b.neop = 0;
     b.ndlast = 0;
@@ -748,10 +781,28 @@ module tb_irx_validator;
     end
   endtask
 
+  // Attach to each beat the first segment of the channel's next beat, with
+  // the dlast of the frame left open at the beat's end
+  task automatic attach_next();
+    bit open;
+    open = 1'b0;
+    foreach (beats[b]) begin
+      open = leaves_open(beats[b], open);
+      beats[b].next_valid = open;
+      if (b + 1 < beats.size()) begin
+        beats[b].next = beats[b+1].data[127:0];
+        beats[b].next_dlast = open && beats[b+1].dlast[0];
+        beats[b].next_pos = beats[b+1].pos[3:0];
+      end
+      if (open && beats[b].next_dlast) cov_next_dlast++;
+    end
+  endtask
+
   // Cycle items: beats with tokens, bubbles with or without a token
   beat_t items[$];
   task automatic make_items();
     int t = 0;
+    attach_next();
     foreach (beats[b]) begin
       int last;
       last = -1;
@@ -871,9 +922,10 @@ module tb_irx_validator;
         holding = 1'b1;
       end else items.push_back(it);
 
-      // Halt a channel after a beat that leaves a frame open
-      if (stop_chan && stopped < 0 && stop_at >= 0 && c == stop_at && open[c] &&
-          pos[c] > chan_items[c].size() / 3) begin
+      // Halt a channel after a beat that leaves a frame open, whose verdict
+      // does not wait for the channel's next beat
+      if (stop_chan && stopped < 0 && stop_at >= 0 && c == stop_at && open[c] && it.valid &&
+          !it.next_dlast && pos[c] > chan_items[c].size() / 3) begin
         stopped = c;
         stop_left = stop_len;
         stop_at = -1;
@@ -907,6 +959,10 @@ module tb_irx_validator;
     p_desc <= it.desc;
     p_icv <= it.icv;
     p_tok <= it.tok;
+    p_next <= it.next;
+    p_next_valid <= it.valid && it.next_valid;
+    p_next_dlast <= it.valid && it.next_dlast;
+    p_next_dlast_pos <= it.next_pos;
   endtask
 
   // Present traffic from the first cycle after reset
@@ -1137,7 +1193,7 @@ module tb_irx_validator;
             dut.u_replay.eval_pn[32+:32] != dut.u_replay.eval_pn[64+32+:32])
           cov_pair_wrap++;
       end
-      if (dut.u_strip.count != 0 && dut.u_strip.q_open_strip[0] && dut.u_strip.pending) cov_hold++;
+      if (dut.u_strip.count != 0 && dut.u_strip.head_pending != 0) cov_hold++;
       if (dut.u_strip.count == 3) cov_deep_hold++;
     end
   end
@@ -1278,9 +1334,11 @@ module tb_irx_validator;
           cov_multi_park, cov_multi_open, cov_park_other, cov_cross_tok, cov_stop);
       $display("coverage: strip released two beats in a cycle %0d times, longest hold %0d cycles",
                cov_release_pair, cov_hold_max);
+      $display("coverage: beats with the open frame's dlast in the next beat %0d", cov_next_dlast);
+      if (cov_next_dlast == 0) fail("no frame had its dlast in the first segment of the next beat");
       if (cov_release_pair == 0) fail("the strip never released two beats in a cycle");
-      if (stop_chan && cov_hold_max < stop_len / 4)
-        fail("no beat waited in the strip through the stop");
+      if (stop_chan && cov_hold_max >= stop_len / 4)
+        fail("a beat waited in the strip for the stopped channel's next beat");
       if (cov_multi_open == 0) fail("no two channels had frames open at the final stage at once");
       if ((scen == "lowpn_open" || scen == "lowpn_twice") && cov_multi_park == 0)
         fail("no two channels had a parked token at once");
