@@ -59,7 +59,7 @@ module orb_irx #(
 
   localparam NUM_RXSA = 4 * NUM_RXSC;
   localparam SA_IDX_W = $clog2(NUM_RXSA);
-  localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 1;
+  localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 7;
 
   wire adv;
   wire adv_next;
@@ -69,6 +69,9 @@ module orb_irx #(
   wire i_valid;
   wire [`ORB_SEG_W*NUM_SEG-1:0] i_data;
   wire [`ORB_SEG_W-1:0] i_next;
+  wire i_next_valid;
+  wire i_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] i_next_dlast_pos;
   wire [NUM_SEG-1:0] i_sop;
   wire [NUM_SEG-1:0] i_eop;
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] i_empty;
@@ -86,35 +89,38 @@ module orb_irx #(
       .MAX_SOF (MAX_SOF),
       .NUM_CHAN(NUM_CHAN)
   ) u_input (
-      .clk        (clk),
-      .rst        (rst),
-      .adv_next   (front_adv_next),
-      .init_busy  (init_busy),
-      .chan_en    (chan_en),
-      .s_irx_valid(s_irx_valid),
-      .s_irx_chan (s_irx_chan),
-      .s_irx_ready(s_irx_ready),
-      .s_irx_data (s_irx_data),
-      .s_irx_sop  (s_irx_sop),
-      .s_irx_eop  (s_irx_eop),
-      .s_irx_empty(s_irx_empty),
-      .s_irx_err  (s_irx_err),
-      .tok_valid  (tok_valid),
-      .tok_ready  (tok_ready),
-      .tok        (tok),
-      .i_valid    (i_valid),
-      .i_chan     (i_chan),
-      .i_data     (i_data),
-      .i_next     (i_next),
-      .i_sop      (i_sop),
-      .i_eop      (i_eop),
-      .i_empty    (i_empty),
-      .i_err      (i_err),
-      .i_dlast    (i_dlast),
-      .i_dlast_pos(i_dlast_pos),
-      .i_icv      (i_icv),
-      .i_len_bad  (i_len_bad),
-      .i_tok      (i_tok)
+      .clk             (clk),
+      .rst             (rst),
+      .adv_next        (front_adv_next),
+      .init_busy       (init_busy),
+      .chan_en         (chan_en),
+      .s_irx_valid     (s_irx_valid),
+      .s_irx_chan      (s_irx_chan),
+      .s_irx_ready     (s_irx_ready),
+      .s_irx_data      (s_irx_data),
+      .s_irx_sop       (s_irx_sop),
+      .s_irx_eop       (s_irx_eop),
+      .s_irx_empty     (s_irx_empty),
+      .s_irx_err       (s_irx_err),
+      .tok_valid       (tok_valid),
+      .tok_ready       (tok_ready),
+      .tok             (tok),
+      .i_valid         (i_valid),
+      .i_chan          (i_chan),
+      .i_data          (i_data),
+      .i_next          (i_next),
+      .i_next_valid    (i_next_valid),
+      .i_next_dlast    (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
+      .i_sop           (i_sop),
+      .i_eop           (i_eop),
+      .i_empty         (i_empty),
+      .i_err           (i_err),
+      .i_dlast         (i_dlast),
+      .i_dlast_pos     (i_dlast_pos),
+      .i_icv           (i_icv),
+      .i_len_bad       (i_len_bad),
+      .i_tok           (i_tok)
   );
 
   // Parser and SC lookup
@@ -130,6 +136,10 @@ module orb_irx #(
   wire [`ORB_SEG_W*MAX_SOF-1:0] f_icv;
   wire [`ORB_TOK_W-1:0] f_tok;
   wire [`ORB_CHAN_W-1:0] f_chan;
+  wire [`ORB_SEG_W-1:0] f_next;
+  wire f_next_valid;
+  wire f_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] f_next_dlast_pos;
 
   orb_irx_parser #(
       .NUM_SEG (NUM_SEG),
@@ -138,40 +148,47 @@ module orb_irx #(
       .NUM_RXSC(NUM_RXSC),
       .NUM_CHAN(NUM_CHAN)
   ) u_parser (
-      .clk          (clk),
-      .rst          (rst),
-      .adv_next     (front_adv_next),
-      .chan_en      (chan_en),
-      .i_valid      (i_valid),
-      .i_data       (i_data),
-      .i_next       (i_next),
-      .i_sop        (i_sop),
-      .i_eop        (i_eop),
-      .i_empty      (i_empty),
-      .i_err        (i_err),
-      .i_dlast      (i_dlast),
-      .i_dlast_pos  (i_dlast_pos),
-      .i_icv        (i_icv),
-      .i_len_bad    (i_len_bad),
-      .i_tok        (i_tok),
-      .i_chan       (i_chan),
-      .p_valid      (f_valid),
-      .p_data       (f_data),
-      .p_sop        (f_sop),
-      .p_eop        (f_eop),
-      .p_empty      (f_empty),
-      .p_err        (f_err),
-      .p_dlast      (f_dlast),
-      .p_dlast_pos  (f_dlast_pos),
-      .p_desc       (f_desc),
-      .p_icv        (f_icv),
-      .p_tok        (f_tok),
-      .p_chan       (f_chan),
-      .tok_ack_valid(tok_ack_valid),
-      .tok_ack_src  (tok_ack_src),
-      .tok_ack_chan (tok_ack_chan),
-      .sel_valid    (sel_valid),
-      .sel_sa       (sel_sa)
+      .clk             (clk),
+      .rst             (rst),
+      .adv_next        (front_adv_next),
+      .chan_en         (chan_en),
+      .i_valid         (i_valid),
+      .i_data          (i_data),
+      .i_next          (i_next),
+      .i_next_valid    (i_next_valid),
+      .i_next_dlast    (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
+      .i_sop           (i_sop),
+      .i_eop           (i_eop),
+      .i_empty         (i_empty),
+      .i_err           (i_err),
+      .i_dlast         (i_dlast),
+      .i_dlast_pos     (i_dlast_pos),
+      .i_icv           (i_icv),
+      .i_len_bad       (i_len_bad),
+      .i_tok           (i_tok),
+      .i_chan          (i_chan),
+      .p_valid         (f_valid),
+      .p_data          (f_data),
+      .p_sop           (f_sop),
+      .p_eop           (f_eop),
+      .p_empty         (f_empty),
+      .p_err           (f_err),
+      .p_dlast         (f_dlast),
+      .p_dlast_pos     (f_dlast_pos),
+      .p_desc          (f_desc),
+      .p_icv           (f_icv),
+      .p_tok           (f_tok),
+      .p_chan          (f_chan),
+      .p_next          (f_next),
+      .p_next_valid    (f_next_valid),
+      .p_next_dlast    (f_next_dlast),
+      .p_next_dlast_pos(f_next_dlast_pos),
+      .tok_ack_valid   (tok_ack_valid),
+      .tok_ack_src     (tok_ack_src),
+      .tok_ack_chan    (tok_ack_chan),
+      .sel_valid       (sel_valid),
+      .sel_sa          (sel_sa)
   );
 
   // Skid buffer between the front and the validator's hold domain
@@ -187,39 +204,51 @@ module orb_irx #(
   wire [`ORB_SEG_W*MAX_SOF-1:0] p_icv;
   wire [`ORB_TOK_W-1:0] p_tok;
   wire [`ORB_CHAN_W-1:0] p_chan;
+  wire [`ORB_SEG_W-1:0] p_next;
+  wire p_next_valid;
+  wire p_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] p_next_dlast_pos;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
       .MAX_SOF(MAX_SOF)
   ) u_front_buf (
-      .clk           (clk),
-      .rst           (rst),
-      .adv           (adv),
-      .front_adv_next(front_adv_next),
-      .f_valid       (f_valid),
-      .f_data        (f_data),
-      .f_sop         (f_sop),
-      .f_eop         (f_eop),
-      .f_empty       (f_empty),
-      .f_err         (f_err),
-      .f_dlast       (f_dlast),
-      .f_dlast_pos   (f_dlast_pos),
-      .f_desc        (f_desc),
-      .f_icv         (f_icv),
-      .f_tok         (f_tok),
-      .f_chan        (f_chan),
-      .p_valid       (p_valid),
-      .p_data        (p_data),
-      .p_sop         (p_sop),
-      .p_eop         (p_eop),
-      .p_empty       (p_empty),
-      .p_err         (p_err),
-      .p_dlast       (p_dlast),
-      .p_dlast_pos   (p_dlast_pos),
-      .p_desc        (p_desc),
-      .p_icv         (p_icv),
-      .p_tok         (p_tok),
-      .p_chan        (p_chan)
+      .clk             (clk),
+      .rst             (rst),
+      .adv             (adv),
+      .front_adv_next  (front_adv_next),
+      .f_valid         (f_valid),
+      .f_data          (f_data),
+      .f_sop           (f_sop),
+      .f_eop           (f_eop),
+      .f_empty         (f_empty),
+      .f_err           (f_err),
+      .f_dlast         (f_dlast),
+      .f_dlast_pos     (f_dlast_pos),
+      .f_desc          (f_desc),
+      .f_icv           (f_icv),
+      .f_tok           (f_tok),
+      .f_chan          (f_chan),
+      .f_next          (f_next),
+      .f_next_valid    (f_next_valid),
+      .f_next_dlast    (f_next_dlast),
+      .f_next_dlast_pos(f_next_dlast_pos),
+      .p_valid         (p_valid),
+      .p_data          (p_data),
+      .p_sop           (p_sop),
+      .p_eop           (p_eop),
+      .p_empty         (p_empty),
+      .p_err           (p_err),
+      .p_dlast         (p_dlast),
+      .p_dlast_pos     (p_dlast_pos),
+      .p_desc          (p_desc),
+      .p_icv           (p_icv),
+      .p_tok           (p_tok),
+      .p_chan          (p_chan),
+      .p_next          (p_next),
+      .p_next_valid    (p_next_valid),
+      .p_next_dlast    (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos)
   );
 
   // SA in use, kept from the parser's own tokens for the register read
@@ -257,6 +286,10 @@ module orb_irx #(
   wire [MAX_SOF*128-1:0] g_out_tag;
   wire [`ORB_CHAN_W-1:0] g_in_chan;
   wire [`ORB_CHAN_W-1:0] g_out_chan;
+  wire [`ORB_SEG_W-1:0] g_in_next;
+  wire g_in_next_dlast;
+  wire [`ORB_EMPTY_W-1:0] g_in_next_dlast_pos;
+  wire [`ORB_SEG_W-1:0] g_out_next;
 
   orb_irx_validator #(
       .NUM_SEG  (NUM_SEG),
@@ -266,53 +299,61 @@ module orb_irx #(
       .USER_W   (USER_W),
       .NUM_CHAN (NUM_CHAN)
   ) u_validator (
-      .clk            (clk),
-      .rst            (rst),
-      .chan_en        (chan_en),
-      .adv            (adv),
-      .adv_next       (adv_next),
-      .p_valid        (p_valid),
-      .p_chan         (p_chan),
-      .p_data         (p_data),
-      .p_sop          (p_sop),
-      .p_eop          (p_eop),
-      .p_empty        (p_empty),
-      .p_err          (p_err),
-      .p_dlast        (p_dlast),
-      .p_dlast_pos    (p_dlast_pos),
-      .p_desc         (p_desc),
-      .p_icv          (p_icv),
-      .p_tok          (p_tok),
-      .g_in_valid     (g_in_valid),
-      .g_in_chan      (g_in_chan),
-      .g_in_data      (g_in_data),
-      .g_in_sop       (g_in_sop),
-      .g_in_dlast     (g_in_dlast),
-      .g_in_dlast_pos (g_in_dlast_pos),
-      .g_in_desc      (g_in_desc),
-      .g_in_user      (g_in_user),
-      .g_out_valid    (g_out_valid),
-      .g_out_chan     (g_out_chan),
-      .g_out_data     (g_out_data),
-      .g_out_user     (g_out_user),
-      .g_out_tag_valid(g_out_tag_valid),
-      .g_out_tag      (g_out_tag),
-      .m_irx_valid    (m_irx_valid),
-      .m_irx_ready    (m_irx_ready),
-      .m_irx_chan     (m_irx_chan),
-      .m_irx_data     (m_irx_data),
-      .m_irx_sop      (m_irx_sop),
-      .m_irx_eop      (m_irx_eop),
-      .m_irx_empty    (m_irx_empty),
-      .m_irx_err      (m_irx_err),
-      .rec_valid      (rec_valid),
-      .rec            (rec),
-      .rec_conf       (rec_conf),
-      .ret_valid      (ret_valid),
-      .ret_sa         (ret_sa),
-      .sa_rd_addr     (sa_rd_addr),
-      .sa_rd_next_pn  (sa_rd_next_pn),
-      .sa_rd_lowest_pn(sa_rd_lowest_pn)
+      .clk                (clk),
+      .rst                (rst),
+      .chan_en            (chan_en),
+      .adv                (adv),
+      .adv_next           (adv_next),
+      .p_valid            (p_valid),
+      .p_chan             (p_chan),
+      .p_data             (p_data),
+      .p_sop              (p_sop),
+      .p_eop              (p_eop),
+      .p_empty            (p_empty),
+      .p_err              (p_err),
+      .p_dlast            (p_dlast),
+      .p_dlast_pos        (p_dlast_pos),
+      .p_desc             (p_desc),
+      .p_icv              (p_icv),
+      .p_tok              (p_tok),
+      .p_next             (p_next),
+      .p_next_valid       (p_next_valid),
+      .p_next_dlast       (p_next_dlast),
+      .p_next_dlast_pos   (p_next_dlast_pos),
+      .g_in_valid         (g_in_valid),
+      .g_in_chan          (g_in_chan),
+      .g_in_data          (g_in_data),
+      .g_in_sop           (g_in_sop),
+      .g_in_dlast         (g_in_dlast),
+      .g_in_dlast_pos     (g_in_dlast_pos),
+      .g_in_desc          (g_in_desc),
+      .g_in_user          (g_in_user),
+      .g_in_next          (g_in_next),
+      .g_in_next_dlast    (g_in_next_dlast),
+      .g_in_next_dlast_pos(g_in_next_dlast_pos),
+      .g_out_valid        (g_out_valid),
+      .g_out_chan         (g_out_chan),
+      .g_out_data         (g_out_data),
+      .g_out_user         (g_out_user),
+      .g_out_tag_valid    (g_out_tag_valid),
+      .g_out_tag          (g_out_tag),
+      .g_out_next         (g_out_next),
+      .m_irx_valid        (m_irx_valid),
+      .m_irx_ready        (m_irx_ready),
+      .m_irx_chan         (m_irx_chan),
+      .m_irx_data         (m_irx_data),
+      .m_irx_sop          (m_irx_sop),
+      .m_irx_eop          (m_irx_eop),
+      .m_irx_empty        (m_irx_empty),
+      .m_irx_err          (m_irx_err),
+      .rec_valid          (rec_valid),
+      .rec                (rec),
+      .rec_conf           (rec_conf),
+      .ret_valid          (ret_valid),
+      .ret_sa             (ret_sa),
+      .sa_rd_addr         (sa_rd_addr),
+      .sa_rd_next_pn      (sa_rd_next_pn),
+      .sa_rd_lowest_pn    (sa_rd_lowest_pn)
   );
 
   orb_gcm_core #(
@@ -320,7 +361,8 @@ module orb_irx #(
       .MAX_SOF (MAX_SOF),
       .ENCRYPT (0),
       .USER_W  (USER_W),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(1)
   ) u_gcm (
       .clk              (clk),
       .rst              (rst),
@@ -334,9 +376,9 @@ module orb_irx #(
       .in_dlast_pos     (g_in_dlast_pos),
       .in_desc          (g_in_desc),
       .in_user          (g_in_user),
-      .in_next          (128'd0),
-      .in_next_dlast    (1'b0),
-      .in_next_dlast_pos(4'd0),
+      .in_next          (g_in_next),
+      .in_next_dlast    (g_in_next_dlast),
+      .in_next_dlast_pos(g_in_next_dlast_pos),
       .key_rd_en        (key_rd_en),
       .key_rd_addr      (key_rd_addr),
       .key_rd_data      (key_rd_data),
@@ -349,9 +391,7 @@ module orb_irx #(
       .out_chan         (g_out_chan),
       .out_tag_valid    (g_out_tag_valid),
       .out_tag          (g_out_tag),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_next         ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_next         (g_out_next)
   );
 
 endmodule
