@@ -180,6 +180,15 @@ beat, and packs frames into consecutive segments where it can. On ``m_irx``
 each frame starts at the same segment index at which it arrived on
 ``s_irx``. The segments freed by removing the SecTAG and ICV are idle.
 
+An ``m_irx`` beat normally holds the segments of one ``s_irx`` beat. A beat
+that ends inside a frame can leave in two ``m_irx`` beats, with the other
+beat's segments idle in each. The first holds the segments before the start
+of the frame that is open at the beat's end, and the second the rest. This
+happens when the previous beat of the channel ended inside a frame whose
+secure data ends in the first segment of this beat, and the next beat of the
+channel has not yet arrived. It lets that earlier frame leave without waiting
+for the next beat, and it never lowers ``ready``.
+
 While ``m_irx_valid`` is low, ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err`` and
 ``m_irx_empty`` are 0, and while ``m_etx_valid`` is low, ``m_etx_sop``,
 ``m_etx_eop`` and ``m_etx_err`` are 0, except in the first cycle of a reset
@@ -632,6 +641,14 @@ cycles for the next beat of its channel, and one that holds only the ends of
 frames at most 32 cycles. A beat may have idle segments before a frame
 start, so that a frame that continues into the channel's next beat ends the
 beat.
+
+No later stage waits for a beat of the channel that ingress has already
+accepted. A beat that ends inside a frame still waits for the channel's next
+beat, because its last segment is completed with that beat's first segment.
+The frame's verdict can need the next beat too, when the frame's secure data
+ends in that beat's first segment. That beat then leaves as soon as a cycle is
+free, up to the start of the frame left open at its end (see `Segmented
+bus`_).
 
 The first-segment latency of the mode is counted from the cycle in which the
 beat that makes the frame's first beat ready to proceed is accepted. That is

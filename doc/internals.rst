@@ -802,6 +802,72 @@ on ``i_tok`` in cycle ``t + 2`` and on ``p_tok`` in cycle ``t + 7`` while
 held beats of that frame. ``IN_ERR`` in the descriptor is zero because ``err``
 travels on ``p_err``, and ``SC`` and ``SA`` are zero when no SC matched.
 
+Attached segment
+~~~~~~~~~~~~~~~~
+
+A beat that ends inside a frame leaves the input stage only once the next
+beat of its channel is held, so the stage sends the first segment of that
+beat with it. The segment travels with the beat through the parser, the front
+buffer and the pre-check, is decrypted by the GCM core beside the beat
+(``in_next``, ``out_next``, see `Next segment`_ of the GCM core), and reaches
+the strip stage with the walk and verdict stages' copy of the beat. The strip
+stage forms the beat's last output segment from it, because removing the
+SecTAG shifts the frame by 8 or 16 bytes.
+
+===================== ====== ================================================
+Signal                Width  Meaning
+===================== ====== ================================================
+``i_next``            128    First segment of the channel's next beat.
+``i_next_valid``      1      A frame is open at the end of this beat (of its
+                             last part, for a split beat).
+``i_next_dlast``      1      That frame's last secure-data byte lies in
+                             ``i_next``.
+``i_next_dlast_pos``  4      Its byte index in ``i_next``.
+===================== ====== ================================================
+
+The parser clears ``p_next_dlast`` where it clears ``dlast`` (frames that are
+neither checked nor stripped), and the pre-check gives the GCM core
+``in_next_dlast`` only for a frame with ``GCM_EN``, as for ``dlast``. The
+validator carries ``next_valid``, ``next_dlast`` and ``next_dlast_pos`` in the
+core's user bits, so ``USER_W`` is ``12*NUM_SEG + MAX_SOF*(ORB_DESC_W + 130)
++ 7``. ``i_next_dlast`` is found from the frame's SL when it has one, and
+otherwise from the end in the next beat's second segment, so the window of the
+stage covers two segments past the beat (in the small build the lookahead
+beats already do).
+
+Head of a held beat
+~~~~~~~~~~~~~~~~~~~
+
+The verdict of a frame F whose last secure-data byte lies in the first
+segment of the channel's next beat B is given with B, because the frame is
+checked at its last input segment. F's output ends in the last segment of the
+beat before B whenever F has an SCI, and without one when that byte lies below
+byte 8, so the strip stage holds that beat until B's verdict arrives. B itself
+may wait in the input stage for the beat after it.
+
+The stage therefore notes for each channel that the beat it released last
+ended with ``i_next_dlast`` set. While that is noted and the channel's oldest
+beat B may not leave yet, B's head may leave as a beat of its own: the
+segments before the start of the frame that is open at B's end, or all of B
+when no frame is open at its end (the small build's lookahead can hold such a
+beat). The head holds the end of F and needs nothing from a later beat. It
+leaves like a split part, with the limits of ``MAX_SOF`` starts, ends and
+``dlast`` segments, and the rest of B leaves later as the last part. ``i_tok``
+can ride the head as it rides any part.
+
+A head takes a cycle that no whole beat takes. After it has waited seven
+cycles, it takes its turn among the whole beats by age, but only while the
+pool holds at most two beats less than its fill limit. That cycle adds one
+beat to the pool, which then holds at most one beat less than its limit, and
+a whole beat can always leave from it, so ``s_irx_ready`` never falls for a
+head. A head therefore costs no throughput. Under saturated traffic on every
+channel neither kind of cycle may come before the channel's next beat
+arrives, and the frame's first segment then waits for that beat as before
+(about 40 cycles in ``irx_input_chan_late_next``).
+
+In the base mode no other channel competes, so a head leaves in the cycle
+after the beat before it whenever the next beat is late.
+
 Channels at the ingress front
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -860,8 +926,12 @@ resumes, and its beats never hold another channel's beats.
 
 With ``chan_en`` low every channel is 0, the fill limit is three beats and the
 token queue one token, and the stage behaves as the base design cycle for
-cycle. Only the values of ``i_next`` and ``i_dlast_pos`` that no frame uses
-can differ.
+cycle, except for the heads of held beats. Only the values of ``i_next`` and
+``i_dlast_pos`` that no frame uses can differ.
+
+The head of a held beat and the note that allows it are kept per channel.
+Each pool entry keeps the start of the frame open at its end and whether its
+head has left, so a beat whose head has left starts its last part there.
 
 Ingress replay stages
 ---------------------
@@ -945,7 +1015,7 @@ Walk                The open frame's descriptor, strip, replay and ICV
                     forwarded when it follows a beat of its own channel.
 Replay              The parked token (``lowestPN`` and ``nextPN`` with their
                     set flags, and its SA)
-Strip               The channel's held beat
+Strip               The channel's beat that waits for a verdict
 =================== =========================================================
 
 The walk gives the final stage the open frame of every channel, and the read
@@ -956,16 +1026,24 @@ reads the parked token of the beat's channel. The token queue and the
 stages in flight are matched by SA alone, because a receive SA index holds
 its channel in bits 8:7.
 
-In channelized mode the strip holds a beat of channel ``c`` whose last
-segment needs the next beat (a strip frame open at its end) until the next
-beat of ``c`` arrives, and lets beats of other channels pass. That beat
-completes the held one and gives it the verdict of a frame whose output ends
-in it. It then leaves in the same cycle unless it holds a strip frame open
-itself, so the strip can give two beats of one channel in a cycle, the held
-one first. The output buffer takes both, and has eight entries in the
-large build. It lowers ``adv_next`` at a count above 6 in channelized mode
-and above 2 in the base mode, where the strip keeps its queue of three beats
-and the buffer behaves as in a build without channels.
+The strip stage forms every beat's last output segment from the beat's
+decrypted next segment, so it never waits for a later beat for data. It holds
+a beat only when a frame's output ends in it and the frame's input ends in a
+later beat of the channel, whose verdict it needs for ``err``. That later beat
+leaves the input stage as a head or whole without waiting for a beat that the
+input stage has not yet seen (`Head of a held beat`_), except for padded
+frames under 60 bytes in the small build, whose end can lie two beats later
+behind the lookahead of the input stage.
+
+In channelized mode the strip keeps at most one such beat per channel, built
+except for the ``err`` of the waiting frame, and lets beats of other channels
+pass. The channel's next beat gives the verdict and releases the held beat.
+It then leaves in the same cycle unless it holds such a frame itself, so the
+strip can give two beats of one channel in a cycle, the held one first. The
+output buffer takes both, and has eight entries in the large build. It lowers
+``adv_next`` at a count above 6 in channelized mode and above 2 in the base
+mode, where the strip keeps its queue of three beats and the buffer behaves as
+in a build without channels.
 
 Ingress front hold domain
 -------------------------
