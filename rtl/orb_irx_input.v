@@ -129,7 +129,8 @@ module orb_irx_input #(
   reg [NUM_CHAN*4-1:0] cont_dpos_reg;
   reg [NUM_CHAN*3-1:0] cont_index_reg;
   // The channel's last released beat ended inside a frame whose dlast lies in
-  // the first segment of the channel's next beat
+  // that beat or in the first segment of the channel's next beat, so the
+  // frame's output ends in the released beat and its verdict comes later
   reg [NUM_CHAN-1:0] due_reg;
   reg [NUM_CHAN*AGE_W-1:0] due_age_reg;
 
@@ -178,6 +179,7 @@ module orb_irx_input #(
   reg [NUM_SEG-1:0] head_dlast;
   reg [NUM_SEG*4-1:0] head_dlast_pos;
   reg last_good;
+  reg last_done;
   reg last_sl;
   reg [2:0] last_dseg;
   reg [3:0] last_dpos;
@@ -459,6 +461,7 @@ module orb_irx_input #(
     head_dlast = {NUM_SEG{1'b0}};
     head_dlast_pos = {NUM_SEG * 4{1'b0}};
     last_good = 1'b0;
+    last_done = 1'b0;
     last_sl = 1'b0;
     last_dseg = 3'd0;
     last_dpos = 4'd0;
@@ -488,6 +491,7 @@ module orb_irx_input #(
       head_dlast[m] = head_dlast[m] && own_good && win_use[m];
       if (m == NUM_SEG - 1) begin
         last_good = own_good && win_use[m] && !win_eop[m];
+        last_done = last_good && (own_sl ? own_index >= {1'b0, own_dseg} : head_dlast[m]);
         last_sl = own_sl;
         last_dseg = own_dseg;
         last_dpos = own_dpos;
@@ -680,7 +684,7 @@ module orb_irx_input #(
           cont_dseg_reg[3*ch+:3] <= last_dseg;
           cont_dpos_reg[4*ch+:4] <= last_dpos;
           cont_index_reg[3*ch+:3] <= last_index;
-          due_reg[ch] <= next_dlast;
+          due_reg[ch] <= next_dlast || last_done;
           due_age_reg[AGE_W*ch+:AGE_W] <= {AGE_W{1'b0}};
         end
       end

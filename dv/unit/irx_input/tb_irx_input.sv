@@ -269,7 +269,7 @@ module tb_irx_input;
   int beat_end[NUM_SEG];
   int beat_first_dlast;
   // Cycle in which the beat with a frame's end was taken, for the frames whose
-  // dlast lies in the first segment of that beat
+  // dlast lies in the first segment of that beat or in an earlier beat
   int end_taken[int];
   int end_wait_max = 0;
   int end_wait_count = 0;
@@ -305,11 +305,11 @@ module tb_irx_input;
       s_err[k] <= g.err;
       beat_frame[k] = g.frame;
       beat_end[k]   = g.eop ? g.owner : -1;
-      // A frame whose dlast lies in the first segment of a beat
+      // A frame whose dlast lies in the first segment of a beat or before it
       if (k == 0) begin
         beat_first_dlast = -1;
         if (g.owner >= 0 && frame_by_id[g.owner].cand
-            && frame_by_id[g.owner].cand_off / 16 == g.index)
+            && frame_by_id[g.owner].cand_off / 16 <= g.index)
           beat_first_dlast = g.owner;
       end
     end
@@ -786,7 +786,7 @@ module tb_irx_input;
     $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
              next_dlast_seen);
     $display(
-        "%0d frames with dlast in the first segment of their last beat, ends out within %0d cycles",
+        "%0d frames with dlast by the first segment of their last beat, ends out within %0d cycles",
         end_wait_count, end_wait_max);
     if (size_kind != 0 && size_kind != 3 && next_dlast_seen == 0)
       fail("no frame had its dlast in the segment after a beat");
