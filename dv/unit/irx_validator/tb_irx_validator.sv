@@ -285,6 +285,8 @@ module tb_irx_validator;
   int cov_stop = 0;
   int cov_cross_tok = 0;
   int cov_next_dlast = 0;
+  int cov_open_end[2] = '{0, 0};
+  int cov_next_dlast_open[2] = '{0, 0};
 
   // Per-SA policy and sequential model state
   int sa_id[SA_COUNT];
@@ -785,8 +787,18 @@ module tb_irx_validator;
   // the dlast of the frame left open at the beat's end
   task automatic attach_next();
     bit open;
+    bit open_long;
     open = 1'b0;
+    open_long = 1'b0;
     foreach (beats[b]) begin
+      int starts;
+      starts = 0;
+      for (int k = 0; k < NS; k++) begin
+        if (beats[b].sop[k]) begin
+          open_long = beats[b].desc[starts*DW+`ORB_D_TAG_LONG];
+          starts++;
+        end
+      end
       open = leaves_open(beats[b], open);
       beats[b].next_valid = open;
       if (b + 1 < beats.size()) begin
@@ -794,7 +806,11 @@ module tb_irx_validator;
         beats[b].next_dlast = open && beats[b+1].dlast[0];
         beats[b].next_pos = beats[b+1].pos[3:0];
       end
-      if (open && beats[b].next_dlast) cov_next_dlast++;
+      if (open) cov_open_end[open_long]++;
+      if (open && beats[b].next_dlast) begin
+        cov_next_dlast++;
+        if (b + 1 < beats.size()) cov_next_dlast_open[leaves_open(beats[b+1], 1'b1)]++;
+      end
     end
   endtask
 
@@ -1328,14 +1344,22 @@ module tb_irx_validator;
       fail("no second commit during one open frame");
     if (scen == "pairs_wrap" && MS > 1 && cov_pair_wrap == 0)
       fail("no same-SA pair ended in one beat across the lower-half wrap");
+    // Beats that end inside a frame, and frames whose dlast lies in the next
+    // beat's first segment
+    $display(
+        "coverage: beats ending in a frame without and with an SCI %0d %0d, with the frame's dlast in the next beat %0d (%0d and %0d with that beat closed and open at its end)",
+        cov_open_end[0], cov_open_end[1], cov_next_dlast, cov_next_dlast_open[0],
+        cov_next_dlast_open[1]);
+    if (scen == "mixed" && (cov_open_end[0] == 0 || cov_open_end[1] == 0))
+      fail("no beat ended inside a frame with and without an SCI");
+    if (scen == "mixed" && (cov_next_dlast_open[0] == 0 || cov_next_dlast_open[1] == 0))
+      fail("no frame had its dlast in the next beat's first segment with that beat closed and open");
     if (chans > 1) begin
       $display(
           "coverage: parks of two or more channels %0d, open frames of two or more channels %0d, tokens parked behind another channel's beat %0d, tokens moved onto another channel's beat %0d, stops %0d",
           cov_multi_park, cov_multi_open, cov_park_other, cov_cross_tok, cov_stop);
       $display("coverage: strip released two beats in a cycle %0d times, longest hold %0d cycles",
                cov_release_pair, cov_hold_max);
-      $display("coverage: beats with the open frame's dlast in the next beat %0d", cov_next_dlast);
-      if (cov_next_dlast == 0) fail("no frame had its dlast in the first segment of the next beat");
       if (cov_release_pair == 0) fail("the strip never released two beats in a cycle");
       if (stop_chan && cov_hold_max >= stop_len / 4)
         fail("a beat waited in the strip for the stopped channel's next beat");
