@@ -838,15 +838,16 @@ beats already do).
 Head of a held beat
 ~~~~~~~~~~~~~~~~~~~
 
-The verdict of a frame F whose last secure-data byte lies in the first
-segment of the channel's next beat B is given with B, because the frame is
-checked at its last input segment. F's output ends in the last segment of the
-beat before B whenever F has an SCI, and without one when that byte lies below
-byte 8, so the strip stage holds that beat until B's verdict arrives. B itself
-may wait in the input stage for the beat after it.
+A frame F is checked at its last input segment, so its verdict comes with
+the beat B that holds its end. When F is open at the end of the beat A before
+B and its output ends in A, the strip stage holds A until B's verdict arrives.
+That is the case when F's last secure-data byte lies in A, and when it lies in
+B's first segment and F has an SCI or the byte lies below byte 8. B itself may
+wait in the input stage for the beat after it.
 
 The stage therefore notes for each channel that the beat it released last
-ended with ``i_next_dlast`` set. While that is noted and the channel's oldest
+ended inside a frame whose last secure-data byte lies in that beat or in
+``i_next``. While that is noted and the channel's oldest
 beat B may not leave yet, B's head may leave as a beat of its own: the
 segments before the start of the frame that is open at B's end, or all of B
 when no frame is open at its end (the small build's lookahead can hold such a
