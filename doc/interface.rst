@@ -642,13 +642,13 @@ frames at most 32 cycles. A beat may have idle segments before a frame
 start, so that a frame that continues into the channel's next beat ends the
 beat.
 
-No later stage waits for a beat of the channel that ingress has already
-accepted. A beat that ends inside a frame still waits for the channel's next
-beat, because its last segment is completed with that beat's first segment.
-The frame's verdict can need the next beat too, when the frame's secure data
-ends in that beat's first segment. That beat then leaves as soon as a cycle is
-free, up to the start of the frame left open at its end (see `Segmented
-bus`_).
+An ingress beat that ends inside a frame waits only for the channel's next
+beat, whose first segment completes its last segment. When that frame's
+output ends in the beat, its verdict comes with the next beat. That beat then
+leaves ahead of the beat after it, up to the start of the frame left open at
+its end (see `Segmented bus`_), as soon as a cycle is free. Under saturated
+traffic on all four channels no cycle may be free before the beat after it
+arrives.
 
 The first-segment latency of the mode is counted from the cycle in which the
 beat that makes the frame's first beat ready to proceed is accepted. That is

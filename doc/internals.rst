@@ -858,13 +858,19 @@ can ride the head as it rides any part.
 
 A head takes a cycle that no whole beat takes. After it has waited seven
 cycles, it takes its turn among the whole beats by age, but only while the
-pool holds at most two beats less than its fill limit. That cycle adds one
-beat to the pool, which then holds at most one beat less than its limit, and
-a whole beat can always leave from it, so ``s_irx_ready`` never falls for a
-head. A head therefore costs no throughput. Under saturated traffic on every
-channel neither kind of cycle may come before the channel's next beat
-arrives, and the frame's first segment then waits for that beat as before
-(about 40 cycles in ``irx_input_chan_late_next``).
+pool holds at least two beats fewer than its fill limit. That cycle adds one
+beat to the pool, which then still has a free entry below its limit, and a
+whole beat can always leave from it, so ``s_irx_ready`` never falls for a
+head. A head therefore costs no throughput.
+
+Under saturated traffic with four channels the pool holds one beat below its
+limit in most cycles, and every cycle is taken by a whole beat, so a head can
+wait until the channel's next beat arrives, as the whole beat did before.
+The frame's first segment then waits for that beat too. With the channel's
+next beat 40 cycles away (``irx_input_chan_late_next``) a frame end waits 42
+cycles, and the channelized latency runs of 65-byte frames in runs of 1 to 8
+beats reach 124 cycles. Sending the head in any cycle would meet the latency
+there but lower ``s_irx_ready`` under the saturated loads of the mode.
 
 In the base mode no other channel competes, so a head leaves in the cycle
 after the beat before it whenever the next beat is late.
@@ -1030,11 +1036,11 @@ its channel in bits 8:7.
 The strip stage forms every beat's last output segment from the beat's
 decrypted next segment, so it never waits for a later beat for data. It holds
 a beat only when a frame's output ends in it and the frame's input ends in a
-later beat of the channel, whose verdict it needs for ``err``. That later beat
-leaves the input stage as a head or whole without waiting for a beat that the
-input stage has not yet seen (`Head of a held beat`_), except for padded
-frames under 60 bytes in the small build, whose end can lie two beats later
-behind the lookahead of the input stage.
+later beat of the channel, whose verdict it needs for ``err``. The input
+stage lets the head of that later beat leave ahead of the beat after it when
+a cycle is free (`Head of a held beat`_). A padded frame under 60 bytes in the
+small build can end two beats later, behind the lookahead of the input stage,
+and holds the beat that long.
 
 In channelized mode the strip keeps at most one such beat per channel, built
 except for the ``err`` of the waiting frame, and lets beats of other channels
