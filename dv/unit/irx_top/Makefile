@@ -6,7 +6,10 @@ SEED   ?= default
 FRAMES ?= 400
 SUITE  ?=
 CONF   ?=
-PLUSARGS := $(if $(SUITE),+suite=$(SUITE)) $(if $(CONF),+conf=$(CONF))
+OFFSET ?=
+SCI    ?=
+PLUSARGS := $(if $(SUITE),+suite=$(SUITE)) $(if $(CONF),+conf=$(CONF)) \
+            $(if $(OFFSET),+offset=$(OFFSET)) $(if $(SCI),+sci=$(SCI))
 
 ifeq ($(BUILD),small)
 PARAMS := -GNUM_SEG=2 -GMAX_SOF=1 -GNUM_SECY=16 -GNUM_RXSC=32

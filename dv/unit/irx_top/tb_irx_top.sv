@@ -131,6 +131,9 @@ module tb_irx_top;
   int fixed_len;
   logic [1:0] suite;
   bit conf;
+  // Confidentiality offset in bytes, and whether the SecTAG carries the SCI
+  int offset = 0;
+  bit with_sci = 1'b1;
   int bad_pct;
   int ready_pct;
   int failures = 0;
@@ -223,22 +226,23 @@ module tb_irx_top;
     for (int i = 0; i < 12; i++) secured.push_back(plain[i]);
     secured.push_back(8'h88);
     secured.push_back(8'hE5);
-    secured.push_back({1'b0, 1'b0, 1'b1, 1'b0, conf, conf, 2'(sa % 4)});
+    secured.push_back({1'b0, 1'b0, with_sci, 1'b0, conf, conf, 2'(sa % 4)});
     secured.push_back(8'(sl));
     for (int i = 3; i >= 0; i--) secured.push_back(pn[8*i+:8]);
-    for (int i = 7; i >= 0; i--) secured.push_back(sci[8*i+:8]);
+    if (with_sci) for (int i = 7; i >= 0; i--) secured.push_back(sci[8*i+:8]);
     if (suite[1]) iv = {sa_ssci[sa], pn} ^ sa_salt[sa];
     else iv = {sci, pn[31:0]};
     orb_dpi_reset();
-    for (int i = 0; i < 28; i++) orb_dpi_push_aad(int'(secured[i]));
+    foreach (secured[i]) orb_dpi_push_aad(int'(secured[i]));
+    // The first offset bytes of the secure data stay in the clear
     for (int i = 12; i < plain_len; i++) begin
-      if (conf) orb_dpi_push_text(int'(plain[i]));
+      if (conf && i - 12 >= offset) orb_dpi_push_text(int'(plain[i]));
       else orb_dpi_push_aad(int'(plain[i]));
     end
     if (orb_dpi_gcm(1, suite[0] ? 256 : 128, sa_key[sa], iv, 128'd0) != 1)
       fail("OpenSSL GCM failed");
     for (int i = 12; i < plain_len; i++)
-      secured.push_back(conf ? 8'(orb_dpi_out(i - 12)) : plain[i]);
+      secured.push_back((conf && i - 12 >= offset) ? 8'(orb_dpi_out(i - 12 - offset)) : plain[i]);
     for (int i = 0; i < 16; i++) secured.push_back(8'(orb_dpi_tag(i)));
     if (bad) secured[secured.size()-1-($urandom%16)] ^= 8'h01;
     while (secured.size() < 60) secured.push_back(8'h00);
@@ -407,7 +411,8 @@ module tb_irx_top;
     int index;
     d = '0;
     d[`ORB_PT_IRX_SECY] = 6'(SECY);
-    d[`ORB_PT_IMPLICIT_SCI] = 64'h0000_0000_0000_0001;
+    // Frames without an SCI belong to the first receive SC
+    d[`ORB_PT_IMPLICIT_SCI] = with_sci ? 64'h0000_0000_0000_0001 : sc_sci[0];
     send_token(`ORB_TOK_PORT, 0, d);
     d = '0;
     d[`ORB_P_VALIDATE] = `ORB_VAL_STRICT;
@@ -415,7 +420,7 @@ module tb_irx_top;
     d[`ORB_P_PROTECT] = 1'b1;
     d[`ORB_P_INCLUDE_SCI] = 1'b1;
     d[`ORB_P_CONF] = conf;
-    d[`ORB_P_OFFSET] = `ORB_OFS_0;
+    d[`ORB_P_OFFSET] = (offset == 50) ? `ORB_OFS_50 : (offset == 30) ? `ORB_OFS_30 : `ORB_OFS_0;
     d[`ORB_P_SUITE] = suite;
     d[`ORB_P_WINDOW] = 32'd0;
     d[`ORB_P_SCI] = 64'h00AA_BBCC_DDEE_0001;
@@ -587,14 +592,18 @@ module tb_irx_top;
     endcase
     if ($value$plusargs("suite=%d", forced)) suite = 2'(forced);
     if ($value$plusargs("conf=%d", forced)) conf = forced[0];
-    $display("irx_top: NUM_SEG=%0d MAX_SOF=%0d scenario %s seed %s suite %0d conf %0d", NS, MS,
-             scen, seed_name, suite, conf);
+    if ($value$plusargs("offset=%d", forced)) offset = forced;
+    if ($value$plusargs("sci=%d", forced)) with_sci = forced[0];
+    $display(
+        "irx_top: NUM_SEG=%0d MAX_SOF=%0d scenario %s seed %s suite %0d conf %0d offset %0d SCI %0d",
+        NS, MS, scen, seed_name, suite, conf, offset, with_sci);
     make_keys();
     for (int n = 0; n < n_frames; n++) begin
       int len;
       int sa;
       len = fixed_len ? fixed_len : (($urandom % 4 == 0) ? sizes[$urandom % 4] : 60 + int'($urandom % 1459));
       sa = ((n % NUM_SC_USED) + 5) * 4 + (n / NUM_SC_USED) % 4;
+      if (!with_sci) sa = 5 * 4 + n % 4;
       make_frame(n, sa, len, ($urandom % 100) < bad_pct);
     end
     pack();
