@@ -268,8 +268,8 @@ module orb_irx_input #(
   end
 
   // Send a head in a cycle that a whole beat could take only while the pool
-  // holds two beats less than its limit. The next cycle then holds one less
-  // than the limit, so a whole beat can always leave and ready stays high.
+  // holds at least two beats fewer than its limit. The pool then stays below
+  // its limit, a whole beat can always leave from it, and ready stays high.
   wire [CNT_W-1:0] limit;
   wire room_for_head = used_reg < limit - 1'b1;
 
