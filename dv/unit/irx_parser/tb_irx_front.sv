@@ -40,6 +40,9 @@ module tb_irx_front;
   logic i_valid;
   logic [128*NUM_SEG-1:0] i_data;
   logic [127:0] i_next;
+  logic i_next_valid;
+  logic i_next_dlast;
+  logic [3:0] i_next_dlast_pos;
   logic [NUM_SEG-1:0] i_sop;
   logic [NUM_SEG-1:0] i_eop;
   logic [4*NUM_SEG-1:0] i_empty;
@@ -61,6 +64,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] p_err;
   wire [NUM_SEG-1:0] p_dlast;
   wire [4*NUM_SEG-1:0] p_dlast_pos;
+  wire [127:0] p_next;
+  wire p_next_valid;
+  wire p_next_dlast;
+  wire [3:0] p_next_dlast_pos;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
@@ -77,39 +84,46 @@ module tb_irx_front;
       .NUM_RXSC(NUM_RXSC),
       .NUM_CHAN(NUM_CHAN)
   ) parser (
-      .clk          (clk),
-      .rst          (rst),
-      .adv_next     (adv_next),
-      .chan_en      (CHAN_EN),
-      .i_valid      (i_valid),
-      .i_data       (i_data),
-      .i_next       (i_next),
-      .i_sop        (i_sop),
-      .i_eop        (i_eop),
-      .i_empty      (i_empty),
-      .i_err        (i_err),
-      .i_dlast      (i_dlast),
-      .i_dlast_pos  (i_dlast_pos),
-      .i_icv        (i_icv),
-      .i_len_bad    (i_len_bad),
-      .i_tok        (i_tok),
-      .i_chan       (i_chan),
-      .p_valid      (p_valid),
-      .p_data       (p_data),
-      .p_sop        (p_sop),
-      .p_eop        (p_eop),
-      .p_empty      (p_empty),
-      .p_err        (p_err),
-      .p_dlast      (p_dlast),
-      .p_dlast_pos  (p_dlast_pos),
-      .p_desc       (p_desc),
-      .p_icv        (p_icv),
-      .p_tok        (p_tok),
-      .p_chan       (p_chan),
-      .tok_ack_valid(tok_ack_valid),
-      .tok_ack_src  (tok_ack_src),
-      .sel_valid    (sel_valid),
-      .sel_sa       (sel_sa)
+      .clk             (clk),
+      .rst             (rst),
+      .adv_next        (adv_next),
+      .chan_en         (CHAN_EN),
+      .i_valid         (i_valid),
+      .i_data          (i_data),
+      .i_next          (i_next),
+      .i_next_valid    (i_next_valid),
+      .i_next_dlast    (i_next_dlast),
+      .i_next_dlast_pos(i_next_dlast_pos),
+      .i_sop           (i_sop),
+      .i_eop           (i_eop),
+      .i_empty         (i_empty),
+      .i_err           (i_err),
+      .i_dlast         (i_dlast),
+      .i_dlast_pos     (i_dlast_pos),
+      .i_icv           (i_icv),
+      .i_len_bad       (i_len_bad),
+      .i_tok           (i_tok),
+      .i_chan          (i_chan),
+      .p_valid         (p_valid),
+      .p_data          (p_data),
+      .p_sop           (p_sop),
+      .p_eop           (p_eop),
+      .p_empty         (p_empty),
+      .p_err           (p_err),
+      .p_dlast         (p_dlast),
+      .p_dlast_pos     (p_dlast_pos),
+      .p_next          (p_next),
+      .p_next_valid    (p_next_valid),
+      .p_next_dlast    (p_next_dlast),
+      .p_next_dlast_pos(p_next_dlast_pos),
+      .p_desc          (p_desc),
+      .p_icv           (p_icv),
+      .p_tok           (p_tok),
+      .p_chan          (p_chan),
+      .tok_ack_valid   (tok_ack_valid),
+      .tok_ack_src     (tok_ack_src),
+      .sel_valid       (sel_valid),
+      .sel_sa          (sel_sa)
   );
 
   // Observe the parser outputs
@@ -121,6 +135,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] o_err = p_err;
   wire [NUM_SEG-1:0] o_dlast = p_dlast;
   wire [4*NUM_SEG-1:0] o_dlast_pos = p_dlast_pos;
+  wire [127:0] o_next = p_next;
+  wire o_next_valid = p_next_valid;
+  wire o_next_dlast = p_next_dlast;
+  wire [3:0] o_next_pos = p_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = p_icv;
   wire [TOK_W-1:0] o_tok = p_tok;
 `else
@@ -140,6 +158,10 @@ module tb_irx_front;
   wire [NUM_SEG-1:0] o_err = i_err;
   wire [NUM_SEG-1:0] o_dlast = i_dlast;
   wire [4*NUM_SEG-1:0] o_dlast_pos = i_dlast_pos;
+  wire [127:0] o_next = i_next;
+  wire o_next_valid = i_next_valid;
+  wire o_next_dlast = i_next_dlast;
+  wire [3:0] o_next_pos = i_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = i_icv;
   wire [TOK_W-1:0] o_tok = i_tok;
 `endif
@@ -244,6 +266,10 @@ module tb_irx_front;
     logic [DESC_W-1:0] mask[MAX_SOF];
     int frame_id[MAX_SOF];
     logic [TOK_W-1:0] tok;
+    logic [127:0] next;
+    bit next_valid;
+    bit next_dlast;
+    bit [3:0] next_pos;
   endclass
 
   bit [5:0] m_port_secy[4];
@@ -766,6 +792,7 @@ module tb_irx_front;
   int cycle = 0;
   int last_progress = 0;
   int splits_seen = 0;
+  int heads_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -1022,35 +1049,38 @@ module tb_irx_front;
         .NUM_SEG(NUM_SEG),
         .MAX_SOF(MAX_SOF)
     ) input_stage (
-        .clk        (clk),
-        .rst        (rst),
-        .adv_next   (adv_next),
-        .init_busy  (init_busy),
-        .chan_en    (1'b0),
-        .s_irx_valid(s_valid),
-        .s_irx_chan (2'd0),
-        .s_irx_ready(s_ready),
-        .s_irx_data (s_data),
-        .s_irx_sop  (s_sop),
-        .s_irx_eop  (s_eop),
-        .s_irx_empty(s_empty),
-        .s_irx_err  (s_err),
-        .tok_valid  (tok_valid),
-        .tok_ready  (tok_ready),
-        .tok        (tok),
-        .i_valid    (i_valid),
-        .i_chan     (),
-        .i_data     (i_data),
-        .i_next     (i_next),
-        .i_sop      (i_sop),
-        .i_eop      (i_eop),
-        .i_empty    (i_empty),
-        .i_err      (i_err),
-        .i_dlast    (i_dlast),
-        .i_dlast_pos(i_dlast_pos),
-        .i_icv      (i_icv),
-        .i_len_bad  (i_len_bad),
-        .i_tok      (i_tok)
+        .clk             (clk),
+        .rst             (rst),
+        .adv_next        (adv_next),
+        .init_busy       (init_busy),
+        .chan_en         (1'b0),
+        .s_irx_valid     (s_valid),
+        .s_irx_chan      (2'd0),
+        .s_irx_ready     (s_ready),
+        .s_irx_data      (s_data),
+        .s_irx_sop       (s_sop),
+        .s_irx_eop       (s_eop),
+        .s_irx_empty     (s_empty),
+        .s_irx_err       (s_err),
+        .tok_valid       (tok_valid),
+        .tok_ready       (tok_ready),
+        .tok             (tok),
+        .i_valid         (i_valid),
+        .i_chan          (),
+        .i_data          (i_data),
+        .i_next          (i_next),
+        .i_next_valid    (i_next_valid),
+        .i_next_dlast    (i_next_dlast),
+        .i_next_dlast_pos(i_next_dlast_pos),
+        .i_sop           (i_sop),
+        .i_eop           (i_eop),
+        .i_empty         (i_empty),
+        .i_err           (i_err),
+        .i_dlast         (i_dlast),
+        .i_dlast_pos     (i_dlast_pos),
+        .i_icv           (i_icv),
+        .i_len_bad       (i_len_bad),
+        .i_tok           (i_tok)
     );
 
     always @(posedge clk) begin
@@ -1099,6 +1129,7 @@ module tb_irx_front;
         cur = null;
       end else begin
         if (input_stage.adv && input_stage.releasable && !input_stage.final_part) splits_seen++;
+        if (input_stage.adv && input_stage.releasable && input_stage.early) heads_seen++;
         if (adv) begin
           if (o_tok[`ORB_T_VALID]) begin
             if (expect_q.size() == 0 || !expect_q[0].is_tok) fail("token out of order");
@@ -1193,10 +1224,53 @@ module tb_irx_front;
                 end
               end else if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
             end
+            check_next();
           end
         end
       end
     end
+
+    // The segment that travels with a beat is the next one of the frame left
+    // open at the beat's end, with that frame's dlast when it lies there
+    int next_seen = 0;
+    int next_dlast_seen = 0;
+    function automatic void check_next();
+      bit want_dlast;
+      int from;
+      if (o_next_valid != (cur != null)) begin
+        fail($sformatf(
+             "next segment valid %0d with a frame %0s at the beat's end",
+             o_next_valid,
+             cur != null ? "open" : "closed"
+             ));
+        return;
+      end
+      if (cur == null) return;
+      next_seen++;
+      from = got.size();
+      for (int b = 0; b < 16; b++)
+      if (from + b < cur.bytes.size() && o_next[8*b+:8] != cur.bytes[from+b]) begin
+        fail($sformatf(
+             "frame %0d next segment byte %0d is %02x, expected %02x",
+             cur.id,
+             b,
+             o_next[8*b+:8],
+             cur.bytes[from+b]
+             ));
+        break;
+      end
+      want_dlast = (CHECK_PARSER ? cur.keep : cur.cand) && cur.dlast_off >= from
+          && cur.dlast_off < from + 16;
+      if (o_next_dlast != want_dlast)
+        fail($sformatf("frame %0d next dlast %0d, expected %0d", cur.id, o_next_dlast, want_dlast));
+      else if (want_dlast) begin
+        next_dlast_seen++;
+        if (int'(o_next_pos) != cur.dlast_off - from)
+          fail($sformatf(
+               "frame %0d next dlast at %0d, expected %0d", cur.id, o_next_pos, cur.dlast_off - from
+               ));
+      end
+    endfunction
 
     initial begin
       if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "mixed_traffic";
@@ -1280,6 +1354,11 @@ module tb_irx_front;
       if (cur != null) fail("a frame is still open at the end");
       $display("%0d frames in, %0d checked, %0d tokens, %0d acknowledgements, %0d split beats",
                frames_in, frames_out, tokens_sent, acks_seen, splits_seen);
+      $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
+               next_dlast_seen);
+      $display("%0d beat heads left ahead of their beat", heads_seen);
+      if (seed_name == "icv_gaps" && heads_seen == 0) fail("no beat head left ahead of its beat");
+      if (next_dlast_seen == 0) fail("no frame had its dlast in the segment after a beat");
       if (CHECK_PARSER)
         for (int o = 0; o < 16; o++)
         if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
@@ -1328,6 +1407,7 @@ module tb_irx_front;
     int n_passed_open = 0;
     int n_stopped_open = 0;
     int n_kept_later = 0;
+    int n_next_dlast = 0;
     int n_switches = 0;
     int chan_beats[4] = '{default: 0};
 
@@ -1718,12 +1798,22 @@ module tb_irx_front;
         chan_beats[c]++;
         beats_driven++;
         refill(c);
+
+        // Attach the next segment of the frame left open
+        b.next = seg_q[c][0].data;
+        b.next_valid = open_frame[c];
+        b.next_dlast = open_frame[c] && seg_q[c][0].dlast && open_keep[c];
+        b.next_pos = seg_q[c][0].dlast_pos;
+        if (b.next_dlast) n_next_dlast++;
       end
       i_valid <= valid;
       i_chan <= 2'(c);
       i_tok <= t;
       i_data <= data;
       i_next <= valid ? seg_q[c][0].data : '0;
+      i_next_valid <= valid && open_frame[c];
+      i_next_dlast <= valid && open_frame[c] && seg_q[c][0].dlast;
+      i_next_dlast_pos <= seg_q[c][0].dlast_pos;
       i_sop <= sop;
       i_eop <= eop;
       i_empty <= empty;
@@ -1742,10 +1832,12 @@ module tb_irx_front;
       adv_next <= !chance(pct_stall);
       if (rst) begin
         i_valid <= 1'b0;
-        i_tok   <= '0;
-        i_sop   <= '0;
-        i_eop   <= '0;
+        i_tok <= '0;
+        i_sop <= '0;
+        i_eop <= '0;
         i_dlast <= '0;
+        i_next_valid <= 1'b0;
+        i_next_dlast <= 1'b0;
       end else if (adv) begin
         logic [TOK_W-1:0] t;
         bit valid;
@@ -1800,6 +1892,17 @@ module tb_irx_front;
              ));
       if (p_dlast !== b.dlast)
         fail($sformatf("channel %0d dlast %b, expected %b", b.chan, p_dlast, b.dlast));
+      if (p_next_valid !== b.next_valid || p_next_dlast !== b.next_dlast)
+        fail($sformatf(
+             "channel %0d next marks %0d %0d, expected %0d %0d",
+             b.chan,
+             p_next_valid,
+             p_next_dlast,
+             b.next_valid,
+             b.next_dlast
+             ));
+      if (b.next_valid && p_next !== b.next) fail("next segment differs");
+      if (b.next_dlast && p_next_dlast_pos !== b.next_pos) fail("next dlast position differs");
       for (int k = 0; k < NUM_SEG; k++) begin
         if (p_data[128*k+:128] !== b.data[128*k+:128])
           fail($sformatf("channel %0d segment %0d data differs", b.chan, k));
@@ -1876,6 +1979,8 @@ module tb_irx_front;
       $display("%0d beats passed an open frame of another channel, %0d stops in mid-frame",
                n_passed_open, n_stopped_open);
       $display("%0d tails kept in a later beat than the frame start", n_kept_later);
+      $display("%0d kept tails in the segment after a beat", n_next_dlast);
+      if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
       for (int o = 0; o < 16; o++)
       if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
       if (n_twin < 1000 || n_sc_outside < 500 || n_def_outside < 200 || n_implicit < 100 ||
