@@ -28,6 +28,7 @@ package orb_model_pkg;
     bit cut;
     int chan;
     longint release_cycle = -1;
+    longint out_cycle = -1;
 
     function orb_frame copy();
       orb_frame other = new();
@@ -40,6 +41,7 @@ package orb_model_pkg;
       other.cut = cut;
       other.chan = chan;
       other.release_cycle = release_cycle;
+      other.out_cycle = out_cycle;
       return other;
     endfunction
 

@@ -618,7 +618,129 @@
     stop_chan_feeding();
     env.drain(8000);
     chan_check_counters(4);
+    stall_other_channels(stalled);
   endtask
+
+  // Commits and installs of one stopped channel that the engine takes, with their write responses,
+  // before the AXI write channel waits
+  localparam int STOPPED_TAKEN = 4;
+
+  // C7: with the stopped channel's token queues full, every other channel commits, commits a
+  // receive SC and installs in both directions before the channel resumes 2,000 cycles later
+  task stall_other_channels(int stalled);
+    longint stop_cycle;
+    longint resume_cycle = -1;
+    longint extra_response = -1;
+    int worst_commit = 0;
+    int worst_install = 0;
+    int ops = 0;
+    bit finished = 0;
+    start_chan_feeding(-1);
+    repeat (300) @(sys.cb);
+    stall_channel(stalled);
+    stop_cycle = sys.cb.cycle;
+    fork
+      begin
+        // Fill the stopped channel's token queues with policy commits, which enter both directions
+        for (int i = 0; i < STOPPED_TAKEN; i++) begin
+          int secy = chan_secy(stalled, i % chan_secys);
+          policy_t p = env.secy_cfg[secy];
+          p.window = p.window == 0 ? 32 : 0;
+          env.secy_cfg[secy] = p;
+          env.host.set_secy(secy, p);
+          note_stalled_commit($sformatf("policy commit %0d of stopped channel %0d", i, stalled), resume_cycle,
+                              worst_commit);
+        end
+        env.cov.chan_hit(1);
+
+        // Every other channel commits and installs meanwhile
+        for (int c = 0; c < chans; c++) begin
+          int secy = chan_secy(c, 1);
+          int sc = chan_sc(c, 1);
+          bit [1:0] an = env.tx_an[secy] + 1;
+          sa_t key = env.random_key(env.secy_cfg[secy].suite);
+          policy_t p = env.secy_cfg[secy];
+          longint response_cycle;
+          int cycles;
+          if (c == stalled) continue;
+          p.window = p.window == 0 ? 32 : 0;
+          env.secy_cfg[secy] = p;
+          env.host.set_secy(secy, p);
+          note_stalled_commit($sformatf("policy commit of channel %0d", c), resume_cycle, worst_commit);
+          env.set_da_rule(secy, secy, `ORB_ACT_PROTECT);
+          note_stalled_commit($sformatf("rule commit of channel %0d", c), resume_cycle, worst_commit);
+          env.host.set_lowest_pn(4 * chan_sc(c, 0) + env.tx_an[chan_secy(c, 0)],
+                                 env.peer_pn[4*chan_sc(c, 0)+env.tx_an[chan_secy(c, 0)]], response_cycle);
+          note_stalled_commit($sformatf("lowestPN commit of channel %0d", c), resume_cycle, worst_commit);
+          env.setup_port(chan_secy(c, 0), chan_secy(c, 0), `ORB_ACT_PROTECT, c);
+          note_stalled_commit($sformatf("port commit of channel %0d", c), resume_cycle, worst_commit);
+          env.host.set_rxsc(sc, env.rxsc_cfg[sc]);
+          note_stalled_commit($sformatf("receive SC commit of channel %0d", c), resume_cycle, worst_commit);
+          check(env.axil.last_response - env.axil.last_accept == 1,
+                $sformatf("receive SC commit of channel %0d answered %0d cycles after acceptance, expected 1", c,
+                          env.axil.last_response - env.axil.last_accept));
+
+          // Roll SecY 1 of the channel over to a new AN, timing each install from its last key word
+          env.rx_keys[4*sc+an] = key;
+          env.host.chan_install(1, 4 * sc + an, key, 1, cycles);
+          note_stalled_install($sformatf("ingress install of channel %0d", c), resume_cycle, worst_install);
+          env.rx_installed[4*sc+an] = 1;
+          env.peer_pn[4*sc+an] = 1;
+          env.tx_keys[4*secy+an] = key;
+          env.host.chan_install(0, 4 * secy + an, key, 1, cycles);
+          note_stalled_install($sformatf("egress install of channel %0d", c), resume_cycle, worst_install);
+          env.host.set_encoding_an(secy, an, response_cycle);
+          note_stalled_commit($sformatf("AN commit of channel %0d", c), resume_cycle, worst_commit);
+          env.tx_an[secy] = an;
+          ops += 8;
+        end
+        finished = 1;
+        $display("%s: %0d commits and installs of the other channels done %0d cycles into the stop, longest commit response %0d cycles, longest install %0d cycles from its last key word (limit 600)",
+                 env.test_name, ops, sys.cb.cycle - stop_cycle, worst_commit, worst_install);
+
+        // One commit more of the stopped channel waits for its queue, and with it the write channel
+        begin
+          int secy = chan_secy(stalled, 0);
+          policy_t p = env.secy_cfg[secy];
+          p.window = p.window == 0 ? 32 : 0;
+          env.secy_cfg[secy] = p;
+          env.host.set_secy(secy, p);
+          extra_response = env.axil.last_response;
+        end
+      end
+      begin
+        while (sys.cb.cycle - stop_cycle < 2000) @(sys.cb);
+        resume_cycle = sys.cb.cycle;
+        resume_channel(stalled);
+      end
+    join
+    check(finished, "commits and installs of the other channels not done");
+    $display("%s: commit %0d of stopped channel %0d answered in cycle %0d, the channel resumed in cycle %0d",
+             env.test_name, STOPPED_TAKEN + 1, stalled, extra_response, resume_cycle);
+    check(extra_response > resume_cycle, $sformatf("commit %0d of the stopped channel was answered before it resumed",
+                                                   STOPPED_TAKEN + 1));
+    chan_fed[stalled] = 1;
+    repeat (500) @(sys.cb);
+    stop_chan_feeding();
+    env.drain(8000);
+    chan_check_counters(4);
+  endtask
+
+  // Check that the last commit was answered while the channel was still stopped
+  function void note_stalled_commit(string label, longint resume_cycle, inout int worst);
+    int cycles = int'(env.axil.last_response - env.axil.last_accept);
+    if (cycles > worst) worst = cycles;
+    check(resume_cycle < 0, $sformatf("%s answered in cycle %0d, after the stopped channel resumed in cycle %0d",
+                                      label, env.axil.last_response, resume_cycle));
+  endfunction
+
+  function void note_stalled_install(string label, longint resume_cycle, inout int worst);
+    int cycles = int'(env.host.install_done_cycle - env.host.staged_cycle);
+    if (cycles > worst) worst = cycles;
+    check(cycles <= 600, $sformatf("%s done %0d cycles after its last key word (limit 600)", label, cycles));
+    check(resume_cycle < 0, $sformatf("%s done in cycle %0d, after the stopped channel resumed in cycle %0d",
+                                      label, env.host.install_done_cycle, resume_cycle));
+  endfunction
 
   // C2: one channel stopped 2,000 cycles with an install and a receive SC commit pending, while
   // the others carry traffic, install and commit; then four installs of four channels in a row

@@ -308,6 +308,7 @@ class orb_env extends orb_stream_hook;
         res = etx_expected[frame.chan].pop_front();
         in_frame = etx_in_frames[frame.chan].pop_front();
         in_cycle = in_frame.start_cycle;
+        in_frame.out_cycle = frame.start_cycle;
         if (etx_log) begin
           etx_log_sc.push_back(res.sc);
           etx_log_in.push_back(in_cycle);
@@ -342,6 +343,7 @@ class orb_env extends orb_stream_hook;
         in_frame = irx_in_frames[frame.chan].pop_front();
         in_seg = in_frame.start_seg;
         in_cycle = in_frame.start_cycle;
+        in_frame.out_cycle = frame.start_cycle;
         if (irx_log) begin
           irx_log_in.push_back(in_cycle);
           irx_log_out.push_back(frame.end_cycle);

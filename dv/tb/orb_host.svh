@@ -141,6 +141,7 @@ class orb_host;
   int counter_reads;
   bit chan_mode;
   longint install_done_cycle;
+  longint staged_cycle;
   longint unsigned partial[string];
   int mismatches[string];
 
@@ -349,6 +350,7 @@ class orb_host;
     axil.write_simple(base + `ORB_INST_SSCI, sa.ssci);
     axil.write_simple(base + `ORB_INST_PN_LO, pn[31:0]);
     axil.write_simple(base + `ORB_INST_PN_HI, pn[63:32]);
+    staged_cycle = axil.last_accept;
   endtask
 
   // Stage a key and write the install command, returning once it has its response

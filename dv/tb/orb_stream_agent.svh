@@ -32,6 +32,11 @@ class orb_stream_source;
   int idle_seg_percent;
   bit hold;
 
+  // Idle cycles that follow the accepted beat that pause_after counts down to
+  int pause_after;
+  int pause_cycles;
+  int pause_left;
+
   // Beat under offer
   bit beat_valid;
   bit [1023:0] beat_data;
@@ -112,6 +117,8 @@ class orb_stream_source;
     beat_chan = 0;
     run_left = 0;
     script.delete();
+    pause_after = 0;
+    pause_left = 0;
     beat_release.delete();
     foreach (lanes[c]) begin
       lanes[c].queue.delete();
@@ -320,10 +327,15 @@ class orb_stream_source;
           if (hook != null) hook.frame_event(name, beat_starts[i]);
         end
         beat_valid = 0;
+        if (pause_after > 0) begin
+          pause_after--;
+          if (pause_after == 0) pause_left = pause_cycles;
+        end
       end
 
       // Offer the next beat, choosing its channel when the bus is shared
-      if (!beat_valid && !hold && (gap_percent == 0 || $urandom_range(99) >= gap_percent)) begin
+      if (pause_left > 0) pause_left--;
+      else if (!beat_valid && !hold && (gap_percent == 0 || $urandom_range(99) >= gap_percent)) begin
         if (num_chan > 1) begin
           int chan = choose_channel();
           if (chan >= 0) begin

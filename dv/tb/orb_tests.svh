@@ -136,6 +136,7 @@ class orb_tests;
       "reset_held": test_reset_held();
       "outcomes": test_outcomes();
       "short_ends": test_short_ends();
+      "release_gap": test_release_gap();
       default: run_chan_test();
     endcase
     finish();
@@ -160,6 +161,7 @@ class orb_tests;
       "chan_lowpn": test_chan_lowpn();
       "chan_mode": test_chan_mode();
       "chan_pair": test_chan_pair();
+      "chan_release_latency": test_chan_release_latency();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask
@@ -1863,4 +1865,5 @@ class orb_tests;
     $display("%s: %0d frames queued behind a frame ending in the segment before", env.test_name, pairs_sent);
   endtask
 `include "orb_chan_tests.svh"
+`include "orb_release_tests.svh"
 endclass
