@@ -542,11 +542,14 @@
     chan_check_counters(2);
   endtask
 
-  // Let a channel's queued frames go, then stop it inside a long frame on both inputs
-  task stall_channel(int chan);
+  // Let a channel's queued frames go, then stop it inside a long frame on both inputs. With
+  // egress_lead segments the egress frame starts that far into its first beat, so that beat
+  // lacks the frame's first 64 bytes when egress_lead is 5 or more.
+  task stall_channel(int chan, int egress_lead = 0);
     longint start = sys.cb.cycle;
     chan_fed[chan] = 0;
     while (env.etx_source.pending(chan) > 0 || env.irx_source.pending(chan) > 0) @(sys.cb);
+    if (egress_lead > 0) env.etx_source.push(chan_plain(chan, 0, 16 * egress_lead));
     env.etx_source.push(chan_plain(chan, 0, 9000));
     env.irx_source.push(chan_secured(chan, 0, 9000 - 32));
     env.etx_source.stop_mid_frame(chan);
@@ -621,37 +624,61 @@
     stall_other_channels(stalled);
   endtask
 
-  // Commits and installs of one stopped channel that the engine takes, with their write responses,
-  // before the AXI write channel waits
+  // Token places per direction and channel, which the commits and installs of a stopped channel
+  // fill, each answered, before the AXI write channel waits (interface specification, Writes of
+  // a stopped channel)
   localparam int STOPPED_TAKEN = 4;
 
-  // C7: with the stopped channel's token queues full, every other channel commits, commits a
-  // receive SC and installs in both directions before the channel resumes 2,000 cycles later
+  // C7: with the stopped channel's token places full in both directions, every other channel
+  // commits, commits a receive SC and installs in both directions, each answered as if no channel
+  // were stopped, before the channel resumes 2,000 cycles later
   task stall_other_channels(int stalled);
     longint stop_cycle;
     longint resume_cycle = -1;
     longint extra_response = -1;
+    longint pending_accept;
+    bit [1:0] pending_an = env.tx_an[chan_secy(stalled, 2)] + 1;
+    int pending_slot = 4 * chan_sc(stalled, 2) + pending_an;
+    sa_t pending_key = env.random_key(env.secy_cfg[chan_secy(stalled, 2)].suite);
     int worst_commit = 0;
     int worst_install = 0;
     int ops = 0;
+    int cycles;
     bit finished = 0;
     start_chan_feeding(-1);
     repeat (300) @(sys.cb);
-    stall_channel(stalled);
+    stall_channel(stalled, num_seg - 2);
     stop_cycle = sys.cb.cycle;
     fork
       begin
-        // Fill the stopped channel's token queues with policy commits, which enter both directions
+        longint response_cycle;
+
+        // Fill the stopped channel's ingress places with a receive SC commit, which takes two,
+        // an install and lowestPN commits, and its egress places with rule commits
+        env.host.set_rxsc(chan_sc(stalled, 3), env.rxsc_cfg[chan_sc(stalled, 3)]);
+        note_stalled_commit($sformatf("receive SC commit of stopped channel %0d", stalled), resume_cycle,
+                            worst_commit);
+        check(env.axil.last_response - env.axil.last_accept == 1,
+              $sformatf("receive SC commit of stopped channel %0d answered %0d cycles after acceptance, expected 1",
+                        stalled, env.axil.last_response - env.axil.last_accept));
+        env.rx_keys[pending_slot] = pending_key;
+        env.host.install_begin(1, pending_slot, pending_key, 1, pending_accept);
+        note_stalled_commit($sformatf("install of stopped channel %0d", stalled), resume_cycle, worst_commit);
+        env.cov.chan_hit(2);
+        for (int i = 3; i < STOPPED_TAKEN; i++) begin
+          int slot = 4 * chan_sc(stalled, 0) + env.tx_an[chan_secy(stalled, 0)];
+          env.host.set_lowest_pn(slot, env.peer_pn[slot], response_cycle);
+          note_stalled_commit($sformatf("lowestPN commit of stopped channel %0d", stalled), resume_cycle,
+                              worst_commit);
+        end
         for (int i = 0; i < STOPPED_TAKEN; i++) begin
-          int secy = chan_secy(stalled, i % chan_secys);
-          policy_t p = env.secy_cfg[secy];
-          p.window = p.window == 0 ? 32 : 0;
-          env.secy_cfg[secy] = p;
-          env.host.set_secy(secy, p);
-          note_stalled_commit($sformatf("policy commit %0d of stopped channel %0d", i, stalled), resume_cycle,
+          env.set_da_rule(chan_secy(stalled, i % chan_secys), chan_secy(stalled, i % chan_secys), `ORB_ACT_PROTECT);
+          note_stalled_commit($sformatf("rule commit %0d of stopped channel %0d", i, stalled), resume_cycle,
                               worst_commit);
         end
         env.cov.chan_hit(1);
+        $display("%s: stopped channel %0d took 3 ingress and %0d egress writes filling %0d token places each, by cycle %0d",
+                 env.test_name, stalled, STOPPED_TAKEN, STOPPED_TAKEN, sys.cb.cycle);
 
         // Every other channel commits and installs meanwhile
         for (int c = 0; c < chans; c++) begin
@@ -698,14 +725,11 @@
         $display("%s: %0d commits and installs of the other channels done %0d cycles into the stop, longest commit response %0d cycles, longest install %0d cycles from its last key word (limit 600)",
                  env.test_name, ops, sys.cb.cycle - stop_cycle, worst_commit, worst_install);
 
-        // One commit more of the stopped channel waits for its queue, and with it the write channel
+        // One commit more of the stopped channel finds no place and holds the write channel
         begin
-          int secy = chan_secy(stalled, 0);
-          policy_t p = env.secy_cfg[secy];
-          p.window = p.window == 0 ? 32 : 0;
-          env.secy_cfg[secy] = p;
-          env.host.set_secy(secy, p);
-          extra_response = env.axil.last_response;
+          int slot = 4 * chan_sc(stalled, 0) + env.tx_an[chan_secy(stalled, 0)];
+          env.host.set_lowest_pn(slot, env.peer_pn[slot], response_cycle);
+          extra_response = response_cycle;
         end
       end
       begin
@@ -715,10 +739,17 @@
       end
     join
     check(finished, "commits and installs of the other channels not done");
-    $display("%s: commit %0d of stopped channel %0d answered in cycle %0d, the channel resumed in cycle %0d",
-             env.test_name, STOPPED_TAKEN + 1, stalled, extra_response, resume_cycle);
-    check(extra_response > resume_cycle, $sformatf("commit %0d of the stopped channel was answered before it resumed",
-                                                   STOPPED_TAKEN + 1));
+    $display("%s: the next commit of stopped channel %0d answered in cycle %0d, the channel resumed in cycle %0d",
+             env.test_name, stalled, extra_response, resume_cycle);
+    check(extra_response > resume_cycle, "a commit of the stopped channel past its token places was answered before it resumed");
+
+    // The install of the stopped channel completes once it moves
+    env.host.install_wait(1, pending_slot, pending_key, 1, pending_accept, cycles);
+    env.host.clear_install_done(1);
+    env.rx_installed[pending_slot] = 1;
+    env.peer_pn[pending_slot] = 1;
+    $display("%s: install of stopped channel %0d done %0d cycles after it resumed", env.test_name, stalled,
+             env.host.install_done_cycle - resume_cycle);
     chan_fed[stalled] = 1;
     repeat (500) @(sys.cb);
     stop_chan_feeding();

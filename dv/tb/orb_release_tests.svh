@@ -1,7 +1,6 @@
   // Frames open at the end of their first beat, part of class orb_tests
 
-  string release_kind_names[3] = '{"B inside F", "F ends in B, G open at B's end",
-                                   "F's secure data ends in B's first segment, G open at B's end"};
+  string release_kind_names[3] = '{"B inside F", "F ends in B", "F's secure data ends in B's first segment"};
   int release_worst_from_b;
   int release_worst_from_a;
   int release_over;
@@ -94,6 +93,7 @@
                env.test_name, label, num_seg);
       return;
     end
+    if (kind > 0) label = {label, behind_len > 0 ? ", G open at B's end" : ", B ends with F's ICV"};
     leading_beats = lead_len > 16 * start ? (lead_len - 16 * start) / (16 * num_seg) : 0;
 
     // Queue the frames of the case while the source holds
@@ -182,9 +182,9 @@
         for (int form = 0; form < 2; form++)
           for (int k = 0; k < 6; k++) begin
             int chan = index % channels;
-            string label = $sformatf("case %0d, channel %0d, F in segment %0d, %s, %s, offset %0d, %s, %0d idle cycles",
-                                     index, chan, starts[s], release_kind_names[kind], form == 0 ? "SCI" : "no SCI",
-                                     offsets[k%3], suite_names[k/3], idle);
+            string label = $sformatf("case %0d, channel %0d, %s, offset %0d, %s, %0d idle cycles, F in segment %0d, %s",
+                                     index, chan, form == 0 ? "SCI" : "no SCI", offsets[k%3], suite_names[k/3], idle,
+                                     starts[s], release_kind_names[kind]);
             run_release_case(chan, k, form, starts[s], kind, idle, label);
             index++;
           end
