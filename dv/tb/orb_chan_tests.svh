@@ -743,9 +743,10 @@
              env.test_name, stalled, extra_response, resume_cycle);
     check(extra_response > resume_cycle, "a commit of the stopped channel past its token places was answered before it resumed");
 
-    // The install of the stopped channel completes once it moves
+    // The install of the stopped channel completes once it moves. Its done bit may already have
+    // been cleared with that of another channel's install, so it is cleared without a check.
     env.host.install_wait(1, pending_slot, pending_key, 1, pending_accept, cycles);
-    env.host.clear_install_done(1);
+    env.axil.write_simple(`ORB_REG_IRQ_STATUS, 32'(1) << `ORB_IRQ_IRX_INSTALL_DONE);
     env.rx_installed[pending_slot] = 1;
     env.peer_pn[pending_slot] = 1;
     $display("%s: install of stopped channel %0d done %0d cycles after it resumed", env.test_name, stalled,
