@@ -554,6 +554,49 @@ design carries its fix.
        channels in runs of up to eight beats, the first segment leaves up to
        140 cycles after B arrived.
      - Serious
-     - None yet. The README known issues list it.
-     - ``tb_chan_smoke``, ``tb_chan_latency`` and ``tb_chan_perf_by_chan``
-       (``tb_chan.list``), each listed in ``dv/lists/known_failures.tsv``.
+     - The input stage sends the first segment of the channel's next beat
+       with every beat that ends inside a frame, and the ingress GCM core
+       decrypts it with the beat in one more AES lane, so the strip forms
+       the beat's last output segment without the next beat. A frame whose
+       output ends in the beat but whose verdict comes with the next beat B
+       still holds the beat, so B's head (the segments before the frame open
+       at B's end) may leave the input stage without waiting for the beat
+       after B, in a cycle that no whole beat takes. Under four saturated
+       channels in runs no such cycle is free, and the latency target is
+       still missed there (README known issues). Finishing such a frame's
+       tag with the earlier beat would remove the hold.
+     - * ``tb_chan_release_latency`` (``tb_chan.list``): the sequence above
+         with F starting in A's last and sixth segment, each layout of B,
+         with and without an SCI, offsets 0, 30 and 50, GCM-AES-128 and
+         GCM-AES-XPN-256, with 24 beats of other channels and then 40 idle
+         cycles before C.
+       * ``tb_release_gap_400g`` and ``tb_release_gap_100g`` (``tb_400g.list``,
+         ``tb_100g.list``): the same in the base mode with ``s_irx`` idle for
+         40 cycles between B and C. The small build still fails in the
+         layouts whose first beat waits for the SL lookahead, and is listed
+         in ``dv/lists/known_failures.tsv``.
+       * ``tb_chan_smoke``, ``tb_chan_latency`` and ``tb_chan_perf_by_chan``
+         (``tb_chan.list``). The last two fail in runs of up to eight beats
+         and are listed in ``dv/lists/known_failures.tsv``.
+       * Unit cases of the attached segment: the ``*_next*`` rows of the GCM
+         and farm lists, ``irx_input_chan_late_next`` (which fails on the
+         same hold and is listed), and the next-segment checks of
+         ``tb_irx_front`` and the validator testbench.
+   * - C7
+     - Channel 1 stops in mid-frame while software commits five rules of
+       channel 1. Its ingress token queue fills at four, ``tok_ready`` falls
+       for every channel, and a rollover install of channel 2 waits until
+       channel 1 moves.
+     - Serious
+     - Each input stage gives a registered token credit per channel. The
+       register block and the install engines send a token only while its
+       own channel has credit, so commits and installs of other channels
+       pass a stopped one. ``doc/interface.rst`` (Writes of a stopped
+       channel) states how many writes of a stopped channel are answered
+       before the in-order write channel waits.
+     - * ``tb_chan_stall_tokens`` (``tb_chan.list``): channel 1 stopped with
+         its places full while channels 0, 2 and 3 commit, commit a receive
+         SC and install in each direction, with every frame compared with
+         the model and every install within 600 cycles.
+       * ``irx_input_chan_credit`` (``irx_input.list``) and the
+         ``ctrl_chan`` entry of ``regs_top.list`` at unit level.

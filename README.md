@@ -47,8 +47,9 @@ the channelized mode of the large build added, which is not yet complete
   channel stopped in mid-frame holds only its own beats and commits
   (`doc/interface.rst`, Channelized mode). Frames, counters, rollovers and
   `lowestPN` commits of four interleaved channels match the model in the
-  tests of `tb_chan.list`. The ingress latency target is not met with the
-  channels in runs of several beats (Known issues).
+  tests of `tb_chan.list`. The ingress latency target is not met for
+  65-byte frames on saturated channels in runs of several beats (Known
+  issues).
 
 A frame enters and leaves on a segmented bus of 128-bit segments, cut
 through, with at most 96 cycles from its first segment in to its first
@@ -155,7 +156,7 @@ RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
 | `s_irx_ready` low during 12 rollovers under saturated 64-byte ingress | never | 0 beats | 0 beats | `tb_rollover_400g`, `tb_rollover_long_100g` |
-| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 162 | 161 to 162 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
+| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
@@ -165,7 +166,7 @@ RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `de69f39` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `de69f39`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
-| Protocol models | no error, within five minutes each | `orb_replay` 2,404,556 states (19 s), `orb_replay_chan` 3,177,373 states (25 s), `orb_interlock` 407,994 states (6 s), `orb_chan_input` 105,308 states (20 s), no error | | `make model` on commit `de69f39` (`doc/models.rst`) |
+| Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but four at 100% | coverage data of the CI run of commit `de69f39` (see Code coverage) |
 | Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `de69f39` (`dv/tb/README.rst`, Functional coverage) |
 
@@ -201,7 +202,7 @@ outputs never held, every frame and counter matched the model of its channel:
 | Egress output segment use, 64 bytes | at least 98% | 100.00% | 99.96% | 99.42% | `tb_chan_perf_64` |
 | Egress output segment use, sizes by channel | at least 98% | 100.00% | 100.00% | 99.82% | `tb_chan_perf_by_chan` |
 | First-segment latency, egress, 64 bytes and sizes by channel | 96 cycles | 75 to 88 | 76 to 90 | 78 to 92 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
-| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 67 | 57 to 97 (missed) | 57 to 119 (missed) | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
+| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 66 | 57 to 86 | 57 to 120 (missed) | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
 
 The ingress latency is counted from the beat that lets a frame's first beat
 proceed (`doc/interface.rst`, Latency of the mode), and its misses are in
@@ -449,18 +450,20 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
-| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 168 cycles in every run, `tb_random_*` with each output held one cycle in ten included. The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,979 and 1,987 cycles. `doc/interface.rst` (Key install) states the condition. |
+| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 168 cycles in every run, `tb_random_*` with each output held one cycle in ten included. The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,988 cycles in the large build and 1,987 in the small build. `doc/interface.rst` (Key install) states the condition. |
 | Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 139 processor-minutes, so on 2 cores it would take about 70 minutes. A 2-core run has not been made. |
-| Ingress latency of the channelized mode in run order | An ingress frame that starts near the end of beat A of its channel and continues through beat B into beat C leaves only after C has arrived: the strip stage holds A until B has passed the GCM core, because the last segment of A takes bytes of the first segment of B, and the input stage holds B until C arrives, for its tail settling. With the channels in round-robin order the latency stays within 96 cycles (57 to 67 in `tb_chan_perf_64` and `tb_chan_perf_by_chan`), but in random order it reaches 97 (`tb_chan_perf_by_chan`) and in runs of up to eight beats 111 (`tb_chan_smoke`), 119 (`tb_chan_perf_by_chan`) and 140 cycles (`tb_chan_latency`, 1,518 bytes), counted from B as `doc/interface.rst` (Latency of the mode) defines it. These three tests fail on that check only and are listed in `dv/lists/known_failures.tsv`, which CI counts as skipped (design review C6). `tb_chan_random`, which holds the outputs, reports ingress latency up to 137 cycles without comparing it. |
-| Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
-| Commits of a stopped channel hold every channel's commits | Each input stage has one `tok_ready` for all channels, so while a stopped channel holds as many commits as its token queue takes, commits of every channel wait (beats of every channel are still accepted). `doc/interface.rst` (Channelized mode) states the queue sizes. |
+| Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 124 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. These three tests are listed in `dv/lists/known_failures.tsv` (design review C6). Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
+| Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The ingress AES farm has one more lane for the block ahead of the attached next segment, which takes the small ingress farm from 291,718 to 381,924 cells with +1,385.5 ps (`scripts/run_synth.sh`), and the large farm has not been synthesized with it. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
+| Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
+| Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
+| Ingress beats can leave in two parts | To let a frame's verdict pass without the beat after it, an ingress beat that ends inside a frame can leave `m_irx` as two beats, its segments before the frame open at its end and then the rest, each with the other's segments idle (`doc/interface.rst`, Segmented bus). This also happens in the base mode, where release 1.0 gave each input beat one output beat. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
-| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the two models of the mode. |
+| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
 | Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |
