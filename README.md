@@ -112,22 +112,17 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `de69f39`, from a fresh clone with an empty HOME
-on a machine with 8 cores and 24 GB and nothing else running, took 1,829 s
-(30 min 29 s) of wall time and 139 minutes (8,346 s) of processor time, as
-measured by `/usr/bin/time -v .ci/run`, with a peak of 6.1 GB in one process.
+A full `.ci/run` of commit `166bbfb`, from a fresh clone with an empty HOME
+on a machine with 8 cores and 24 GB and nothing else running, took 1,889 s
+(31 min 29 s) of wall time and 144 minutes (8,632 s) of processor time, as
+measured by `/usr/bin/time -v .ci/run`, with a peak of 6.2 GB in one process.
 The tests in their coverage build and the coverage checks ran three lists at
-a time and took 1,593 s and 112 processor-minutes, with lint and elaboration
-beside them, and the mutants and proofs took the remaining 236 s. It ended
-with 370 passed, 1 failed and 3 skipped. The three skipped tests are the
-known failures of `dv/lists/known_failures.tsv`. The failure was
-`irx_input_chan_stop`, whose count of cycles with `s_irx_ready` low did not
-allow the one-cycle wait for a second token that the specification allows.
-That test now leaves `ready` to the bound checker, which allows only that
-wait, and it passed again alone. A full CI run with that change has not been
-made here. A 2-core run was not measured. At 139 processor-minutes it would
-need about 70 minutes of wall time on 2 cores, within CI's 120 minutes but
-past its aim of half an hour.
+a time and took 1,663 s and 118 processor-minutes, with lint and elaboration
+beside them, and the mutants and proofs took the remaining 226 s. It ended
+with 409 passed, 0 failed and 4 skipped. The four skipped tests are the
+known failures of `dv/lists/known_failures.tsv`. A 2-core run was not
+measured. At 144 processor-minutes it would need about 72 minutes of wall
+time on 2 cores, within CI's 120 minutes but past its aim of half an hour.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
 both build tops bottom-up and times them whole, `scripts/run_synth.sh`
@@ -141,9 +136,9 @@ Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it. The RTL of
 every unit changed with the channelized mode. The figures of `make test`
 entries, the mutants, the proofs and the coverage below were read from the
-logs of the CI run of commit `de69f39` (Running), and those of `make model`
-from a run on the same RTL. The base-mode figures of `make test` entries are
-the same as in release 1.0, except the key install (161 to 162 cycles). The
+logs of the CI run of commit `166bbfb` (Running), and those of `make model`
+from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
+the same as in release 1.0, except the key install (161 to 163 cycles). The
 rows of `long.list` entries, `make synth` and `make pnr` were measured on the
 RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 `c86eae5`) and have not been repeated on this version (Known issues).
@@ -164,11 +159,11 @@ RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner, every unit's paths included | 0 ps or more | +406.6 ps, 5,998,191 cells | +766.3 ps, 1,876,953 cells | `make synth` (`syn/README.md`, Build tops) |
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `de69f39` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `de69f39`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `166bbfb` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `166bbfb`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but four at 100% | coverage data of the CI run of commit `de69f39` (see Code coverage) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `de69f39` (`dv/tb/README.rst`, Functional coverage) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI run of commit `166bbfb` (see Code coverage) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `166bbfb` (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
@@ -295,12 +290,10 @@ limit of the specification rules out:
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
 The tables below come from the coverage data of the CI run of commit
-`de69f39`. The waivers of the small build's single start per beat in the
-ingress input stage, transmit SA and AES farm, and of the install engine's
-state default, left with the channelized RTL, whose rewritten lines these
-tests now reach or whose text now stands on several lines. The install
-engine's state default, and in the small build a few lines and arms of the
-egress input stage, packer and transmit SA, are not hit and are not waived. The cover bins of the same runs are given
+`166bbfb`. Every unit is at 100% of lines and branches except the install
+engine in both builds (its state default), and in the small build one branch
+of the egress packer and one line and branch of the transmit SA, which are not
+hit and are not waived. The cover bins of the same runs are given
 in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 `dv/tb/cover_ruled_out.tsv`.
 
@@ -309,7 +302,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 285/285 | 100.0% | 0 | 98/98 | 100.0% | 0 |
+| `orb_aes_farm.v` | 329/329 | 100.0% | 0 | 111/111 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -324,11 +317,11 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_etx_classifier.v` | 148/148 | 100.0% | 0 | 42/42 | 100.0% | 0 |
 | `orb_etx_expand.v` | 199/199 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_framer.v` | no points | | | | | |
-| `orb_etx_input.v` | 243/243 | 100.0% | 0 | 112/112 | 100.0% | 0 |
+| `orb_etx_input.v` | 249/249 | 100.0% | 0 | 116/116 | 100.0% | 0 |
 | `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 72/72 | 100.0% | 0 |
 | `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
-| `orb_etx_tok_queue.v` | 90/90 | 100.0% | 0 | 38/38 | 100.0% | 0 |
+| `orb_etx_tok_queue.v` | 89/89 | 100.0% | 0 | 36/36 | 100.0% | 0 |
 | `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
@@ -337,19 +330,19 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_gf128_reduce.v` | no points | | | | | |
 | `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
-| `orb_install_engine.v` | 170/172 | 98.8% | 0 | 87/88 | 98.9% | 0 |
+| `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 317/317 | 100.0% | 0 | 116/116 | 100.0% | 0 |
+| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 139/139 | 100.0% | 0 |
 | `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_irx_parser.v` | 246/246 | 100.0% | 0 | 86/86 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 121/121 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
 | `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
 | `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 156/156 | 100.0% | 0 | 59/59 | 100.0% | 0 |
+| `orb_irx_strip.v` | 158/158 | 100.0% | 0 | 65/65 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 100/100 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 166/166 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_irx_verdict.v` | 112/112 | 100.0% | 0 | 22/22 | 100.0% | 0 |
+| `orb_irx_walk.v` | 178/178 | 100.0% | 0 | 53/53 | 100.0% | 0 |
 | `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_400g.v` | no points | | | | | |
@@ -373,7 +366,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 285/285 | 100.0% | 0 | 98/98 | 100.0% | 0 |
+| `orb_aes_farm.v` | 329/329 | 100.0% | 0 | 111/111 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -388,11 +381,11 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_etx_classifier.v` | 148/148 | 100.0% | 0 | 42/42 | 100.0% | 0 |
 | `orb_etx_expand.v` | 199/199 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_framer.v` | no points | | | | | |
-| `orb_etx_input.v` | 241/243 | 99.2% | 0 | 111/112 | 99.1% | 0 |
+| `orb_etx_input.v` | 249/249 | 100.0% | 0 | 116/116 | 100.0% | 0 |
 | `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 71/72 | 98.6% | 0 |
 | `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
-| `orb_etx_tok_queue.v` | 90/90 | 100.0% | 0 | 38/38 | 100.0% | 0 |
+| `orb_etx_tok_queue.v` | 89/89 | 100.0% | 0 | 36/36 | 100.0% | 0 |
 | `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
@@ -401,19 +394,19 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_gf128_reduce.v` | no points | | | | | |
 | `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
-| `orb_install_engine.v` | 170/172 | 98.8% | 0 | 87/88 | 98.9% | 0 |
+| `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 317/317 | 100.0% | 0 | 116/116 | 100.0% | 0 |
+| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 139/139 | 100.0% | 0 |
 | `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_irx_parser.v` | 246/246 | 100.0% | 0 | 86/86 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 121/121 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
 | `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
 | `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 156/156 | 100.0% | 0 | 59/59 | 100.0% | 0 |
+| `orb_irx_strip.v` | 158/158 | 100.0% | 0 | 65/65 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 100/100 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 179/179 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_verdict.v` | 112/112 | 100.0% | 0 | 22/22 | 100.0% | 0 |
+| `orb_irx_walk.v` | 191/191 | 100.0% | 0 | 61/61 | 100.0% | 0 |
 | `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_100g.v` | no points | | | | | |
@@ -456,8 +449,8 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
-| CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 139 processor-minutes, so on 2 cores it would take about 70 minutes. A 2-core run has not been made. |
-| Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 124 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. These three tests are listed in `dv/lists/known_failures.tsv` (design review C6). Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
+| CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 144 processor-minutes, so on 2 cores it would take about 72 minutes. A 2-core run has not been made. |
+| Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 124 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. These three tests are listed in `dv/lists/known_failures.tsv` (design review C6). Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no new mutants, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The ingress AES farm has one more lane for the block ahead of the attached next segment, which takes the small ingress farm from 291,718 to 381,924 cells with +1,385.5 ps (`scripts/run_synth.sh`), and the large farm has not been synthesized with it. With four channels, the head of a held beat and the per-channel credit, the large `orb_irx_input` synthesizes to 70,319 cells at +113.6 ps and 41 logic levels (`ORB_PARAMS=NUM_CHAN=4 scripts/run_synth.sh orb_irx_input large`), against 34,689 cells and +981.7 ps for the one-channel stage of release 1.0, whose layout already missed setup by 13.0 ps. The large `orb_irx_strip` gives 51,724 cells at +1,025.7 ps and the small `orb_irx_input` 13,171 cells at +1,080.5 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
