@@ -643,9 +643,9 @@ module orb_irx_input #(
       for (s = 0; s < POOL; s = s + 1) begin
         if (pop && pick[s]) slot_valid_reg[s] <= 1'b0;
         if (adv && early && final_part && !whole && pick[s]) slot_sent_reg[s] <= 1'b1;
-        if (push && push_slot[s]) slot_sent_reg[s] <= 1'b0;
         if (push && push_slot[s]) begin
           slot_valid_reg[s] <= 1'b1;
+          slot_sent_reg[s] <= 1'b0;
           slot_use_reg[NUM_SEG*s+:NUM_SEG] <= arr_use;
           slot_sop_reg[NUM_SEG*s+:NUM_SEG] <= s_irx_sop;
           slot_eop_reg[NUM_SEG*s+:NUM_SEG] <= arr_eop;
