@@ -101,7 +101,8 @@ class orb_tests;
     if (peer != null) peer_sys.rst = 1;
     env.host.axil.idle();
     if (peer != null) peer.host.axil.idle();
-    env.start(peer == null);
+    // Drive the first engine's s_irx idle in a pair too, so it never starts from random state
+    env.start(1);
     if (peer != null) peer.start(0);
     repeat (8) @(sys.cb);
     sys.set_reset(0);
