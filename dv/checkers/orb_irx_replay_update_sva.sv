@@ -11,7 +11,12 @@ module orb_irx_replay_update_sva #(
     input logic                         rst,
     input logic                         adv,
     input logic                         tok_valid,
+    input logic                         tok_set_next,
     input logic [        `ORB_SA_W-1:0] tok_sa,
+    input logic [                   63:0] tok_pn,
+    input logic [      `ORB_CHAN_W-1:0] tok_chan,
+    input logic [         NUM_CHAN-1:0] open_replay,
+    input logic [NUM_CHAN*`ORB_SA_W-1:0] open_sa,
     input logic [          MAX_SOF-1:0] lane_valid,
     input logic [          MAX_SOF-1:0] lane_open,
     input logic [          MAX_SOF-1:0] lane_replay,
@@ -23,6 +28,7 @@ module orb_irx_replay_update_sva #(
     input logic [      `ORB_CHAN_W-1:0] chan,
     input logic [         NUM_CHAN-1:0] park_valid,
     input logic [NUM_CHAN*`ORB_SA_W-1:0] park_sa,
+    input logic [      NUM_CHAN*64-1:0] park_low,
     input logic [NUM_RXSA*64-1:0] low_table,
     input logic [NUM_RXSA*64-1:0] next_table
 );
@@ -118,6 +124,179 @@ module orb_irx_replay_update_sva #(
   assert property (@(posedge clk) disable iff (rst) primed |-> (fell & ~commit_prev) == '0)
   else $error("%m: replay state fell without a commit");
 
+  // Reference park per channel. A token parks behind the open frame of its
+  // own channel, and only a frame end of that channel releases it.
+  localparam int SA_W = `ORB_SA_W;
+  int tok_index;
+  int beat_index;
+  logic tok_parks;
+  always_comb begin
+    tok_index  = (NUM_CHAN > 1) ? int'(tok_chan) % NUM_CHAN : 0;
+    beat_index = (NUM_CHAN > 1) ? int'(chan) % NUM_CHAN : 0;
+    tok_parks  = tok_valid && open_replay[tok_index] &&
+        tok_sa == open_sa[tok_index*SA_W+:SA_W];
+  end
+
+  logic eval_tok;
+  logic eval_tok_parks;
+  int eval_tok_index;
+  logic [SA_W-1:0] eval_tok_sa;
+  logic [63:0] eval_tok_pn;
+  logic eval_tok_set_next;
+  logic [NUM_CHAN-1:0] keep;
+  logic [NUM_CHAN-1:0] eval_keep;
+  logic [NUM_CHAN-1:0] last_open_replay;
+  logic [NUM_CHAN*SA_W-1:0] last_open_sa;
+  logic [NUM_CHAN-1:0] ref_valid;
+  logic [NUM_CHAN*SA_W-1:0] ref_sa;
+  logic [NUM_CHAN*64-1:0] ref_low;
+  logic [NUM_CHAN-1:0] ref_next_set;
+  logic [NUM_CHAN*64-1:0] ref_next;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eval_tok  <= 1'b0;
+      keep      <= '0;
+      eval_keep <= '0;
+      ref_valid <= '0;
+    end else if (adv) begin
+      eval_tok <= tok_valid;
+      eval_keep <= keep;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        keep[c] <= !(lane_valid[0] && lane_open[0] && beat_index == c);
+        if (eval_close && eval_chan == c) begin
+          ref_valid[c] <= 1'b0;
+        end else if (eval_tok && eval_tok_parks && eval_tok_index == c) begin
+          ref_valid[c] <= 1'b1;
+          ref_sa[c*SA_W+:SA_W] <= eval_tok_sa;
+          ref_low[c*64+:64] <= eval_tok_pn;
+          if (eval_tok_set_next) begin
+            ref_next_set[c] <= 1'b1;
+            ref_next[c*64+:64] <= eval_tok_pn;
+          end else if (!ref_valid[c]) begin
+            ref_next_set[c] <= 1'b0;
+          end
+        end
+      end
+    end
+    if (adv) begin
+      eval_tok_parks <= tok_parks;
+      eval_tok_index <= tok_index;
+      eval_tok_sa <= tok_sa;
+      eval_tok_pn <= tok_pn;
+      eval_tok_set_next <= tok_set_next;
+      last_open_replay <= open_replay;
+      last_open_sa <= open_sa;
+    end
+  end
+
+  // Commits per SA with a parked token counted only at its release
+  logic [NUM_RXSA-1:0] applied_commit;
+  logic [NUM_RXSA-1:0] wb_applied;
+  logic [NUM_RXSA-1:0] applied_prev;
+  always_comb begin
+    applied_commit = '0;
+    if (eval_tok && !eval_tok_parks && eval_tok_sa < NUM_RXSA) applied_commit[eval_tok_sa] = 1'b1;
+    if (eval_close && ref_valid[eval_chan] && ref_sa[eval_chan*SA_W+:SA_W] < NUM_RXSA)
+      applied_commit[ref_sa[eval_chan*SA_W+:SA_W]] = 1'b1;
+    if (eval_close && eval_tok && eval_tok_parks && eval_tok_index == eval_chan &&
+        eval_tok_sa < NUM_RXSA)
+      applied_commit[eval_tok_sa] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) wb_applied <= '0;
+    else if (adv) wb_applied <= applied_commit;
+    applied_prev <= adv ? wb_applied : '0;
+  end
+
+  // Values that a release writes, with the beat's own token merged into the
+  // park of its channel
+  logic tok_merges;
+  logic freed_valid;
+  logic [SA_W-1:0] freed_sa;
+  logic [63:0] freed_low;
+  logic freed_next_set;
+  logic [63:0] freed_next;
+  always_comb begin
+    tok_merges = eval_tok && eval_tok_parks && eval_tok_index == eval_chan;
+    freed_valid = eval_close && (ref_valid[eval_chan] || tok_merges);
+    freed_sa = tok_merges ? eval_tok_sa : ref_sa[eval_chan*SA_W+:SA_W];
+    freed_low = tok_merges ? eval_tok_pn : ref_low[eval_chan*64+:64];
+    freed_next_set = (tok_merges && eval_tok_set_next) ||
+        (ref_valid[eval_chan] && ref_next_set[eval_chan]);
+    freed_next = (tok_merges && eval_tok_set_next) ? eval_tok_pn : ref_next[eval_chan*64+:64];
+  end
+
+  logic wb_freed;
+  logic [SA_W-1:0] wb_freed_sa;
+  logic [63:0] wb_freed_low;
+  logic wb_freed_next_set;
+  logic [63:0] wb_freed_next;
+  logic freed_prev;
+  logic [SA_W-1:0] freed_sa_prev;
+  logic [63:0] freed_low_prev;
+  logic freed_next_set_prev;
+  logic [63:0] freed_next_prev;
+  always_ff @(posedge clk) begin
+    if (rst) wb_freed <= 1'b0;
+    else if (adv) wb_freed <= freed_valid && freed_sa < NUM_RXSA;
+    if (adv) begin
+      wb_freed_sa <= freed_sa;
+      wb_freed_low <= freed_low;
+      wb_freed_next_set <= freed_next_set;
+      wb_freed_next <= freed_next;
+    end
+    freed_prev <= !rst && adv && wb_freed;
+    freed_sa_prev <= wb_freed_sa;
+    freed_low_prev <= wb_freed_low;
+    freed_next_set_prev <= wb_freed_next_set;
+    freed_next_prev <= wb_freed_next;
+  end
+
+  logic freed_kept;
+  always_comb begin
+    freed_kept = 1'b1;
+    if (freed_prev)
+      freed_kept = low_table[freed_sa_prev*64+:64] >= freed_low_prev &&
+          (!freed_next_set_prev || next_table[freed_sa_prev*64+:64] >= freed_next_prev);
+  end
+
+  // Parked token per channel against the reference
+  logic [NUM_CHAN-1:0] park_open_ok;
+  logic [NUM_CHAN-1:0] park_low_ok;
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      park_open_ok[c] = eval_keep[c] && last_open_replay[c] &&
+          park_sa[c*SA_W+:SA_W] == last_open_sa[c*SA_W+:SA_W];
+      park_low_ok[c] = park_low[c*64+:64] == ref_low[c*64+:64];
+    end
+  end
+
+  a_park_own_channel :
+  assert property (@(posedge clk) disable iff (rst) park_valid == ref_valid)
+  else $error("%m: parked tokens %b differ from their channels' rule %b", park_valid, ref_valid);
+
+  a_park_open_frame :
+  assert property (@(posedge clk) disable iff (rst) (park_valid & ~park_open_ok) == '0)
+  else $error("%m: a parked token is not for its own channel's open frame");
+
+  a_park_own_value :
+  assert property (@(posedge clk) disable iff (rst) (park_valid & ~park_low_ok) == '0)
+  else $error("%m: a parked lowestPN is not its own channel's last token");
+
+  a_park_release :
+  assert property (@(posedge clk) disable iff (rst) freed_kept)
+  else $error("%m: SA %0d lost the token released at its frame end", freed_sa_prev);
+
+  a_move_cause_park :
+  assert property (@(posedge clk) disable iff (rst)
+      primed |-> (moved & ~good_prev & ~applied_prev) == '0)
+  else $error("%m: replay state moved for a token still parked");
+
+  a_no_fall_park :
+  assert property (@(posedge clk) disable iff (rst) primed |-> (fell & ~applied_prev) == '0)
+  else $error("%m: replay state fell without an applied or released commit");
+
 endmodule
 
 bind orb_irx_replay orb_irx_replay_update_sva #(
@@ -129,7 +308,12 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .rst        (rst),
     .adv        (adv),
     .tok_valid  (tok_valid),
+    .tok_set_next(tok_set_next),
     .tok_sa     (tok_sa),
+    .tok_pn     (tok_pn),
+    .tok_chan   (tok_chan),
+    .open_replay(open_replay),
+    .open_sa    (open_sa),
     .lane_valid (lane_valid),
     .lane_open  (lane_open),
     .lane_replay(lane_replay),
@@ -141,6 +325,7 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .chan       (chan),
     .park_valid (park_valid_reg),
     .park_sa    (park_sa_reg),
+    .park_low   (park_low_reg),
     .low_table  (u_low_table.entry_reg),
     .next_table (u_next_table.entry_reg)
 );

@@ -175,6 +175,7 @@ module orb_irx_replay_chan_formal #(
   reg [`ORB_CHAN_W-1:0] eval_tok_chan_reg;
   reg [SA_W-1:0] eval_tok_sa_reg;
   reg [63:0] eval_tok_pn_reg;
+  reg eval_tok_set_next_reg;
   reg eval_close_reg;
   reg [`ORB_CHAN_W-1:0] eval_chan_reg;
   always @(posedge clk) begin
@@ -195,15 +196,19 @@ module orb_irx_replay_chan_formal #(
       eval_tok_chan_reg <= tok_chan;
       eval_tok_sa_reg <= tok_sa;
       eval_tok_pn_reg <= tok_pn;
+      eval_tok_set_next_reg <= tok_set_next;
       eval_chan_reg <= chan;
     end
   end
 
   // Reference park per channel. A frame end releases only its own channel's
-  // token, and a parked token of a later beat replaces the earlier one.
+  // token. A parked token of a later beat replaces the lowestPN parked
+  // earlier, and the nextPN too when it carries one.
   reg [NUM_CHAN-1:0] ref_valid_reg;
   reg [NUM_CHAN*SA_W-1:0] ref_sa_reg;
   reg [NUM_CHAN*64-1:0] ref_low_reg;
+  reg [NUM_CHAN-1:0] ref_next_set_reg;
+  reg [NUM_CHAN*64-1:0] ref_next_reg;
   integer ref_chan;
   always @(posedge clk) begin
     if (rst) begin
@@ -216,6 +221,12 @@ module orb_irx_replay_chan_formal #(
           ref_valid_reg[ref_chan] <= 1'b1;
           ref_sa_reg[ref_chan*SA_W+:SA_W] <= eval_tok_sa_reg;
           ref_low_reg[ref_chan*64+:64] <= eval_tok_pn_reg;
+          if (eval_tok_set_next_reg) begin
+            ref_next_set_reg[ref_chan] <= 1'b1;
+            ref_next_reg[ref_chan*64+:64] <= eval_tok_pn_reg;
+          end else if (!ref_valid_reg[ref_chan]) begin
+            ref_next_set_reg[ref_chan] <= 1'b0;
+          end
         end
       end
     end
@@ -226,20 +237,41 @@ module orb_irx_replay_chan_formal #(
   // beat's own token merged into it
   wire [SA_W-1:0] ref_sa_here = ref_sa_reg[eval_chan_reg*SA_W+:SA_W];
   wire tok_now_watch = eval_tok_reg && !eval_tok_parks_reg && eval_tok_sa_reg == watch;
+  wire tok_merges = eval_tok_reg && eval_tok_parks_reg && eval_tok_chan_reg == eval_chan_reg;
   wire release_watch = eval_close_reg &&
       ((ref_valid_reg[eval_chan_reg] && ref_sa_here == watch) ||
-       (eval_tok_reg && eval_tok_parks_reg && eval_tok_chan_reg == eval_chan_reg &&
-        eval_tok_sa_reg == watch));
+       (tok_merges && eval_tok_sa_reg == watch));
+
+  // Values that the release writes, with the beat's own token merged
+  wire release_next_set = (tok_merges && eval_tok_set_next_reg) ||
+      (ref_valid_reg[eval_chan_reg] && ref_next_set_reg[eval_chan_reg]);
+  wire [63:0] release_low = tok_merges ? eval_tok_pn_reg : ref_low_reg[eval_chan_reg*64+:64];
+  wire [63:0] release_next = (tok_merges && eval_tok_set_next_reg) ? eval_tok_pn_reg :
+      ref_next_reg[eval_chan_reg*64+:64];
 
   reg wb_frame_reg;
   reg wb_commit_reg;
+  reg wb_release_reg;
+  reg wb_release_next_set_reg;
+  reg [63:0] wb_release_low_reg;
+  reg [63:0] wb_release_next_reg;
   always @(posedge clk) begin
     if (rst) begin
-      wb_frame_reg  <= 1'b0;
-      wb_commit_reg <= 1'b0;
+      wb_frame_reg   <= 1'b0;
+      wb_commit_reg  <= 1'b0;
+      wb_release_reg <= 1'b0;
     end else if (adv) begin
-      wb_frame_reg  <= eval_frame_reg;
-      wb_commit_reg <= tok_now_watch || release_watch;
+      wb_frame_reg   <= eval_frame_reg;
+      wb_commit_reg  <= tok_now_watch || release_watch;
+      wb_release_reg <= release_watch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      wb_release_next_set_reg <= release_next_set;
+      wb_release_low_reg <= release_low;
+      wb_release_next_reg <= release_next;
     end
   end
 
@@ -255,6 +287,14 @@ module orb_irx_replay_chan_formal #(
   reg frame_d2_reg;
   reg commit_d1_reg;
   reg commit_d2_reg;
+  reg release_d1_reg;
+  reg release_d2_reg;
+  reg release_next_set_d1_reg;
+  reg release_next_set_d2_reg;
+  reg [63:0] release_low_d1_reg;
+  reg [63:0] release_low_d2_reg;
+  reg [63:0] release_next_d1_reg;
+  reg [63:0] release_next_d2_reg;
   reg [63:0] low_prev_reg;
   reg [63:0] next_prev_reg;
   reg [1:0] primed_reg;
@@ -268,6 +308,14 @@ module orb_irx_replay_chan_formal #(
     commit_d1_reg <= adv && wb_commit_reg;
     frame_d2_reg  <= frame_d1_reg;
     commit_d2_reg <= commit_d1_reg;
+    release_d1_reg <= !rst && adv && wb_release_reg;
+    release_d2_reg <= release_d1_reg;
+    release_next_set_d1_reg <= wb_release_next_set_reg;
+    release_next_set_d2_reg <= release_next_set_d1_reg;
+    release_low_d1_reg <= wb_release_low_reg;
+    release_low_d2_reg <= release_low_d1_reg;
+    release_next_d1_reg <= wb_release_next_reg;
+    release_next_d2_reg <= release_next_d1_reg;
     low_prev_reg  <= sa_rd_lowest_pn;
     next_prev_reg <= sa_rd_next_pn;
   end
@@ -281,6 +329,16 @@ module orb_irx_replay_chan_formal #(
     if (!rst && primed_reg == 2'd3) begin
       assert (!moved || frame_d2_reg || commit_d2_reg);
       assert (!fell || commit_d2_reg);
+    end
+  end
+
+  // A release leaves the watched SA at or above the values parked for it, so
+  // the parked token is never lost. A later lane of the same SA in the beat
+  // can only raise them.
+  always @(posedge clk) begin
+    if (!rst && primed_reg == 2'd3) begin
+      assert (!release_d2_reg || (sa_rd_lowest_pn >= release_low_d2_reg &&
+              (!release_next_set_d2_reg || sa_rd_next_pn >= release_next_d2_reg)));
     end
   end
 
@@ -350,7 +408,8 @@ module orb_irx_replay_chan_formal #(
     // Token and channels at the evaluate stage
     if (dut.eval_tok_reg != eval_tok_reg) stage_ok = 1'b0;
     if (eval_tok_reg && (dut.eval_tok_sa_reg != eval_tok_sa_reg ||
-                         dut.eval_tok_pn_reg != eval_tok_pn_reg))
+                         dut.eval_tok_pn_reg != eval_tok_pn_reg ||
+                         dut.eval_tok_set_next_reg != eval_tok_set_next_reg))
       stage_ok = 1'b0;
     if (eval_tok_reg && eval_tok_sa_reg >= NUM_RXSA) stage_ok = 1'b0;
     if (advanced_reg && (eval_tok_chan_reg >= NUM_CHAN || eval_chan_reg >= NUM_CHAN))
@@ -376,6 +435,12 @@ module orb_irx_replay_chan_formal #(
       if (advanced_reg && last_open_sa_reg[st_chan*SA_W+:SA_W] >= NUM_RXSA) stage_ok = 1'b0;
       if (park_valid[st_chan] && park_sa[st_chan*SA_W+:SA_W] >= NUM_RXSA) stage_ok = 1'b0;
       if (park_valid[st_chan] && !park_low_set[st_chan]) stage_ok = 1'b0;
+      if (!park_valid[st_chan] && dut.park_next_set_reg[st_chan]) stage_ok = 1'b0;
+      if (park_valid[st_chan] && dut.park_next_set_reg[st_chan] != ref_next_set_reg[st_chan])
+        stage_ok = 1'b0;
+      if (park_valid[st_chan] && ref_next_set_reg[st_chan] &&
+          dut.park_next_reg[st_chan*64+:64] != ref_next_reg[st_chan*64+:64])
+        stage_ok = 1'b0;
       if (ref_valid_reg[st_chan] &&
           ref_sa_reg[st_chan*SA_W+:SA_W] != park_sa[st_chan*SA_W+:SA_W])
         stage_ok = 1'b0;
@@ -401,16 +466,22 @@ module orb_irx_replay_chan_formal #(
       assert (stage_ok);
       assert (wb_same || wb_frame_reg || wb_commit_reg);
       assert (wb_rises || wb_commit_reg);
+      assert (!wb_release_reg || (after_low >= wb_release_low_reg &&
+              (!wb_release_next_set_reg || after_next >= wb_release_next_reg)));
+      assert (!release_d1_reg || (table_low >= release_low_d1_reg &&
+              (!release_next_set_d1_reg || table_next >= release_next_d1_reg)));
     end
   end
 
-  // Reach the review case: channel 0's token parked behind its open frame
-  // while channel 1's token parks behind its own, then a release on each
+  // Reach both parks held at once, a frame end of channel 1 while both are
+  // held, and a release that moves the watched SA while channel 0 holds its
+  // token
   always @(posedge clk) begin
     if (!rst && primed_reg == 2'd3) begin
       cover (park_valid == {NUM_CHAN{1'b1}} && park_sa[0+:SA_W] != park_sa[SA_W+:SA_W]);
       cover (commit_d2_reg && fell);
       cover (adv && eval_close_reg && eval_chan_reg == 1 && park_valid[0] && park_valid[1]);
+      cover (release_d2_reg && moved && park_valid[0]);
     end
   end
 
