@@ -7,30 +7,30 @@ module orb_irx_replay_update_sva #(
     parameter int MAX_SOF  = 2,
     parameter int NUM_CHAN = 1
 ) (
-    input logic                         clk,
-    input logic                         rst,
-    input logic                         adv,
-    input logic                         tok_valid,
-    input logic                         tok_set_next,
-    input logic [        `ORB_SA_W-1:0] tok_sa,
-    input logic [                   63:0] tok_pn,
-    input logic [      `ORB_CHAN_W-1:0] tok_chan,
-    input logic [         NUM_CHAN-1:0] open_replay,
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          adv,
+    input logic                          tok_valid,
+    input logic                          tok_set_next,
+    input logic [         `ORB_SA_W-1:0] tok_sa,
+    input logic [                  63:0] tok_pn,
+    input logic [       `ORB_CHAN_W-1:0] tok_chan,
+    input logic [          NUM_CHAN-1:0] open_replay,
     input logic [NUM_CHAN*`ORB_SA_W-1:0] open_sa,
-    input logic [          MAX_SOF-1:0] lane_valid,
-    input logic [          MAX_SOF-1:0] lane_open,
-    input logic [          MAX_SOF-1:0] lane_replay,
-    input logic [          MAX_SOF-1:0] lane_late,
-    input logic [          MAX_SOF-1:0] lane_check,
-    input logic [          MAX_SOF-1:0] lane_icv_ok,
-    input logic [          MAX_SOF-1:0] lane_in_err,
-    input logic [MAX_SOF*`ORB_SA_W-1:0] lane_sa,
-    input logic [      `ORB_CHAN_W-1:0] chan,
-    input logic [         NUM_CHAN-1:0] park_valid,
+    input logic [           MAX_SOF-1:0] lane_valid,
+    input logic [           MAX_SOF-1:0] lane_open,
+    input logic [           MAX_SOF-1:0] lane_replay,
+    input logic [           MAX_SOF-1:0] lane_late,
+    input logic [           MAX_SOF-1:0] lane_check,
+    input logic [           MAX_SOF-1:0] lane_icv_ok,
+    input logic [           MAX_SOF-1:0] lane_in_err,
+    input logic [ MAX_SOF*`ORB_SA_W-1:0] lane_sa,
+    input logic [       `ORB_CHAN_W-1:0] chan,
+    input logic [          NUM_CHAN-1:0] park_valid,
     input logic [NUM_CHAN*`ORB_SA_W-1:0] park_sa,
-    input logic [      NUM_CHAN*64-1:0] park_low,
-    input logic [NUM_RXSA*64-1:0] low_table,
-    input logic [NUM_RXSA*64-1:0] next_table
+    input logic [       NUM_CHAN*64-1:0] park_low,
+    input logic [       NUM_RXSA*64-1:0] low_table,
+    input logic [       NUM_RXSA*64-1:0] next_table
 );
 
   // Events of a beat per SA at the ports: a good frame or a commit token
@@ -127,14 +127,13 @@ module orb_irx_replay_update_sva #(
   // Reference park per channel. A token parks behind the open frame of its
   // own channel, and only a frame end of that channel releases it.
   localparam int SA_W = `ORB_SA_W;
-  int tok_index;
-  int beat_index;
+  int   tok_index;
+  int   beat_index;
   logic tok_parks;
   always_comb begin
     tok_index  = (NUM_CHAN > 1) ? int'(tok_chan) % NUM_CHAN : 0;
     beat_index = (NUM_CHAN > 1) ? int'(chan) % NUM_CHAN : 0;
-    tok_parks  = tok_valid && open_replay[tok_index] &&
-        tok_sa == open_sa[tok_index*SA_W+:SA_W];
+    tok_parks  = tok_valid && open_replay[tok_index] && tok_sa == open_sa[tok_index*SA_W+:SA_W];
   end
 
   logic eval_tok;
@@ -159,7 +158,7 @@ module orb_irx_replay_update_sva #(
       eval_keep <= '0;
       ref_valid <= '0;
     end else if (adv) begin
-      eval_tok <= tok_valid;
+      eval_tok  <= tok_valid;
       eval_keep <= keep;
       for (int c = 0; c < NUM_CHAN; c++) begin
         keep[c] <= !(lane_valid[0] && lane_open[0] && beat_index == c);
@@ -304,28 +303,28 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .MAX_SOF (MAX_SOF),
     .NUM_CHAN(NUM_CHAN)
 ) u_replay_update_sva (
-    .clk        (clk),
-    .rst        (rst),
-    .adv        (adv),
-    .tok_valid  (tok_valid),
+    .clk         (clk),
+    .rst         (rst),
+    .adv         (adv),
+    .tok_valid   (tok_valid),
     .tok_set_next(tok_set_next),
-    .tok_sa     (tok_sa),
-    .tok_pn     (tok_pn),
-    .tok_chan   (tok_chan),
-    .open_replay(open_replay),
-    .open_sa    (open_sa),
-    .lane_valid (lane_valid),
-    .lane_open  (lane_open),
-    .lane_replay(lane_replay),
-    .lane_late  (lane_late),
-    .lane_check (lane_check),
-    .lane_icv_ok(lane_icv_ok),
-    .lane_in_err(lane_in_err),
-    .lane_sa    (lane_sa),
-    .chan       (chan),
-    .park_valid (park_valid_reg),
-    .park_sa    (park_sa_reg),
-    .park_low   (park_low_reg),
-    .low_table  (u_low_table.entry_reg),
-    .next_table (u_next_table.entry_reg)
+    .tok_sa      (tok_sa),
+    .tok_pn      (tok_pn),
+    .tok_chan    (tok_chan),
+    .open_replay (open_replay),
+    .open_sa     (open_sa),
+    .lane_valid  (lane_valid),
+    .lane_open   (lane_open),
+    .lane_replay (lane_replay),
+    .lane_late   (lane_late),
+    .lane_check  (lane_check),
+    .lane_icv_ok (lane_icv_ok),
+    .lane_in_err (lane_in_err),
+    .lane_sa     (lane_sa),
+    .chan        (chan),
+    .park_valid  (park_valid_reg),
+    .park_sa     (park_sa_reg),
+    .park_low    (park_low_reg),
+    .low_table   (u_low_table.entry_reg),
+    .next_table  (u_next_table.entry_reg)
 );

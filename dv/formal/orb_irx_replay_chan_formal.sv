@@ -304,9 +304,9 @@ module orb_irx_replay_chan_formal #(
     end else if (primed_reg != 2'd3) begin
       primed_reg <= primed_reg + 2'd1;
     end
-    frame_d1_reg  <= adv && wb_frame_reg;
+    frame_d1_reg <= adv && wb_frame_reg;
     commit_d1_reg <= adv && wb_commit_reg;
-    frame_d2_reg  <= frame_d1_reg;
+    frame_d2_reg <= frame_d1_reg;
     commit_d2_reg <= commit_d1_reg;
     release_d1_reg <= !rst && adv && wb_release_reg;
     release_d2_reg <= release_d1_reg;
@@ -316,7 +316,7 @@ module orb_irx_replay_chan_formal #(
     release_low_d2_reg <= release_low_d1_reg;
     release_next_d1_reg <= wb_release_next_reg;
     release_next_d2_reg <= release_next_d1_reg;
-    low_prev_reg  <= sa_rd_lowest_pn;
+    low_prev_reg <= sa_rd_lowest_pn;
     next_prev_reg <= sa_rd_next_pn;
   end
 
@@ -390,7 +390,7 @@ module orb_irx_replay_chan_formal #(
         after_next = dut.wb_state_reg[wb_lane*128+:64];
       end
     end
-    stage_ok = 1'b1;
+    stage_ok   = 1'b1;
     eval_frame = 1'b0;
     for (st_lane = 0; st_lane < MAX_SOF; st_lane = st_lane + 1) begin
       if (dut.eval_valid[st_lane] && dut.eval_replay[st_lane] && dut.eval_check[st_lane] &&
@@ -441,15 +441,13 @@ module orb_irx_replay_chan_formal #(
       if (park_valid[st_chan] && ref_next_set_reg[st_chan] &&
           dut.park_next_reg[st_chan*64+:64] != ref_next_reg[st_chan*64+:64])
         stage_ok = 1'b0;
-      if (ref_valid_reg[st_chan] &&
-          ref_sa_reg[st_chan*SA_W+:SA_W] != park_sa[st_chan*SA_W+:SA_W])
+      if (ref_valid_reg[st_chan] && ref_sa_reg[st_chan*SA_W+:SA_W] != park_sa[st_chan*SA_W+:SA_W])
         stage_ok = 1'b0;
     end
     for (st_lane = 0; st_lane < MAX_SOF; st_lane = st_lane + 1) begin
       if (dut.wb_write_reg[st_lane] && dut.wb_sa_reg[st_lane*SA_W+:SA_W] >= NUM_RXSA)
         stage_ok = 1'b0;
-      if (dut.eval_valid[st_lane] && dut.eval_sa[st_lane*SA_W+:SA_W] >= NUM_RXSA)
-        stage_ok = 1'b0;
+      if (dut.eval_valid[st_lane] && dut.eval_sa[st_lane*SA_W+:SA_W] >= NUM_RXSA) stage_ok = 1'b0;
       if (dut.eval_valid[st_lane] && dut.eval_sa[st_lane*SA_W+:SA_W] == watch &&
           dut.base_state[st_lane*128+:128] != {after_low, after_next})
         stage_ok = 1'b0;

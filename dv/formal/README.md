@@ -1,6 +1,6 @@
 # Formal proofs
 
-The proofs check three rules of the specification on the RTL units
+The proofs check rules of the specification on the RTL units
 themselves, at reduced sizes, with SymbiYosys. Each harness drives the unit's
 ports freely, restricts them only by the interface rules of
 `doc/internals.rst`, and states the rule as immediate assertions on helper
@@ -20,10 +20,13 @@ A proof whose last column in `proofs.tsv` reads `long` is left out of
 `make formal` and CI, because one run takes longer than the 300 s that CI
 gives it. You run it with `dv/formal/run_formal.py long` (time-out
 `FORMAL_LONG_TIMEOUT`, 1,800 s). Its planted fault stays in `make formal`.
-Only `irx_replay_lanes2` is long. Since the replay tables moved into
-`orb_regfile` it took 592 s and 602 s in two runs on a machine with a load
-of about 25 on 8 cores, and 53 s on the RTL of this version beside two
-layouts.
+Two proofs are long, `irx_replay_lanes2` and `irx_replay_chan_lanes2`. Since
+the replay tables moved into `orb_regfile` the first took 592 s and 602 s in
+two runs on a machine with a load of about 25 on 8 cores, and 53 s on the RTL
+of this version beside two layouts. Run side by side at a load of about 9, the
+first took 63 s and the second 128 s. The second proof is the first with a
+second channel added and takes twice as long, so it is kept long, although it
+has not been timed at a load of 25.
 
 ## Proofs
 
@@ -37,14 +40,19 @@ layouts.
 | `key_store_response` | as above | k-induction, depth 14 | A held install offers its `SA_VALID` token at most 12 cycles after its slot has drained and its H powers are ready, in a cycle in which its channel has token credit, and completes in the cycle the token is taken |
 | `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a beat with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
 | `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
+| `irx_replay_chan_lanes1` | `orb_irx_replay`, 4 receive SAs, `NUM_CHAN` 2, `MAX_SOF` 1 | k-induction, depth 6 | A commit token parks exactly when the open frame of its own channel has replay on and the token's SA, whatever the beat's channel, and only a frame end of that channel releases it. The parked SA is that open frame's, and the parked `lowestPN` is the last token parked in that channel. A release leaves `nextPN` and `lowestPN` at or above the parked values. The rule of `irx_replay_lanes2` holds with a parked token counted as a commit only at its release |
+| `irx_replay_chan_lanes2` | as above, `MAX_SOF` 2 | k-induction, depth 6 | As above with two lanes |
 
 ### Results
 
 The table gives the RTL of this version. The proofs of `make formal` ran in
 the CI run of commit `f738b3e`, which ended `15 passed, 0 failed` with every
 planted fault caught, in 31 s of wall clock. `irx_replay_lanes2` ran with
-`dv/formal/run_formal.py long` on commit `c86eae5`. Every proof closed by
-induction.
+`dv/formal/run_formal.py long` on commit `c86eae5`. The four replay proofs
+ran again on the RTL of commit `31c856b`, the `ci` rows with
+`run_formal.py proofs` and the long rows with `run_formal.py long`, two runs
+at a time at a load of about 9 on 8 cores, and their times below are from
+those runs. Every proof closed by induction.
 
 | Proof | Result | Time |
 |---|---|---|
@@ -54,8 +62,10 @@ induction.
 | `tx_sa_read_pn64` | PASS | 4 s |
 | `key_store_write` | PASS | 4 s |
 | `key_store_response` | PASS | 11 s |
-| `irx_replay_lanes2` | PASS | 53 s |
-| `irx_replay_lanes1` | PASS | 6 s |
+| `irx_replay_lanes2` | PASS | 63 s |
+| `irx_replay_lanes1` | PASS | 7 s |
+| `irx_replay_chan_lanes1` | PASS | 13 s |
+| `irx_replay_chan_lanes2` | PASS | 128 s |
 
 The two `tx_sa_read` proofs failed on the unit before its redesign, where
 `nextPN` read 2^32 after PN 2^32-1 was used (2^64 wrapped to 0 for XPN). The
@@ -79,6 +89,39 @@ there, so a release counts as a commit of the beat in the evaluate stage. A
 change of the table is then matched with the events of the beat that the
 write-back stage wrote.
 
+### Channels at the final stage
+
+The first replay harness builds the unit with one channel and ties its
+channel inputs to 0. `orb_irx_replay_chan_formal.sv` instantiates it with `NUM_CHAN` 2 and drives
+the beat's channel (`chan`) and the token's channel (`tok_chan`) freely in
+every beat, so that beats and tokens of both channels interleave in any order
+and each channel can have a frame open at the final stage. The harness keeps
+its own park per channel, written from `internals.rst` (Channels in the
+validator) and `models.rst` (Replay pipeline). A token parks when the open
+frame of its own channel has replay on and the token's SA. A frame end clears
+only its own channel's park. A later token for the same frame replaces the
+parked `lowestPN`, and the parked `nextPN` when it sets one. A token merged
+into the park in the beat in which its frame ends is released in that beat.
+
+The unit's park must match this one in every cycle, and the table may move
+for a parked token only at its release, which must leave the SA at or above
+the parked values.
+This covers the case in which channel 0's commit is parked behind its open
+frame F0 when channel 1's commit for the SA of F1 arrives. The second token
+parks in channel 1's register, so it does not reach the table or the state
+that F1 is judged against before F1 ends, and it is neither released nor
+dropped by the end of F0. F1's end releases it into the table, so it waits
+for no frame of the other channel.
+
+The cover task `chan_cover` (bounded, depth 12) shows that these cases are
+reached: both parks held with different SAs, a frame end of channel 1 while
+both are held, and a release that moves the watched SA while channel 0 still
+holds its token. It is not a row of `proofs.tsv`, and you run it with
+
+    cd dv/formal && sby -f irx_replay.sby chan_cover -d ../../build/formal/chan_cover
+
+It ended PASS, every cover reached within 6 steps.
+
 ### Environment
 
 The harnesses assume only the rules that the units rely on.
@@ -87,7 +130,8 @@ The harnesses assume only the rules that the units rely on.
 |---|---|
 | `tx_sa_*` | One install (`SA_VALID` token) of the watched SA per run, with an initial PN of 1 or more and, for a 32-bit suite, `PN_HI` zero. `SECY` tokens of the watched SA's SecY keep one PN width. |
 | `key_store_*` | Slot indices within the build. A frame retires only from a slot with a frame in flight, and no count passes `2^INFLIGHT_W-1`. The selection stage acknowledges an install's `SA_INVAL` token once, in a later cycle than the token was taken, and selects that slot no more after the acknowledgement until the `SA_VALID` token is taken. |
-| `irx_replay_*` | SA indices within the table. Only the first lane closes the frame open at the stage, with that frame's SA and replay flag, and the open frame stays the same from beat to beat until it is closed. |
+| `irx_replay_lanes*` | SA indices within the table. Only the first lane closes the frame open at the stage, with that frame's SA and replay flag, and the open frame stays the same from beat to beat until it is closed. |
+| `irx_replay_chan_*` | SA indices within the table and channels below `NUM_CHAN`. Only the first lane closes a frame, which is the open frame of the beat's channel, with its SA and replay flag. The open frame of a channel stays the same from beat to beat until a beat of that channel closes it. SAs are not tied to channels, so a token of one channel can name the SA of the other channel's open frame, which the key store never sends. |
 
 The response proof measures from the cycle in which the slot has no frame in
 flight, the acknowledgement has come, and the engine's H powers are ready
@@ -110,7 +154,8 @@ stall of any length holds a stale read and no depth of induction closes.
 |---|---|
 | `tx_sa_*` | `entry_reg` of the register files `u_state` (nextPN and the exhausted flag), `u_in_use`, `u_protect` and `u_policy`, `pol_tok_reg`, `rd_valid_reg`, `rd_tok_reg`, `rd_secy_reg`, `rd_pol_reg`, `al_valid_reg`, `al_tok_reg`, `al_secy_reg`, `al_pol_reg`, `al_sa`, `al_pn_reg`, `al_in_use_reg`, `al_exhausted_reg`, and the forwarding registers `fw_alloc_reg`, `fw_sa_reg`, `fw_pn_reg`, `fw_exhausted_reg`, `fw_tok_reg`, `fw_tok_setpn_reg`, `fw_tok_sa_reg`, `fw_tok_pn_reg` |
 | `key_store_*` | `gen_dir[*].count_reg`, `sel_valid_reg`, `sel_sa_reg`, `ret_valid_reg`, `ret_sa_reg`, `wr_en_dir`, `wr_addr_dir`, and the engine's `state_reg`, `slot_reg`, `op_reg`, `calc_done_reg` |
-| `irx_replay_*` | `u_low_table.entry_reg`, `u_next_table.entry_reg`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
+| `irx_replay_lanes*` | `u_low_table.entry_reg`, `u_next_table.entry_reg`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
+| `irx_replay_chan_*` | As `irx_replay_lanes*`, and `eval_tok_pn_reg`, `eval_tok_set_next_reg`, `eval_tok_chan`, `eval_chan`, `park_next_set_reg`, `park_next_reg` |
 
 When a unit is rewritten, these names are the part of a harness that you
 update. The rules themselves use only ports.
@@ -136,6 +181,8 @@ step on the fault's assertion.
 | `key_store_response` | A 256-bit install never leaves the write state | `rtl/orb_install_engine.v` |
 | `irx_replay_lanes2` | A frame with an input error still updates the replay state | `rtl/orb_irx_replay.v` |
 | `irx_replay_lanes1` | `lowestPN` follows `nextPN` minus the window even when that is lower | `rtl/orb_irx_replay.v` |
+| `irx_replay_chan_lanes1` | A frame end of one channel also clears the parked token of the other | `rtl/orb_irx_replay.v` |
+| `irx_replay_chan_lanes2` | A token is placed by the open frame of the beat's channel instead of its own | `rtl/orb_irx_replay.v` |
 
 A fault row names its line by its full text. If the line is gone or appears
 more than once after a redesign, the row fails and has to be redrawn.
@@ -161,3 +208,34 @@ On the merged design, `run_sva.sh` ends `3 passed, 0 failed`. The replay
 checker follows the evaluate and write-back stages in the same way as the
 proof, and it stops `irx_validator_mixed_l` when the input-error fault of
 `faults.tsv` is planted in a copy of the unit.
+
+The replay checker also keeps the reference park per channel of
+`irx_replay_chan_*`, so the channel tests of `irx_validator_*` check the
+per-channel rules on the validator's own traffic. Each property of the proof
+has a twin there.
+
+| Property of `irx_replay_chan_*` | Assertion |
+|---|---|
+| The park of each channel is set and cleared as the reference | `a_park_own_channel` |
+| A parked token is for the open frame of its own channel | `a_park_open_frame` |
+| The parked `lowestPN` is the channel's last parked token | `a_park_own_value` |
+| A release leaves the SA at or above the parked values | `a_park_release` |
+| The table moves for a parked token only at its release | `a_move_cause_park` |
+| The table falls only for an applied or released token | `a_no_fall_park` |
+
+Every `irx_validator_*` test passes with these assertions in both builds.
+Each of them fired in `irx_validator_chan_lowpn_pn32_l` (four channels) with
+one of these faults planted in a copy of the unit, each run past its first
+failure to count every assertion that fired.
+
+| Planted fault | Assertions that fired |
+|---|---|
+| A frame end of one channel also clears the park of the other (fault row of `irx_replay_chan_lanes1`) | `a_park_own_channel`, `a_park_release` |
+| A token is placed by the open frame of the beat's channel (fault row of `irx_replay_chan_lanes2`) | `a_park_own_channel`, `a_park_own_value`, `a_park_release`, `a_move_cause_park`, `a_no_fall_park` |
+| A parked token writes the park registers of every channel | `a_park_open_frame`, `a_park_own_value`, `a_park_release`, and the older `a_move_cause` and `a_no_fall` |
+| The park takes the token's `nextPN` as its `lowestPN` | `a_park_own_value` |
+| A frame end releases the park of the token's channel instead of its own | `a_park_release` |
+| A token that parks is also applied at once | `a_move_cause_park`, `a_no_fall_park` |
+
+The last four faults also fail the bounded task of `irx_replay_chan_lanes1`
+when planted by hand, on the release rule, the park rules or the table rule.
