@@ -52,7 +52,8 @@ planted fault caught, in 31 s of wall clock. `irx_replay_lanes2` ran with
 ran again on the RTL of commit `31c856b`, the `ci` rows with
 `run_formal.py proofs` and the long rows with `run_formal.py long`, two runs
 at a time at a load of about 9 on 8 cores, and their times below are from
-those runs. Every proof closed by induction.
+those runs. On commit `174bfe3`, `make formal` ended `18 passed, 0 failed` in
+39 s of wall clock. Every proof closed by induction.
 
 | Proof | Result | Time |
 |---|---|---|
