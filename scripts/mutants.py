@@ -5,6 +5,10 @@ draw: pick lines with shuf across the units listed in dv/mutants/units.tsv,
 half of each unit's share in control logic, choose each line's fault from a
 fixed operator list, and append the rows to dv/mutants/table.tsv. Rows already
 in the table are kept; a later draw only adds rows.
+draw --since COMMIT --rows N --seed NAME draws N rows on the code lines of
+rtl/*.v added or changed since COMMIT, shared among the units in proportion
+to their changed lines, half of them in control logic, with shuf reading a
+random stream made from NAME. The seed and base go in a comment of the table.
 
 run: apply each mutant of an enabled unit to a copy of the tree and run the
 test named in its row. A row's line is found at its number, or else as the
@@ -34,12 +38,14 @@ MUTANT_JOBS the number of mutants run at once.
 """
 
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -161,13 +167,72 @@ def read_tsv(path):
     return rows
 
 
-def shuf(items, count):
+def random_source(seed, name):
+    """Write a byte stream made from seed and name for shuf --random-source.
+
+    Each call of shuf gets its own stream, so one pick does not repeat the
+    bytes of another.
+    """
+    handle = tempfile.NamedTemporaryFile(prefix="shuf_", delete=False)
+    for block in range(4096):
+        handle.write(hashlib.sha256(f"{seed}:{name}:{block}".encode()).digest())
+    handle.close()
+    return handle.name
+
+
+def shuf(items, count, seed=None, name=""):
     if not items or count <= 0:
         return []
-    proc = subprocess.run(
-        ["shuf", "-n", str(count)], input="\n".join(items) + "\n", capture_output=True, text=True, check=True
-    )
+    command = ["shuf", "-n", str(count)]
+    source = random_source(seed, name) if seed is not None else None
+    if source:
+        command.append(f"--random-source={source}")
+    try:
+        proc = subprocess.run(command, input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    finally:
+        if source:
+            os.unlink(source)
     return [line for line in proc.stdout.split("\n") if line]
+
+
+def changed_lines(base):
+    """Map each rtl/*.v file to the numbers of its code lines added or changed since base."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", base, "--", "rtl/"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout
+    found = {}
+    path = None
+    number = 0
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            name = text[4:]
+            path = name[2:] if name.startswith("b/") and re.fullmatch(r"rtl/[^/]+\.v", name[2:]) else None
+        elif text.startswith("@@"):
+            number = int(re.match(r"@@ -\S+ \+(\d+)", text).group(1))
+        elif text.startswith("+") and path:
+            if code_of(text[1:]).strip():
+                found.setdefault(path, set()).add(number)
+            number += 1
+    return found
+
+
+def code_of(text):
+    """Drop the comments of one line."""
+    return re.sub(r"/\*.*?\*/", "", text).split("//")[0]
+
+
+def spread(weights, total):
+    """Share total among the keys in proportion to weights, largest remainders first."""
+    whole = sum(weights.values())
+    if not whole:
+        return {key: 0 for key in weights}
+    exact = {key: total * weight / whole for key, weight in weights.items()}
+    share = {key: int(value) for key, value in exact.items()}
+    order = sorted(weights, key=lambda key: (-(exact[key] - share[key]), list(weights).index(key)))
+    for key in order[: total - sum(share.values())]:
+        share[key] += 1
+    return share
 
 
 def candidates(files):
@@ -184,34 +249,79 @@ def candidates(files):
     return found
 
 
-def draw():
+def unit_files(globs):
+    files = []
+    for pattern in globs:
+        files += sorted(
+            os.path.relpath(os.path.join(dirpath, name), ROOT)
+            for dirpath, _, names in os.walk(os.path.join(ROOT, "rtl"))
+            for name in names
+            if re.fullmatch(pattern, name)
+        )
+    return files
+
+
+def draw_options(arguments):
+    options = {}
+    while arguments:
+        flag = arguments.pop(0)
+        if flag not in ("--since", "--rows", "--seed") or not arguments:
+            sys.exit("usage: mutants.py draw [--since COMMIT --rows N --seed NAME]")
+        options[flag[2:]] = arguments.pop(0)
+    if options and set(options) != {"since", "rows", "seed"}:
+        sys.exit("draw: --since, --rows and --seed go together")
+    return options
+
+
+def draw(arguments):
+    options = draw_options(arguments)
     units = read_tsv(UNITS)
     table = read_tsv(TABLE)
     taken = {(row[3], row[4]) for row in table}
     next_id = max([int(row[0][1:]) for row in table] + [0]) + 1
+    seed = options.get("seed")
+    need_of = {}
+    limit = None
+    if options:
+        limit = changed_lines(options["since"])
+        weights = {}
+        for unit, _, _, *globs in units:
+            weights[unit] = sum(len(limit.get(path, ())) for path in unit_files(globs))
+            print(f"draw: {unit} has {weights[unit]} changed code lines since {options['since']}")
+        need_of = spread(weights, int(options["rows"]))
+    else:
+        for unit, share, _, *_ in units:
+            need_of[unit] = int(share) - sum(1 for row in table if row[1] == unit)
+
+    # Split each unit's rows into control and data
+    split = {unit: [need // 2, need // 2] for unit, need in need_of.items() if need > 0}
+    odd = [unit for unit, need in need_of.items() if need > 0 and need % 2]
+    if options:
+        # Give the odd rows alternately to control and data, so exactly half the whole draw is control
+        extra = (sum(need_of.values()) + 1) // 2 - sum(pair[0] for pair in split.values())
+        for position, unit in enumerate(odd):
+            split[unit][0 if position < extra else 1] += 1
+    else:
+        for unit in odd:
+            split[unit][0] += 1
+
     added = []
-    for unit, share, test, *globs in units:
-        share = int(share)
-        have = sum(1 for row in table if row[1] == unit)
-        if have >= share:
+    for unit, _, test, *globs in units:
+        if unit not in split:
             continue
-        files = []
-        for pattern in globs:
-            files += sorted(
-                os.path.relpath(os.path.join(dirpath, name), ROOT)
-                for dirpath, _, names in os.walk(os.path.join(ROOT, "rtl"))
-                for name in names
-                if re.fullmatch(pattern, name)
-            )
-        pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
-        need = share - have
-        for kind, count in (("control", (need + 1) // 2), ("data", need // 2)):
+        pool = [c for c in candidates(unit_files(globs)) if (c[0], str(c[1])) not in taken]
+        if limit is not None:
+            pool = [c for c in pool if c[1] in limit.get(c[0], ())]
+        for kind, count in zip(("control", "data"), split[unit]):
             keyed = {f"{c[0]}:{c[1]}": c for c in pool if c[2] == kind}
-            for key in shuf(sorted(keyed), count):
+            picked = shuf(sorted(keyed), count, seed, f"{unit}:{kind}")
+            if len(picked) < count:
+                print(f"draw: {unit} has {len(keyed)} {kind} lines for {count} rows")
+            for key in picked:
                 path, number, _, text = keyed[key]
                 code = text.split("//")[0]
-                options = [f"{index}" for index, (pattern, _) in enumerate(OPERATORS) if re.search(pattern, code)]
-                pattern, replacement = OPERATORS[int(shuf(options, 1)[0])]
+                options_here = [f"{index}" for index, (pattern, _) in enumerate(OPERATORS) if re.search(pattern, code)]
+                pattern, replacement = OPERATORS[int(shuf(options_here, 1, seed, key)[0])]
                 new = text.replace(code, re.sub(pattern, replacement, code, count=1))
                 row = [f"M{next_id:02d}", unit, kind, path, str(number), text, new, test]
                 next_id += 1
@@ -220,6 +330,11 @@ def draw():
     with open(TABLE, "a") as handle:
         if not table:
             handle.write("# " + "\t".join(COLUMNS) + "\n")
+        if options and added:
+            handle.write(
+                f"# draw --since {options['since']} --rows {options['rows']} --seed {seed}: "
+                f"{added[0][0]} to {added[-1][0]}\n"
+            )
         for row in added:
             handle.write("\t".join(row) + "\n")
     print(f"draw: {len(added)} rows added, {len(table) + len(added)} in the table")
@@ -442,13 +557,13 @@ def run():
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check", "equiv"):
-        print("usage: mutants.py draw | run [unit ...] | check | equiv [id or run file ...]")
+        print("usage: mutants.py draw [--since COMMIT --rows N --seed NAME] | run [unit ...] | check | equiv [id or run file ...]")
         sys.exit(2)
     if sys.argv[1] == "equiv":
         sys.exit(equiv(set(sys.argv[2:])))
     if sys.argv[1] == "check":
         sys.exit(check())
     if sys.argv[1] == "draw":
-        draw()
+        draw(sys.argv[2:])
         sys.exit(0)
     sys.exit(run())
