@@ -11,7 +11,7 @@ to their changed lines, half of them in control logic, with shuf reading a
 random stream made from NAME. The seed and base go in a comment of the table.
 
 run: apply each mutant of an enabled unit to a copy of the tree and run the
-test named in its row. A row's line is found at its number, or else as the
+test named in its row. Unit names or mutant ids after run select rows. A row's line is found at its number, or else as the
 single line of the file that reads as its old text; a row whose text is gone
 or on several lines is reported GONE. Each row ends as one of three answers,
 each counted as passed: killed (the test fails on its own checks), equivalent
@@ -510,7 +510,7 @@ def answers():
 def run():
     enabled = {row[0] for row in read_tsv(os.path.join(ROOT, "dv", "mutants", "enabled.tsv"))}
     only = set(sys.argv[2:])
-    rows = [row for row in read_tsv(TABLE) if row[1] in enabled and (not only or row[1] in only)]
+    rows = [row for row in read_tsv(TABLE) if row[1] in enabled and (not only or {row[0], row[1]} & only)]
     waived, equivalent, problems = answers()
     os.makedirs(WORK, exist_ok=True)
     # One mutant per core, but at most one per 2 GB of memory
@@ -557,7 +557,7 @@ def run():
 
 if __name__ == "__main__":
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "check", "equiv"):
-        print("usage: mutants.py draw [--since COMMIT --rows N --seed NAME] | run [unit ...] | check | equiv [id or run file ...]")
+        print("usage: mutants.py draw [--since COMMIT --rows N --seed NAME] | run [unit or id ...] | check | equiv [id or run file ...]")
         sys.exit(2)
     if sys.argv[1] == "equiv":
         sys.exit(equiv(set(sys.argv[2:])))
