@@ -8,12 +8,56 @@ each fault from the script's fixed operator list. The table was committed
 before any mutant was run. A row leaves the table only if its mutant does not
 build or its line is gone, and a later draw only adds rows.
 
+## Draws on changed lines
+
+`scripts/mutants.py draw --since COMMIT --rows N --seed NAME` draws N rows on
+the code lines of `rtl/*.v` that were added or changed since COMMIT (the `+`
+lines of `git diff COMMIT -- rtl/`, without comments and blank lines). The
+rows are shared among the units of `units.tsv` in proportion to each unit's
+changed lines, by largest remainder, and half of the draw is control logic.
+A unit with an odd share gives its odd row to control or to data so that the
+halves come out even. Every `shuf` call reads a random stream made from the
+seed name, so the same command on the same tree draws the same rows. The
+draw writes a comment line with its command above its rows.
+
+The channelized mode was added after release 1.0 (commit `e955009`). The
+rows M36 to M45 were drawn with `--since e955009 --rows 10 --seed
+channelized_lines` and committed before any of them was run. Their units had
+these changed lines:
+
+| Unit | Changed lines | Rows | Control | Data |
+|---|---|---|---|---|
+| aes | 276 | M36 | 1 | 0 |
+| gcm | 260 | M37 | 1 | 0 |
+| etx_classifier | 57 | none | 0 | 0 |
+| etx_tx_sa | 44 | none | 0 | 0 |
+| etx_framer | 452 | M38 | 1 | 0 |
+| etx_top | 584 | M39, M40 | 1 | 1 |
+| irx_front | 584 | M41 | 0 | 1 |
+| irx | 819 | M42, M43 | 1 | 1 |
+| ctrl_install | 408 | M44 | 0 | 1 |
+| ctrl_stats | 0 | none | 0 | 0 |
+| top | 396 | M45 | 0 | 1 |
+
+Before the draw, the file patterns of `units.tsv` were extended to the files
+split out of their units since the first draw (`orb_irx_walk.v` and
+`orb_irx_verdict.v` in irx, `orb_irx_front_buf.v` in irx_front and
+`orb_etx_tok_queue.v` in etx_top). The top-level wrappers (`orb_irx.v`,
+`orb_macsec*.v`) belong to no unit and were not drawn from.
+
+Each new row runs the fastest unit test that reaches its line, in the
+channelized mode where only that mode uses the line. M43 removes the reset of
+the per-channel walk contexts, which only shows when the validator is reset
+with frames open on several channels, so it runs
+`irx_validator_chan_reset_mid_l`, the mid-traffic reset case with four
+channels.
+
 ## Running the mutants
 
 `scripts/mutants.py run` (`make mutants`) applies each mutant of a unit listed
 in `enabled.tsv` to a copy of the tree under `build/mutants/` and runs the
 test named in its row. A unit is listed there once its own tests pass. Unit
-names after `run` select units, and `MUTANT_JOBS` sets how many mutants run at
+names or mutant ids after `run` select rows, and `MUTANT_JOBS` sets how many mutants run at
 once (by default one per core and per 2 GB of memory).
 
 Every row must end with one of three answers, each counted as passed:
@@ -37,6 +81,55 @@ line has changed, as the single line of the file that reads as the row's old
 text. A row whose text is gone or appears on several lines is reported GONE.
 `scripts/mutants.py check` lists every row as SAME, MOVED or GONE without
 running anything.
+
+## Results
+
+The last full run (`MUTANT_JOBS=2 scripts/mutants.py run` on the tree of the
+commit that added this table, 36 rows) ended `36 passed, 0 failed, 0 skipped`
+with 33 killed, 2 equivalent and 1 waived, in 462 s of wall time on 8 cores.
+`scripts/mutants.py check` found every row, 16 at their line and 20 moved,
+none gone. Each row ended as follows:
+
+| Row | Test | Answer | First failure the test reported |
+|---|---|---|---|
+| M01 | `aes_farm_large_mixed` | equivalent | none, `M01.eqy` and `M01_large.eqy` |
+| M02 | `aes_farm_large_mixed` | killed | keystream compare against the model |
+| M03 | `aes_farm_large_mixed` | killed | keystream compare against the model |
+| M04 | `ghash_8x2_mix` | killed | tag position compare |
+| M06 | `ghash_8x2_mix` | killed | tag compare against the model |
+| M07 | `ghash_8x2_mix` | killed | tag compare against the model |
+| M08 | `etx_classifier_l` | killed | classifier result compare |
+| M10 | `etx_tx_sa_l` | killed | output beat with none expected |
+| M12 | `etx_framer_l_mix` | killed | frame record compare |
+| M15 | `etx_top_s_smoke` | killed | bus checker `a_m_base_chan` |
+| M18 | `irx_parser_large_mixed` | killed | descriptor compare |
+| M19 | `irx_parser_large_mixed` | killed | token order |
+| M20 | `irx_parser_large_mixed` | killed | parser checker `a_dlast` |
+| M21 | `irx_validator_mixed_l` | killed | outcome compare |
+| M22 | `tb_reset_held_100g` | killed | `m_irx` valid after reset before any input beat |
+| M24 | `irx_validator_mixed_l` | waived | not run |
+| M25 | `install_large` | killed | key lane read data |
+| M26 | `install_large` | killed | H-power lane read data |
+| M27 | `stats_large_random` | killed | cycle watchdog |
+| M28 | `stats_large_random` | killed | counter sum outside its range |
+| M29 | `regs_large` | killed | unexpected register token |
+| M30 | `regs_large` | killed | register read against the model |
+| M31 | `ghash_8x2_mix` | killed | tag compare against the model |
+| M33 | `etx_framer_l_mix` | equivalent | none, `M33.eqy` |
+| M34 | `etx_top_s_smoke` | killed | cycle watchdog |
+| M35 | `etx_tx_sa_l` | killed | acknowledgement with none expected |
+| M36 | `aes_farm_large_chan_mixed` | killed | farm checker, frame start while a GCM frame is open |
+| M37 | `gcm_core_2x1_next_dec` | killed | next-segment compare against the model |
+| M38 | `etx_framer_l_chan_mix_rr` | killed | frame record compare |
+| M39 | `etx_input_s_base_tokens` | killed | input checker `a_token_credit` |
+| M40 | `etx_input_l_tokens` | killed | input checker `a_beat_after` |
+| M41 | `irx_input_chan_tokens` | killed | input checker `a_tok_credit` |
+| M42 | `irx_validator_chan_rr_l` | killed | frame start and length compare |
+| M43 | `irx_validator_chan_reset_mid_l` | killed | replay checker `a_no_fall` |
+| M44 | `install_large_chan` | killed | cycle watchdog |
+| M45 | `regs_large_chan` | killed | cycle watchdog |
+
+The ten new rows alone took 136 s on two jobs.
 
 ## Equivalence runs
 
