@@ -58,9 +58,15 @@ module orb_irx_outbuf #(
   wire [CNT_W-1:0] limit = chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
   assign overflow = count_next > DEPTH[CNT_W-1:0];
 
+  // Decide the advance without this cycle's pop, so that m_ready reaches no
+  // enable copy in the GCM core. The count can then be one beat too high,
+  // so the pipeline may stop a cycle early.
+  wire [CNT_W-1:0] count_held = count + {{(CNT_W - 1) {1'b0}}, push} +
+      {{(CNT_W - 1) {1'b0}}, push2};
+
   // Hold adv_next at the reset value of adv, because the GCM core's enable
   // copies load it in reset too
-  assign adv_next = !rst && (count_next <= limit);
+  assign adv_next = !rst && (count_held <= limit);
 
   always @(posedge clk) begin
     if (rst) begin
