@@ -55,7 +55,13 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} +
       {{(CNT_W - 1) {1'b0}}, push2} - {{(CNT_W - 1) {1'b0}}, pop};
-  wire [CNT_W-1:0] limit = chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
+
+  // Register the limit, which is static after reset, so that chan_en stays
+  // off the advance path
+  reg [CNT_W-1:0] limit_reg;
+  always @(posedge clk) begin
+    limit_reg <= chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
+  end
   assign overflow = count_next > DEPTH[CNT_W-1:0];
 
   // Decide the advance without this cycle's pop, so that m_ready reaches no
@@ -66,7 +72,7 @@ module orb_irx_outbuf #(
 
   // Hold adv_next at the reset value of adv, because the GCM core's enable
   // copies load it in reset too
-  assign adv_next = !rst && (count_held <= limit);
+  assign adv_next = !rst && (count_held <= limit_reg);
 
   always @(posedge clk) begin
     if (rst) begin
