@@ -55,12 +55,24 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} +
       {{(CNT_W - 1) {1'b0}}, push2} - {{(CNT_W - 1) {1'b0}}, pop};
-  wire [CNT_W-1:0] limit = chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
+
+  // Register the limit, which is static after reset, so that chan_en stays
+  // off the advance path
+  reg [CNT_W-1:0] limit_reg;
+  always @(posedge clk) begin
+    limit_reg <= chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
+  end
   assign overflow = count_next > DEPTH[CNT_W-1:0];
+
+  // Decide the advance without this cycle's pop, so that m_ready reaches no
+  // enable copy in the GCM core. The count can then be one beat too high,
+  // so the pipeline may stop a cycle early.
+  wire [CNT_W-1:0] count_held = count + {{(CNT_W - 1) {1'b0}}, push} +
+      {{(CNT_W - 1) {1'b0}}, push2};
 
   // Hold adv_next at the reset value of adv, because the GCM core's enable
   // copies load it in reset too
-  assign adv_next = !rst && (count_next <= limit);
+  assign adv_next = !rst && (count_held <= limit_reg);
 
   always @(posedge clk) begin
     if (rst) begin
