@@ -11,6 +11,7 @@ STA_MEMORY_WAIT="${ORB_STA_MEMORY_WAIT:-1800}"
 JOBS="${ORB_SYNTH_JOBS:-2}"
 ORB_SKIP_MODULES="${ORB_SKIP_MODULES:-none}"
 MIN_FREE_GB="${ORB_MIN_FREE_GB:-5}"
+STA_MAX_GB="${ORB_STA_MAX_GB:-$(($(free -g | awk '/^Mem:/ {print $2}') - 4))}"
 
 # Modules mapped alone, once per parameter set. Everything else is flattened
 # into the kept module above it.
@@ -117,16 +118,31 @@ map_part() {
   log "part $name $(awk '$NF == "cells" {print $1; exit}' "$stat") local cells ($(usage "$dir/time.txt"))"
 }
 
+# Estimate the memory in GB of OpenSTA on a labelled module. It took about
+# 3.2 kB per cell on the small AES farm and 2.8 kB on the large top, so 2.9 kB
+# is allowed above three million cells. A small unit still reads the whole
+# netlist, which took 1.8 to 2.1 GB for the 680 MB large netlist, so 3 bytes
+# per netlist byte is the least allowed.
+sta_need() {
+  awk -v bytes="$(wc -c <"$1/netlist.v")" 'NR == 1 && $2 ~ /^[0-9]+$/ {
+      need = $2 * ($2 > 3000000 ? 2.9 : 3.2) * 1024
+      if (need < bytes * 3) need = bytes * 3
+      print int(need / 1073741824) + 1
+      found = 1
+    }
+    END {exit !found}' "$1/stat_$2.txt" 2>/dev/null
+}
+
 # Time one module of the stitched netlist as a top
 time_top() {
-  local work="$1" design="$2" label="$3" report rc=0
+  local work="$1" design="$2" label="$3" note="${4:-}" report rc=0
   report="$work/timing_$label.rpt"
 
-  # OpenSTA took about 3.2 kB per cell on the small AES farm and 2.8 kB on the
-  # large top, so 2.9 kB is allowed above three million cells. Wait for that
-  # much memory, and give up when it does not come.
+  # Wait for the memory OpenSTA needs, and give up when it does not come
   local need
-  need=$(awk '{print int($2 * ($2 > 3000000 ? 2.9 : 3.2) / 1048576) + 1}' "$work/stat_$label.txt")
+  need=$(sta_need "$work" "$label") || { fail "no cell count for $label"; return 1; }
+  [ "$need" -le "$STA_MAX_GB" ] ||
+    { fail "OpenSTA on $label needs about $need GB, more than the $STA_MAX_GB GB allowed (ORB_STA_MAX_GB)"; return 1; }
   wait_for_gb "$need" "OpenSTA on $label" || return 1
   log "$label: timing $design at the slow corner, about $need GB, started at $(date -u +%H:%M:%S)"
   ORB_LIBS="$LIBS" ORB_NETLIST="$work/netlist.v" ORB_DESIGN="$design" ORB_SDC="$ROOT/syn/constraint.sdc" \
@@ -150,62 +166,23 @@ time_top() {
     [ -n "$value" ] || { fail "unparsed figure in $report or $work/stat_$label.txt"; return 1; }
   done
   [ "$cells" -gt 0 ] || { fail "no cells counted in $work/stat_$label.txt"; return 1; }
-  echo "$label $design: $cells cells, $flops flip-flops, $macros macros, setup $setup ps ($levels levels, $start to $end), hold $hold ps, OpenSTA $(usage "$work/time_sta_$label.txt")" >"$work/result_$label.txt"
+  echo "$label $design: $cells cells, $flops flip-flops, $macros macros, setup $setup ps ($levels levels, $start to $end), hold $hold ps, OpenSTA $(usage "$work/time_sta_$label.txt")$note" >"$work/result_$label.txt"
   log "$(cat "$work/result_$label.txt")"
 }
 
-# Count the cells, flip-flops and macros below each labelled module with the
-# Yosys stat command. The module netlists are read one at a time, which keeps
-# the parser's peak lower than a read of the stitched file. The selection
-# (module %s) gives stat the module's own hierarchy, because this Yosys
-# aborts when -top names a module that is not the root of the design.
+# Count the cells, flip-flops, macros and area below each labelled module.
+# syn/count_cells.py reads each module netlist once and keeps only counts, so
+# its memory does not grow with the netlist.
 count_cells() {
-  local work="$1" build="$2" item label name libraries="" lib
+  local work="$1" build="$2" rc=0
   shift 2
-  for lib in $LIBS; do
-    libraries="$libraries -liberty $lib"
-  done
-  {
-    for lib in $LIBS; do
-      echo "read_liberty -lib $lib"
-    done
-    while read -r name _; do
-      echo "read_verilog $work/mapped/$name.v"
-    done <"$work/parts.txt"
-    for item in "$@"; do
-      echo "tee -q -o $work/stat_${build}_${item%%:*}.json stat -json -top ${item#*:}$libraries ${item#*:} %s"
-    done
-  } >"$work/stat.ys"
-
-  # Yosys took about 42 bytes of memory for each byte of netlist read. Wait
-  # for that much, and give up when it does not come.
-  local need rc=0
-  need=$(($(wc -c <"$work/netlist.v") * 45 / 1073741824 + 1))
-  wait_for_gb "$need" "Yosys counting cells" || return 1
-  log "cell count of $build, about $need GB, started at $(date -u +%H:%M:%S)"
-  /usr/bin/time -v -o "$work/time_stat.txt" timeout --kill-after=30 "$STA_TIME_LIMIT" \
-    yosys -q -l "$work/stat.log" -s "$work/stat.ys" >/dev/null 2>&1 || rc=$?
-  [ "$rc" -eq 0 ] ||
-    { fail "Yosys stopped with status $rc counting cells ($(usage "$work/time_stat.txt")), see $work/stat.log"; return 1; }
+  log "cell count of $build started at $(date -u +%H:%M:%S)"
+  # shellcheck disable=SC2046
+  /usr/bin/time -v -o "$work/time_stat.txt" python3 "$ROOT/syn/count_cells.py" \
+    --netlists $(awk -v dir="$work/mapped" '{print dir "/" $1 ".v"}' "$work/parts.txt") \
+    --liberty $LIBS --output "$work/stat_${build}_{label}.txt" "$@" >"$work/stat.log" 2>&1 || rc=$?
+  [ "$rc" -eq 0 ] || { fail "cell count stopped with status $rc, see $work/stat.log"; return 1; }
   log "cell count done ($(usage "$work/time_stat.txt"))"
-
-  # Write one line of figures per module. The liberty reader logs ahead of
-  # the statistics in each JSON file, so decoding starts at the first brace.
-  for item in "$@"; do
-    label="${build}_${item%%:*}"
-    python3 - "$work/stat_$label.json" "${item#*:}" >"$work/stat_$label.txt" <<'EOF' ||
-import json
-import sys
-
-text = open(sys.argv[1]).read()
-design = json.JSONDecoder().raw_decode(text, text.index("{"))[0]["design"]
-types = design["num_cells_by_type"]
-flops = sum(count for cell, count in types.items() if cell.startswith("DFF"))
-macros = sum(count for cell, count in types.items() if cell.startswith(("fakeram", "fakeregfile")))
-print(f"{sys.argv[2]} {design['num_cells']} cells {flops} flip-flops {macros} macros {design['area']:.1f} area")
-EOF
-      { fail "no cell count of ${item#*:} in $work/stat_$label.json"; return 1; }
-  done
 }
 
 run_build() {
@@ -259,17 +236,56 @@ run_build() {
   LIBS="$(cd "$work" && ORB_DESIGN="$top" ORB_NICKNAME=elab WORK_HOME="$work/elab" \
     flow -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')"
   [ -n "$LIBS" ] || { fail "could not read the slow-corner libraries from the flow"; return 1; }
-  local farm gcm_etx gcm_irx labels item
-  farm=$(grep -o '^orb_aes_farm_[0-9a-f]*' "$work/parts.txt")
+  local gcm_etx gcm_irx farm_etx farm_irx labels item
   gcm_etx=$(grep -ho '^ *orb_gcm_core_[0-9a-f]* u_gcm' "$work"/mapped/orb_etx_*.v | awk '{print $1}')
   gcm_irx=$(grep -ho '^ *orb_gcm_core_[0-9a-f]* u_gcm' "$work"/mapped/orb_irx_*.v | awk '{print $1}')
-  labels="farm:$farm gcm_etx:$gcm_etx gcm_irx:$gcm_irx top:$top"
-  count_cells "$work" "$build" $labels || return 1
+  farm_etx=$(awk '$2 == "u_farm" && $3 == "(" {print $1; exit}' "$work/mapped/$gcm_etx.v" 2>/dev/null)
+  farm_irx=$(awk '$2 == "u_farm" && $3 == "(" {print $1; exit}' "$work/mapped/$gcm_irx.v" 2>/dev/null)
+  for item in "$gcm_etx" "$gcm_irx" "$farm_etx" "$farm_irx"; do
+    [[ "$item" =~ ^orb_[a-z0-9_]+$ ]] || { fail "could not find the GCM cores and AES farms of $top"; return 1; }
+  done
+  labels="gcm_etx:$gcm_etx gcm_irx:$gcm_irx farm_etx:$farm_etx"
+  [ "$farm_irx" = "$farm_etx" ] || labels="$labels farm_irx:$farm_irx"
 
-  # Time the AES farm and the GCM cores alone, then the top whole
-  local rc=0
+  # List the units directly under u_macsec
+  local core units
+  core=$(awk '$2 == "u_macsec" && $3 == "(" {print $1; exit}' "$work/mapped/$top.v")
+  [ -n "$core" ] || { fail "no u_macsec instance in $top"; return 1; }
+  units=$(awk 'NR == FNR {kept[$1] = 1; next}
+    /^  [^ ]+ [^ ]+ \($/ && ($1 in kept) {sub(/^\\/, "", $2); print $2 ":" $1}' \
+    "$work/parts.txt" "$work/mapped/$core.v" | tr '\n' ' ')
+  [ -n "$units" ] || { fail "no kept units under u_macsec in $core"; return 1; }
+  count_cells "$work" "$build" $labels "top:$top" $units || return 1
+
+  # Time the top whole when OpenSTA fits, else through its units
+  local need
+  need=$(sta_need "$work" "${build}_top") || { fail "no cell count of $top"; return 1; }
+  if [ "$need" -le "$STA_MAX_GB" ]; then
+    labels="$labels top:$top"
+  else
+    local inside outside
+    inside=$(for item in $units; do cat "$work/stat_${build}_${item%%:*}.txt"; done | awk '{sum += $2} END {print sum}')
+    outside=$(($(awk '{print $2; exit}' "$work/stat_${build}_top.txt") - inside))
+    echo "$top was NOT timed whole: OpenSTA would need about $need GB, more than the $STA_MAX_GB GB allowed" \
+        "(ORB_STA_MAX_GB). Each unit under u_macsec ($(echo $units | sed 's/:[^ ]*//g')) is timed alone instead," \
+        "so paths between these units through $core, and the $outside cells outside them, are NOT timed." \
+      >"$work/split_$build.txt"
+    log "$(cat "$work/split_$build.txt")"
+    labels="$labels $units"
+  fi
+
   for item in $labels; do
-    time_top "$work" "${item#*:}" "${build}_${item%%:*}" || rc=1
+    printf '%s ' "${item%%:*}"
+  done >"$work/labels_$build.txt"
+
+  # Time one module at a time
+  local rc=0 item note
+  for item in $labels; do
+    note=""
+    case " $units " in
+      *" $item "*) [ -s "$work/split_$build.txt" ] && note="; unit alone, $top NOT timed whole, paths through $core NOT timed" ;;
+    esac
+    time_top "$work" "${item#*:}" "${build}_${item%%:*}" "$note" || rc=1
   done
   return $rc
 }
@@ -282,8 +298,17 @@ done
 # Summarize
 echo "synth_top: summary"
 for build in ${@:-small large}; do
-  for label in top farm gcm_etx gcm_irx; do
-    result="$ROOT/build/syn/top_$build/result_${build}_$label.txt"
+  work="$ROOT/build/syn/top_$build"
+  labels="$(cat "$work/labels_$build.txt" 2>/dev/null)"
+  if [ -z "$labels" ]; then
+    echo "synth_top: FAIL: no list of tops to time for $build"
+    rc=1
+  fi
+  if [ -s "$work/split_$build.txt" ]; then
+    echo "synth_top: NOTE: $(cat "$work/split_$build.txt")"
+  fi
+  for label in $labels; do
+    result="$work/result_${build}_$label.txt"
     if [ -s "$result" ]; then
       echo "synth_top: $(cat "$result")"
       setup=$(awk '{for (i = 1; i < NF; i++) if ($i == "setup") print $(i + 1)}' "$result")

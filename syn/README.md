@@ -120,21 +120,34 @@ The run has four steps:
    are those of a block run. Two modules are mapped at a time, largest first,
    each with its own time limit. A run that infers a latch or a logic loop
    fails.
-3. Stitching. The module netlists are concatenated into
-   `build/syn/top_<build>/netlist.v`. Yosys reads the same module
-   netlists one at a time with the slow-corner liberty files, and its `stat
-   -top` command counts the cells, flip-flops and macros below the top and
-   below each unit timed alone. Each count is given the unit's own hierarchy
-   as its selection (`<unit> %s`), because the `stat` of this Yosys aborts
-   when `-top` names a module that is not the root of the design. Yosys
-   takes about 42 bytes of memory for each byte of the stitched netlist, so
-   the script waits for that much memory first, as it does for OpenSTA.
+3. Stitching and counting. The module netlists are concatenated into
+   `build/syn/top_<build>/netlist.v`. `syn/count_cells.py` then reads each
+   module netlist once, counts the instances in each module by type, and sums
+   the counts down the hierarchy, each kept module as often as it is
+   instantiated. A cell is a leaf instance, so a kept-module instance is not
+   counted itself. Flip-flops are the `DFF*` cells and macros the `fakeram*`
+   and `fakeregfile*` cells, and the area is the sum of the `area` of each
+   cell in the slow-corner liberty files. The script keeps only counts, so
+   it needs a few MB whatever the size of the netlist (11.6 s on the 680 MB
+   large netlist). On the small build it gave exactly the cell, flip-flop,
+   macro and area figures of the Yosys `stat -top` command that it replaces.
 4. Timing. OpenSTA links the stitched netlist and runs `syn/timing.tcl`
    with `syn/constraint.sdc` at WC, with an ideal clock and reset left out of
-   timing, as for a block. Paths between units are timed like any other. The
-   large AES farm and both GCM cores of each build are then timed as their own
-   tops from the same netlist, their ports taking the input and output delays
-   of the SDC.
+   timing, as for a block. The AES farm and the GCM core of the egress and
+   the ingress path are timed as their own tops from the same netlist, their
+   ports taking the input and output delays of the SDC. The top is then timed
+   whole, and paths between units are timed like any other.
+
+When OpenSTA on the whole top would need more memory than the machine can
+give (`ORB_STA_MAX_GB`), the top is timed through its units instead. Each
+instance directly under `u_macsec` (`u_etx`, `u_irx`, `u_key_store`,
+`u_regs` and `u_stats`) is timed as its own top from the same netlist, with
+the port delays of the SDC, one OpenSTA run at a time. Note that the paths
+between these units through `orb_macsec`, and the few cells of
+`orb_macsec` outside them, are then not timed. The run says so in its log,
+in each unit's result line and in the summary. The large build (6.9 million
+cells, about 20 GB) is timed this way on a 24 GB machine, and the small build
+is timed whole.
 
 The kept modules are listed at the top of `scripts/synth_top.sh`. Every other
 module is flattened into the kept module above it. Note that constants and
@@ -156,16 +169,18 @@ and memory of such a module.
 | `ORB_PART_TIME_LIMIT` | Wall-clock limit of one module, in seconds | 3,600 |
 | `ORB_STA_TIME_LIMIT` | Wall-clock limit of one OpenSTA run, in seconds | 3,600 |
 | `ORB_STA_MEMORY_WAIT` | Longest wait for free memory before an OpenSTA run, in seconds | 1,800 |
+| `ORB_STA_MAX_GB` | Largest OpenSTA run, in GB. A larger top is timed through its units, and a larger unit fails | total memory less 4 GB |
 | `ORB_MIN_FREE_GB` | Free memory needed before each Yosys start, in GB | 5 |
 | `ORB_KEEP_MODULES` | Modules mapped on their own | the list in the script |
 | `ORB_SKIP_MODULES` | Kept modules left unmapped, for a trial run (the top is then not timed) | none |
 | `ORB_SYNTH_FRESH` | 1 maps every module again | 0 |
 
 Before each OpenSTA run the script waits until the memory it expects is free
-(3.2 kB per cell, measured on the small AES farm, and 2.9 kB per cell above three million cells, from the large top's 16.1 GB). The run fails when a
-module does not map, when a report section or figure is missing, and when a
-top misses 2,500 ps. It ends with one line per top and unit timed and a
-summary.
+(3.2 kB per cell, measured on the small AES farm, and 2.9 kB per cell above
+three million cells, from the large top's 16.1 GB). The run fails when a
+module does not map, when a top or unit is not timed, when a report section
+or figure is missing, and when a top or unit misses 2,500 ps. It ends with
+one line per top and unit timed and a summary.
 
 ### Results
 
@@ -198,6 +213,8 @@ between launch and capture, a macro included.
 
 Every path of every unit is timed in the stitched top, so the two top rows
 also bound every unit of each build at the slow corner before placement.
+This no longer holds for the large build with the channelized mode, which is
+timed through its units (see below).
 The run on commit `2115dd6`, before the frame-mark fixes, had given the
 small top 1,873,730 cells and +766.3 ps and the large top 5,999,583 cells
 and +406.6 ps, on the same worst paths.
@@ -248,6 +265,36 @@ counts of their rows (6,223, 6,050 and 7,164) with cell counts within 2 %.
 The large `orb_irx_strip` keeps its 3,443 flip-flops but maps to 21,918
 cells against 16,704 in its row, so cell counts of the two readers can
 differ by more than the boundary effect.
+
+### Large build through its units
+
+The large build with the channelized mode holds 6,887,563 cells in a 680 MB
+stitched netlist. The Yosys count would have needed about 29 GB and OpenSTA
+on the whole top about 20 GB, so it is timed through its units. The rows
+below come from `scripts/synth_top.sh large` with `ORB_STA_MAX_GB=12`, on a
+store of mapped modules from an earlier run of the same RTL (nothing was
+mapped again), with other jobs on the machine. The cell count took 11.6 s
+and 14 MB. Each row was timed alone at WC from the stitched netlist.
+
+| Top or unit | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
+|---|---|---|---|---|---|---|---|
+| `orb_aes_farm`, egress | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:01, 2.8 GB |
+| `orb_aes_farm`, ingress | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | 1:03, 3.1 GB |
+| `orb_gcm_core`, egress | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:32, 4.8 GB |
+| `orb_gcm_core`, ingress | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:37, 5.5 GB |
+| `u_etx` | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:29, 8.4 GB |
+| `u_irx` | 3,426,747 | 325,172 | 0 | −793.7 | 15 | `chan_en` to `u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 2:36, 9.2 GB |
+| `u_key_store` | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:30, 2.1 GB |
+| `u_regs` | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:23, 1.8 GB |
+| `u_stats` | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:26, 2.0 GB |
+
+The units hold every cell of the top but 13, which sit in `orb_macsec`
+itself. The run fails on `u_irx`. Its worst path starts at the input
+`chan_en`, which `orb_macsec` drives from a register that is loaded only in
+reset, and runs through the advance logic of the ingress GCM core to the
+enable copies of its next-key delay line. With the SDC's 500 ps input delay
+it arrives 793.7 ps late, so it would miss by about 300 ps even from a flop
+at the port. The hold slack of every row is at least +32.6 ps.
 
 ## Layout
 
