@@ -267,8 +267,8 @@ run_build() {
     inside=$(for item in $units; do cat "$work/stat_${build}_${item%%:*}.txt"; done | awk '{sum += $2} END {print sum}')
     outside=$(($(awk '{print $2; exit}' "$work/stat_${build}_top.txt") - inside))
     echo "$top was NOT timed whole: OpenSTA would need about $need GB, more than the $STA_MAX_GB GB allowed" \
-        "(ORB_STA_MAX_GB). Each unit under u_macsec ($(echo $units | sed 's/:[^ ]*//g')) is timed alone instead," \
-        "so paths between these units through $core, and the $outside cells outside them, are NOT timed." \
+      "(ORB_STA_MAX_GB). Each unit under u_macsec ($(echo $units | sed 's/:[^ ]*//g')) is timed alone instead," \
+      "so paths between these units through $core, and the $outside cells outside them, are NOT timed." \
       >"$work/split_$build.txt"
     log "$(cat "$work/split_$build.txt")"
     labels="$labels $units"
@@ -279,7 +279,7 @@ run_build() {
   done >"$work/labels_$build.txt"
 
   # Time one module at a time
-  local rc=0 item note
+  local rc=0 note
   for item in $labels; do
     note=""
     case " $units " in

@@ -293,8 +293,13 @@ itself. The run fails on `u_irx`. Its worst path starts at the input
 `chan_en`, which `orb_macsec` drives from a register that is loaded only in
 reset, and runs through the advance logic of the ingress GCM core to the
 enable copies of its next-key delay line. With the SDC's 500 ps input delay
-it arrives 793.7 ps late, so it would miss by about 300 ps even from a flop
-at the port. The hold slack of every row is at least +32.6 ps.
+it arrives 793.7 ps late, and without that delay it would still miss by
+293.7 ps. The hold slack of every row is at least +32.6 ps.
+
+The small build, run the same way from the store, is still timed whole
+(2,006,593 cells, 1:25 and 5.4 GB in OpenSTA). It misses by 328.5 ps on a
+path from the input `m_irx_ready` to the same enable copies of the ingress
+next-key delay line.
 
 ## Layout
 
