@@ -130,7 +130,8 @@ The run has four steps:
    cell in the slow-corner liberty files. The script keeps only counts, so
    it needs a few MB whatever the size of the netlist (11.6 s on the 680 MB
    large netlist). On the small build it gave exactly the cell, flip-flop,
-   macro and area figures of the Yosys `stat -top` command that it replaces.
+   macro and area figures of the Yosys `stat -top` command that it replaces,
+   and the same count of each cell type.
 4. Timing. OpenSTA links the stitched netlist and runs `syn/timing.tcl`
    with `syn/constraint.sdc` at WC, with an ideal clock and reset left out of
    timing, as for a block. The AES farm and the GCM core of the egress and
