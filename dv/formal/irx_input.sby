@@ -1,0 +1,35 @@
+[tasks]
+order prove_task
+once prove_task
+tokens prove_task
+progress prove_task
+order_bmc bmc_task
+once_bmc bmc_task
+tokens_bmc bmc_task
+progress_bmc bmc_task
+
+[options]
+prove_task: mode prove
+prove_task: depth 8
+bmc_task: mode bmc
+bmc_task: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+order: read_slang -I . -G CHECK=0 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+once: read_slang -I . -G CHECK=1 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+tokens: read_slang -I . -G CHECK=2 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+progress: read_slang -I . -G CHECK=3 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+order_bmc: read_slang -I . -G CHECK=0 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+once_bmc: read_slang -I . -G CHECK=1 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+tokens_bmc: read_slang -I . -G CHECK=2 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+progress_bmc: read_slang -I . -G CHECK=3 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+prep -top orb_irx_input_formal
+
+[files]
+../../rtl/orb_copy_reg.v
+../../rtl/orb_irx_input.v
+../../rtl/orb_macsec_defs.vh
+orb_irx_input_formal.sv
