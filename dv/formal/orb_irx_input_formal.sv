@@ -167,6 +167,7 @@ module orb_irx_input_formal #(
     end
     if (CHECK == 3) begin
       if (stall_reg) assume (!(s_irx_valid && s_irx_chan == stop_chan));
+      if (s_irx_valid) assume ($countones(s_irx_sop) <= MAX_SOF);
       if (TOK_GAP != 0 && tok_taken_reg) assume (!tok_valid);
     end
   end
