@@ -40,6 +40,7 @@ RANDOM_INIT = $(call random_init,$(SEED))
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
+	$(ROOT)/dv/checkers/orb_irx_input_order_sva.sv \
 	$(BENCH)
 
 .PHONY: run build clean

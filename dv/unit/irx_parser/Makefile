@@ -31,6 +31,7 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/rtl/orb_irx_sc_cam.v \
 	$(ROOT)/rtl/orb_irx_parser.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
+	$(ROOT)/dv/checkers/orb_irx_input_order_sva.sv \
 	$(ROOT)/dv/checkers/orb_irx_parser_checker.sv \
 	$(ROOT)/dv/unit/irx_parser/tb_irx_front.sv
 
