@@ -38,6 +38,69 @@ layouts.
 | `irx_replay_lanes2` | `orb_irx_replay`, 4 receive SAs, `MAX_SOF` 2 | k-induction, depth 6 | `nextPN` and `lowestPN` of an SA change only in a beat with a frame of that SA whose ICV checked and which had no input error and was not late, or with a commit token for it (applied or released from the park), and never fall except by a commit |
 | `irx_replay_lanes1` | as above, `MAX_SOF` 1 | k-induction, depth 6 | As above with one lane |
 
+### Ingress input stage
+
+The input stage proofs run `orb_irx_input` at the size of the large build
+(`NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4, a pool of six beats and four tokens
+per channel) with `chan_en` high. A smaller `NUM_SEG` would not cover the
+channelized mode, because below five segments the stage holds more than one
+beat behind the head and four channels can then fill the pool with beats
+that wait for their next beat. The harness is `orb_irx_input_formal.sv` and
+the tasks are in `irx_input.sby`.
+
+| Proof | Unit and size | Method | Rule |
+|---|---|---|---|
+| `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part, the head of a held beat or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
+| `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
+| `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
+
+The harness numbers the beats and tokens of each channel. It writes the
+beat's number, its `sop` bits and a watch mark into the low bits of its
+first segment, and the token's number and the count of its channel's beats
+accepted with or before it into `ORB_T_DATA`. The stage never reads those
+bits, so the rules hold for any data. The parts on `i_*` are recognised from
+the unit's own hold enable, copied in the harness, and the last part of a
+beat is marked from the unit's `pop`, because the ports do not show where a
+split part ends. That is the only internal signal the rules use.
+
+Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
+token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
+segments and `tok_valid` are free.
+
+Invariants (`INVARIANTS=1`) tie the harness counts to the pool and the token
+queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
+`slot_chan_reg`, `slot_rank_reg`, `slot_older_reg`, `slot_data_reg`,
+`slot_sop_reg`, `slot_last_reg`, `slot_split_reg`, `slot_sent_reg`,
+`head_ptr_reg`, `split_slot_reg`, `slot_ready`, `slot_early`, `adv`,
+`tok_count_reg`, `tok_credit_reg`, `tok_slot_reg` and `tok_wait_reg`. The
+invariants include the rules of all three proofs, so each induction proves
+them together, while each bounded task of `faults.tsv` checks its own rule.
+
+The progress rule (a releasable beat of another channel leaves within N
+advancing cycles while one channel is stopped inside a frame) is written in
+the harness as `CHECK=3` with the task `progress_bmc`, but it has no row yet.
+With at most `MAX_SOF` starts per beat and no two tokens in back-to-back
+cycles assumed, a bounded run from reset found a wait of more than 8
+advancing cycles, and the run for N = 10 did not finish depth 24 within nine
+minutes. The counterexample at N = 8 has not been analysed.
+
+| Proof | Planted fault (deliberate test bug) | File |
+|---|---|---|
+| `irx_input_order` | A released beat lowers the rank of the held beats of every channel | `rtl/orb_irx_input.v` |
+| `irx_input_once` | The rest of a held beat leaves again from its first segment | `rtl/orb_irx_input.v` |
+| `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input.v` |
+
+The concurrent twins are in `dv/checkers/orb_irx_input_order_sva.sv`, bound
+to `orb_irx_input`. The checker keeps its own queue of every accepted beat
+and token per channel and checks `a_beat_order`, `a_beat_once` (which also
+checks that no end is sent twice), `a_tok_order` and `a_tok_release`. It is
+compiled into the `irx_input` and `irx_parser` unit testbenches and into the
+top-level testbench (`dv/tb/tb.mk`). Each twin stopped a unit test with the
+fault of its proof planted in a copy of the unit: `a_beat_order` in
+`irx_input_chan_mix_random` at 205 ns, `a_tok_release` in
+`irx_input_chan_tokens` at 805 ns, and `a_beat_once` in
+`irx_input_small_mixed` at 6,365 ns, before the testbench's own check.
+
 ### Results
 
 The table gives the RTL of this version. The proofs of `make formal` ran in
