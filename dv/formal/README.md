@@ -103,7 +103,10 @@ top-level testbench (`dv/tb/tb.mk`). Each twin stopped a unit test with the
 fault of its proof planted in a copy of the unit: `a_beat_order` in
 `irx_input_chan_mix_random` at 205 ns, `a_tok_release` in
 `irx_input_chan_tokens` at 805 ns, and `a_beat_once` in
-`irx_input_small_mixed` at 6,365 ns, before the testbench's own check.
+`irx_input_small_mixed` at 6,365 ns, before the testbench's own check. On the product RTL the lists
+`irx_input` (23 passed, `irx_input_chan_late_next` skipped as a known
+failure) and `irx_parser` (24 passed) and the top-level tests `tb_chan_smoke`
+and `tb_ingress_errors_100g` pass with the checker compiled in.
 
 ### Results
 
