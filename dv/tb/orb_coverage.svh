@@ -22,6 +22,21 @@ class orb_coverage;
   int secy_frames;
   int chan_order_kind;
   int chan_event_kind;
+  int chan_input;
+  int chan_input_order;
+  int run_length;
+  int stall_event;
+  int stall_direction;
+
+  // Port view of each input of the channelized mode (0 s_etx, 1 s_irx), per channel: a frame
+  // open after the channel's last beat, the cycle of that beat, and the run of beats under way
+  localparam int STALL_CYCLES = 100;
+  bit chan_open[2][4];
+  longint chan_last[2][4];
+  longint input_last[2];
+  int run_chan[2];
+  int run_beats[2];
+  bit run_in_order[2];
 
   // Secured egress frames
   covergroup cg_egress;
@@ -146,7 +161,39 @@ class orb_coverage;
     }
   endgroup
 
+  // Orders seen at each input, from the source's order when the beat was accepted
+  covergroup cg_chan_input;
+    cp_input: coverpoint chan_input {bins s_etx = {0}; bins s_irx = {1};}
+    cp_order: coverpoint chan_input_order {bins round_robin = {0}; bins random = {1}; bins runs = {2};}
+    x_input_order: cross cp_input, cp_order;
+  endgroup
+
+  // Runs of one channel's beats at each input while the source sends runs of 1 to 8 beats
+  covergroup cg_chan_run;
+    cp_input: coverpoint chan_input {bins s_etx = {0}; bins s_irx = {1};}
+    cp_length: coverpoint run_length {bins beats[] = {[1 : 8]};}
+    x_input_length: cross cp_input, cp_length;
+  endgroup
+
+  // A channel stalled inside a frame at one input, and AXI writes of commits and installs made
+  // while it is, of the stalled channel and of another one
+  covergroup cg_chan_stall;
+    cp_event: coverpoint stall_event {
+      bins stalled = {0};
+      bins commit_of_stalled = {1};
+      bins install_of_stalled = {2};
+      bins commit_of_other = {3};
+      bins install_of_other = {4};
+    }
+    cp_direction: coverpoint stall_direction {bins egress = {0}; bins ingress = {1};}
+    x_event_direction: cross cp_event, cp_direction;
+  endgroup
+
   function new();
+    cg_chan_input = new();
+    cg_chan_run = new();
+    cg_chan_stall = new();
+    chan_clear();
     cg_chan_order = new();
     cg_chan_event = new();
     cg_egress = new();
@@ -224,6 +271,82 @@ class orb_coverage;
   function void chan_hit(int kind);
     chan_event_kind = kind;
     cg_chan_event.sample();
+  endfunction
+
+  // Forget the port view, as after a reset of the engine
+  function void chan_clear();
+    foreach (chan_open[d, c]) begin
+      chan_open[d][c] = 0;
+      chan_last[d][c] = 0;
+    end
+    foreach (input_last[d]) begin
+      input_last[d] = 0;
+      run_chan[d] = -1;
+      run_beats[d] = 0;
+      run_in_order[d] = 0;
+    end
+  endfunction
+
+  function bit chan_stalled(int direction, int chan, longint cycle);
+    return chan_open[direction][chan] && cycle - chan_last[direction][chan] >= STALL_CYCLES &&
+        input_last[direction] > chan_last[direction][chan];
+  endfunction
+
+  // Take one accepted beat of an input. Order is the source's order, or -1 for a scripted beat.
+  function void chan_beat(int direction, int chan, int order, bit [7:0] sop, bit [7:0] eop, longint cycle);
+    chan_input = direction;
+    if (order >= 0) begin
+      chan_input_order = order;
+      cg_chan_input.sample();
+    end
+
+    // Close a run when the channel changes
+    if (chan != run_chan[direction]) begin
+      if (run_in_order[direction] && run_beats[direction] > 0) begin
+        run_length = run_beats[direction];
+        cg_chan_run.sample();
+      end
+      run_chan[direction] = chan;
+      run_beats[direction] = 0;
+      run_in_order[direction] = 1;
+    end
+    run_beats[direction]++;
+    if (order != 2) run_in_order[direction] = 0;
+
+    // A beat of another channel passes one that waits inside a frame
+    for (int c = 0; c < 4; c++) begin
+      if (c != chan && chan_open[direction][c] && cycle - chan_last[direction][c] >= STALL_CYCLES) begin
+        stall_event = 0;
+        stall_direction = direction;
+        cg_chan_stall.sample();
+      end
+    end
+
+    // Follow the channel's frame through the beat's segments
+    for (int k = 0; k < 8; k++) begin
+      if (sop[k]) chan_open[direction][chan] = 1;
+      if (eop[k]) chan_open[direction][chan] = 0;
+    end
+    chan_last[direction][chan] = cycle;
+    input_last[direction] = cycle;
+  endfunction
+
+  // Take an AXI write of a commit or install of a channel, to the directions in mask (bit 0
+  // egress, bit 1 ingress)
+  function void chan_write(bit install, int mask, int chan, longint cycle);
+    for (int d = 0; d < 2; d++) begin
+      bit other = 0;
+      if (!mask[d]) continue;
+      for (int c = 0; c < 4; c++) if (c != chan && chan_stalled(d, c, cycle)) other = 1;
+      stall_direction = d;
+      if (chan_stalled(d, chan, cycle)) begin
+        stall_event = install ? 2 : 1;
+        cg_chan_stall.sample();
+      end else if (other) begin
+        stall_event = install ? 4 : 3;
+        cg_chan_stall.sample();
+      end
+    end
   endfunction
 
   function void commit_frames(int op, int frames);

@@ -245,6 +245,11 @@ class orb_env extends orb_stream_hook;
     endcase
   endfunction
 
+  virtual function void chan_beat_event(string stream, int chan, int order, bit [7:0] sop, bit [7:0] eop,
+                                        longint cycle);
+    if (chan_mode) cov.chan_beat(stream == "s_irx", chan, order, sop, eop, cycle);
+  endfunction
+
   // Input frames wait one cycle for the model, so that a change the host schedules in the
   // cycle a frame is accepted is in place whichever process runs first
   orb_frame deferred_frames[$];
@@ -512,6 +517,7 @@ class orb_env extends orb_stream_hook;
         forget_frames();
         etx_source.clear();
         irx_source.clear();
+        cov.chan_clear();
         break;
       end
     end
@@ -812,6 +818,7 @@ class orb_env extends orb_stream_hook;
 
   // Drop every frame and setting that a reset of the engine loses
   function void forget_engine();
+    cov.chan_clear();
     deferred_frames.delete();
     deferred_streams.delete();
     forget_frames();

@@ -173,6 +173,24 @@ class orb_host;
     axil.write_simple(`ORB_REG_IRQ_ENABLE, 32'h3);
   endtask
 
+  // Channel of the entry a commit names, and the directions its token goes to
+  function int commit_chan(bit [3:0] op, int index);
+    case (op)
+      `ORB_TOK_LOWPN: return (index >> 7) & 3;
+      `ORB_TOK_RXSC: return (index >> 5) & 3;
+      `ORB_TOK_PORT: return index & 3;
+      default: return (index >> 4) & 3;
+    endcase
+  endfunction
+
+  function int commit_directions(bit [3:0] op);
+    case (op)
+      `ORB_TOK_RULE, `ORB_TOK_TXSC_AN: return 1;
+      `ORB_TOK_LOWPN, `ORB_TOK_RXSC: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
   // Commit the staged values of one table entry
   task commit(input bit [3:0] op, input int index, output longint accept_cycle,
               output longint response_cycle);
@@ -180,6 +198,7 @@ class orb_host;
     word[3:0] = op;
     word[24:16] = 9'(index);
     if (cov != null) cov.commit(op);
+    if (cov != null && chan_mode) cov.chan_write(0, commit_directions(op), commit_chan(op, index), sys.cb.cycle);
     axil.write(`ORB_REG_COMMIT, word, accept_cycle, response_cycle);
   endtask
 
@@ -369,6 +388,7 @@ class orb_host;
     word[`ORB_INST_CMD_K256] = sa.k256;
     word[`ORB_INST_CMD_OP] = `ORB_INST_INSTALL;
     if (cov != null) cov.commit(16);
+    if (cov != null && chan_mode) cov.chan_write(1, ingress ? 2 : 1, slot_chan(ingress, slot), sys.cb.cycle);
     axil.write(base + `ORB_INST_CMD, word, accept_cycle, response_cycle);
     inval.kind = ACT_SA_INVAL;
     inval.ingress = ingress;

@@ -5,6 +5,9 @@ virtual class orb_stream_hook;
   pure virtual function void frame_event(string stream, orb_frame frame);
   virtual function void beat_event(string stream, int starts, int ends);
   endfunction
+  virtual function void chan_beat_event(string stream, int chan, int order, bit [7:0] sop, bit [7:0] eop,
+                                        longint cycle);
+  endfunction
 endclass
 
 // Frames of one channel waiting on a source, and the frame being cut
@@ -65,6 +68,7 @@ class orb_stream_source;
   int script[$];
   int run_left;
   bit [1:0] beat_chan;
+  bit beat_scripted;
   longint chan_beats[4];
 
   // Random channel numbers on a bus of one channel, which the base mode must ignore
@@ -187,7 +191,8 @@ class orb_stream_source;
   // Channel of the next beat, or -1 for none
   function int choose_channel();
     int ready[$];
-    if (script.size() > 0) return script.pop_front();
+    beat_scripted = script.size() > 0;
+    if (beat_scripted) return script.pop_front();
     for (int c = 0; c < num_chan; c++) if (!stalled[c] && pending(c) > 0) ready.push_back(c);
     if (ready.size() == 0) return -1;
     case (order)
@@ -318,6 +323,9 @@ class orb_stream_source;
         last_cycle = vif.source_cb.cycle;
         chan_beats[beat_chan]++;
         if (hook != null) hook.beat_event(name, beat_starts.size(), $countones(beat_eop));
+        if (hook != null && num_chan > 1)
+          hook.chan_beat_event(name, int'(beat_chan), beat_scripted ? -1 : int'(order), beat_sop, beat_eop,
+                               vif.source_cb.cycle);
         foreach (beat_ends[i]) beat_ends[i].end_cycle = vif.source_cb.cycle;
         foreach (beat_release[i]) beat_release[i].release_cycle = vif.source_cb.cycle;
         beat_release.delete();
