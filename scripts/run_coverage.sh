@@ -135,7 +135,8 @@ else
 fi
 
 # Cover bins of the top-level runs, which leave their data in the build
-# folders of each list's tree
+# folders of each list's tree. The bins of the channelized mode count only
+# from the runs of tb_chan.list (tb_400g_chan, tb_400g_pair_chan).
 python3 "$ROOT/dv/tb/orb_cover_report.py" --ruled-out "$ROOT/dv/tb/cover_ruled_out.tsv" \
   "$COV"/tree/*/build/tb/tb_*/coverage_*.dat >"$COV/cover.txt" 2>&1
 status=$?

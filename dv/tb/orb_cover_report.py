@@ -8,6 +8,15 @@ import sys
 
 BUILDS = ("400g", "100g")
 
+# Bins of the channelized mode, which count in the large build only from the runs of the mode
+MODE_GROUP_PREFIX = "cg_chan_"
+MODE_COVER_SUFFIX = "_cover"
+
+
+def is_mode_group(group):
+    """Tell whether a cover point belongs to the channelized mode"""
+    return group.startswith(MODE_GROUP_PREFIX) or group.endswith(MODE_COVER_SUFFIX)
+
 
 def read_bins(paths):
     """Return {(group, point): {bin: count}} summed over every file"""
@@ -15,11 +24,21 @@ def read_bins(paths):
     for path in paths:
         with open(path, encoding="latin-1") as handle:
             for line in handle:
-                if not line.startswith("C '") or "\x01t\x02covergroup" not in line:
+                if not line.startswith("C '"):
                     continue
                 key, count = line[3:].rsplit("' ", 1)
                 fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
                 hierarchy = fields.get("h", "")
+
+                # Cover properties of the bound cover modules, summed over their instances
+                if fields.get("t") == "user":
+                    # Verilator names a module with parameters module__N4 or the like
+                    module = fields.get("page", "").replace("v_user/", "").split("__")[0]
+                    if module.endswith(MODE_COVER_SUFFIX) and fields.get("o"):
+                        points[(module, "property")][fields["o"]] += int(count)
+                    continue
+                if fields.get("t") != "covergroup":
+                    continue
                 group, point = hierarchy.split(".")[0].replace("__vlAnonCG_", ""), ".".join(hierarchy.split(".")[1:-1])
                 points[(group, point)][fields.get("bin", hierarchy)] += int(count)
     return points
@@ -46,6 +65,11 @@ def build_of(path):
     """Return the build of a run from its build folder, such as tb_400g or tb_100g_pair"""
     match = re.match(r"tb_(\d+g)", os.path.basename(os.path.dirname(os.path.abspath(path))))
     return match.group(1) if match else None
+
+
+def is_mode_run(path):
+    """Tell whether a run is of the channelized mode, from its build folder (tb_400g_chan)"""
+    return os.path.basename(os.path.dirname(os.path.abspath(path))).endswith("_chan")
 
 
 def read_ruled_out(path, errors):
@@ -83,7 +107,17 @@ def check(paths, ruled_path):
         if not points:
             errors.append(f"no cover point data for the {build} build")
             continue
-        print(f"cover {build}: {len(by_build[build])} runs")
+
+        # The large build takes the bins of the mode from its runs of the mode alone
+        mode_runs = [path for path in by_build[build] if is_mode_run(path)]
+        if build == "400g":
+            if not mode_runs:
+                errors.append(f"no run of the channelized mode for the {build} build")
+            mode_points = read_bins(mode_runs)
+            for key in points:
+                if is_mode_group(key[0]):
+                    points[key] = {name: mode_points.get(key, {}).get(name, 0) for name in points[key]}
+        print(f"cover {build}: {len(by_build[build])} runs, {len(mode_runs)} of the channelized mode")
         summarise(points, f"cover {build}")
         bins = {f"{group}.{point}.{name}": count
                 for (group, point), counts in points.items() for name, count in counts.items()}
