@@ -870,6 +870,75 @@
     chan_check_counters(4);
   endtask
 
+  // Installs into the SAs of frames that stopped channels hold open, in both directions. Channel 0
+  // stays stopped 150 cycles under the others' traffic before its installs, and then every
+  // channel stops, so that an install of each channel is pending in each direction at once.
+  task test_chan_stalled_installs();
+    int slot[2][4];
+    sa_t key[2][4];
+    longint accept[2][4];
+    int cycles;
+    int worst = 0;
+    bit [31:0] word;
+    chan_setup(2);
+    set_order(ORDER_ROUND_ROBIN);
+    start_chan_feeding(0);
+    repeat (300) @(sys.cb);
+
+    for (int c = 0; c < chans; c++) begin
+      orb_frame open;
+      int sc = chan_sc(c, 0);
+      int secy = chan_secy(c, 0);
+      stall_channel(c);
+      if (c == 0) repeat (150) @(sys.cb);
+
+      // Find the SC of the open ingress frame by its SCI
+      open = c == env.irx_source.active ? env.irx_source.current : env.irx_source.lanes[c].current;
+      for (int k = 0; k < chan_secys; k++)
+        if (open != null && open.data.size() > 28 && env.rxsc_cfg[chan_sc(c, k)].sci == get_be(open.data, 20, 8))
+          sc = chan_sc(c, k);
+
+      // Reinstall the SA of each open frame
+      slot[1][c] = 4 * sc + env.tx_an[env.rxsc_cfg[sc].secy];
+      key[1][c] = env.random_key(env.secy_cfg[env.rxsc_cfg[sc].secy].suite);
+      env.host.install_begin(1, slot[1][c], key[1][c], 1, accept[1][c]);
+      slot[0][c] = 4 * secy + env.tx_an[secy];
+      key[0][c] = env.random_key(env.secy_cfg[secy].suite);
+      env.host.install_begin(0, slot[0][c], key[0][c], 1, accept[0][c]);
+      $display("%s: installs of stopped channel %0d written at cycle %0d, ingress slot %0d, egress slot %0d",
+               env.test_name, c, sys.cb.cycle, slot[1][c], slot[0][c]);
+    end
+
+    // Every stopped channel shows its install pending in each direction
+    for (int d = 0; d < 2; d++) begin
+      env.host.read_inst_status(d, word);
+      $display("%s: %s INST_STATUS %h with every channel stopped", env.test_name, d ? "ingress" : "egress", word);
+      check(word[7:4] == 4'((1 << chans) - 1),
+            $sformatf("%s INST_STATUS %h does not show the installs of %0d stopped channels pending",
+                      d ? "ingress" : "egress", word, chans));
+    end
+
+    // Let the channels go and wait for every install
+    for (int c = 0; c < chans; c++) resume_channel(c);
+    for (int c = 0; c < chans; c++) begin
+      for (int d = 0; d < 2; d++) begin
+        env.host.install_wait(d, slot[d][c], key[d][c], 1, accept[d][c], cycles);
+        if (cycles > worst) worst = cycles;
+      end
+      env.rx_keys[slot[1][c]] = key[1][c];
+      env.peer_pn[slot[1][c]] = 1;
+      env.tx_keys[slot[0][c]] = key[0][c];
+    end
+    env.host.clear_install_done(0);
+    env.host.clear_install_done(1);
+    $display("%s: installs of the stopped channels done, longest %0d cycles after its command", env.test_name, worst);
+    for (int c = 0; c < chans; c++) chan_fed[c] = 1;
+    repeat (300) @(sys.cb);
+    stop_chan_feeding();
+    env.drain(8000);
+    chan_check_counters(2);
+  endtask
+
   // C3: lowestPN commits of two channels while long frames of both are open, with and without XPN
   task test_chan_lowpn();
     longint response_cycle;

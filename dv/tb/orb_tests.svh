@@ -158,6 +158,7 @@ class orb_tests;
       "chan_corners": test_chan_corners();
       "chan_stall_tokens": test_chan_stall_tokens();
       "chan_isolation": test_chan_isolation();
+      "chan_stalled_installs": test_chan_stalled_installs();
       "chan_lowpn": test_chan_lowpn();
       "chan_mode": test_chan_mode();
       "chan_pair": test_chan_pair();
