@@ -19,7 +19,7 @@ module orb_etx_pack_cover #(
   always_comb begin
     carry_start = 1'b0;
     for (int c = 0; c < NUM_CHAN; c++)
-      if (int'(sel_reg) == c && starts_reg[c*LEVEL_W+:LEVEL_W] != '0) carry_start = 1'b1;
+    if (int'(sel_reg) == c && starts_reg[c*LEVEL_W+:LEVEL_W] != '0) carry_start = 1'b1;
   end
 
   // A read of less than a full beat is only chosen once the channel's wait is over

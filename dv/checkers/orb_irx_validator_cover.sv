@@ -30,6 +30,4 @@ module orb_irx_validator_cover #(
 
 endmodule
 
-bind orb_irx_validator orb_irx_validator_cover #(
-    .NUM_CHAN(NUM_CHAN)
-) u_validator_cover (.*);
+bind orb_irx_validator orb_irx_validator_cover #(.NUM_CHAN(NUM_CHAN)) u_validator_cover (.*);

@@ -30,6 +30,4 @@ module orb_key_store_cover #(
 
 endmodule
 
-bind orb_key_store orb_key_store_cover #(
-    .NUM_CHAN(NUM_CHAN)
-) u_key_store_cover (.*);
+bind orb_key_store orb_key_store_cover #(.NUM_CHAN(NUM_CHAN)) u_key_store_cover (.*);
