@@ -134,6 +134,11 @@ def check(paths, ruled_path):
         for each, name in sorted(ruled_out):
             if each == build and name not in bins:
                 errors.append(f"{build}: ruled-out {name} names no bin")
+
+            # A bin of the mode that the other build rules out must exist here, so that a cover
+            # module left out of this build fails
+            if each != build and is_mode_group(name.split(".")[0]) and name not in bins:
+                errors.append(f"{build}: {name} of the channelized mode has no data")
         print(f"cover {build}: {ruled} bins ruled out by {os.path.basename(ruled_path)}")
 
     for error in errors:
