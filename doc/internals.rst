@@ -1097,9 +1097,12 @@ pass. The channel's next beat gives the verdict and releases the held beat.
 It then leaves in the same cycle unless it holds such a frame itself, so the
 strip can give two beats of one channel in a cycle, the held one first. The
 output buffer takes both, and has eight entries in the large build. It lowers
-``adv_next`` at a count above 6 in channelized mode and above 2 in the base
-mode, where the strip keeps its queue of three beats and the buffer behaves as
-in a build without channels.
+``adv_next`` when its count plus this cycle's pushes is above 6 in
+channelized mode and above 2 in the base mode, where the strip keeps its
+queue of three beats. This cycle's pop is left out and the limit is
+registered, so neither ``m_irx_ready`` nor ``chan_en`` reaches an enable
+copy, and the pipeline can stop one cycle earlier than needed after the
+output was held.
 
 Ingress front hold domain
 -------------------------
