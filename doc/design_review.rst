@@ -473,6 +473,12 @@ design carries its fix.
        only on beat room and ``tok_ready`` only on token room.
      - * ``make model`` (``orb_chan_input``, four channels, pool and token
          queues, both release rules).
+       * ``make formal`` (``irx_input_order``, ``irx_input_once`` and
+         ``irx_input_tokens``): on ``orb_irx_input`` with eight segments and
+         four channels, every beat leaves once and in its channel's order,
+         and no token leaves before its channel's earlier beats, by
+         k-induction. The same rules run as concurrent assertions
+         (``orb_irx_input_order_sva``) in the unit and top-level tests.
        * ``irx_input_chan_tokens`` and ``irx_input_chan_stop``
          (``irx_input.list``): a stopped channel's token queue filled, then
          resumed, every token checked to leave after its channel's earlier
@@ -515,6 +521,10 @@ design carries its fix.
        channel, and the pre-check reads the token of its own channel.
      - * ``make model`` (``orb_replay`` with ``NUM_CHAN`` = 2, two
          interleaved channels).
+       * ``make formal`` (``irx_replay_chan_lanes1``) and
+         ``dv/formal/run_formal.py long`` (``irx_replay_chan_lanes2``): on
+         ``orb_irx_replay`` with two channels, a token parks behind its own
+         channel's open frame only, and only that frame's end releases it.
        * ``irx_validator_chan_lowpn_xpn_l``, ``irx_validator_chan_lowpn_pn32_l``
          and ``irx_validator_chan_park_next_l`` (``irx_validator.list``).
        * ``tb_chan_lowpn`` (``tb_chan.list``): ``lowestPN`` commits of two
