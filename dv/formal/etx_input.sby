@@ -1,0 +1,37 @@
+[tasks]
+order prove
+once prove
+token prove
+live prove
+order_bmc bmc
+once_bmc bmc
+token_bmc bmc
+live_bmc bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 24
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+order: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+order_bmc: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+once: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+once_bmc: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+token: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+token_bmc: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+live: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+live_bmc: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+prep -top orb_etx_input_formal
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/orb_etx_tok_queue.v
+../../rtl/orb_etx_input.v
+../../rtl/orb_macsec_defs.vh
+orb_etx_input_formal.sv
