@@ -25,6 +25,7 @@ module orb_etx_input_checker #(
     input logic [4:0] occ,
     input logic pop,
     input logic lead_valid,
+    input logic head_on,
     input logic [1:0] head_chan,
     input logic [128*NUM_SEG-1:0] head_data,
     input logic [NUM_SEG-1:0] head_sop,
@@ -41,6 +42,7 @@ module orb_etx_input_checker #(
   int left[NUM_CHAN];
 
   logic order_ok;
+  logic sub_ok;
   logic tok_after_ok;
   logic beat_after_ok;
   logic tok_room_ok;
@@ -56,12 +58,18 @@ module orb_etx_input_checker #(
   // Compare a leaving beat and token with the channel's history
   always_comb begin
     order_ok = 1'b1;
+    sub_ok = 1'b1;
     tok_after_ok = 1'b1;
     beat_after_ok = 1'b1;
     tok_room_ok = 1'b1;
     if (chan_on && pop) begin
       if (beats[head_chan].size() == 0) order_ok = 1'b0;
       else if (beats[head_chan][0] != sign(head_data, head_sop, head_eop)) order_ok = 1'b0;
+    end
+    // Every sub-beat is of the channel's oldest beat still in the stage
+    if (chan_on && adv && head_on) begin
+      if (beats[head_chan].size() == 0) sub_ok = 1'b0;
+      else if (beats[head_chan][0] != sign(head_data, head_sop, head_eop)) sub_ok = 1'b0;
     end
     if (chan_on && adv && tok_send) begin
       if (marks[tok_out_chan].size() == 0) tok_after_ok = 1'b0;
@@ -111,6 +119,10 @@ module orb_etx_input_checker #(
   a_order :
   assert property (@(posedge clk) disable iff (rst) chan_on && pop |-> order_ok)
   else $error("%m: beat leaves out of its channel's order");
+
+  a_sub_order :
+  assert property (@(posedge clk) disable iff (rst) chan_on && adv && head_on |-> sub_ok)
+  else $error("%m: sub-beat of a beat other than its channel's oldest");
 
   a_token_after :
   assert property (@(posedge clk) disable iff (rst) chan_on && adv && tok_send |-> tok_after_ok)
@@ -182,6 +194,7 @@ bind orb_etx_input orb_etx_input_checker #(
     .occ         (occ_reg),
     .pop         (pop),
     .lead_valid  (lead_valid),
+    .head_on     (head_on),
     .head_chan   (head_chan),
     .head_data   (head_data),
     .head_sop    (head_sop),

@@ -27,6 +27,10 @@ token_bmc: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_
 live: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 live_bmc: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 prep -top orb_etx_input_formal
+flatten
+opt -full
+techmap
+opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 

@@ -167,12 +167,18 @@ module orb_etx_input_formal #(
       for (c = 0; c < NUM_CHAN; c = c + 1) begin
         if (accept && s_etx_chan == c) beat_in_reg[c*TAG_W+:TAG_W] <= beat_in_reg[c*TAG_W+:TAG_W] + 1'b1;
         if (out_leave && out_chan == c) beat_out_reg[c*TAG_W+:TAG_W] <= beat_out_reg[c*TAG_W+:TAG_W] + 1'b1;
-        if (tok_take && tok_chan == c) begin
-          tok_in_reg[c*TAG_W+:TAG_W] <= tok_in_reg[c*TAG_W+:TAG_W] + 1'b1;
-          tok_mark_reg[(c*(1<<SLOT_W)+tok_in_reg[c*TAG_W+:SLOT_W])*TAG_W+:TAG_W] <=
-              beat_in_reg[c*TAG_W+:TAG_W] + (accept && s_etx_chan == c);
-        end
+        if (tok_take && tok_chan == c) tok_in_reg[c*TAG_W+:TAG_W] <= tok_in_reg[c*TAG_W+:TAG_W] + 1'b1;
         if (tok_leave && tok_out_chan == c) tok_out_reg[c*TAG_W+:TAG_W] <= tok_out_reg[c*TAG_W+:TAG_W] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : token_marks
+    integer c;
+    for (c = 0; c < NUM_CHAN; c = c + 1) begin
+      if (tok_take && tok_chan == c) begin
+        tok_mark_reg[(c*(1<<SLOT_W)+tok_in_reg[c*TAG_W+:SLOT_W])*TAG_W+:TAG_W] <=
+            beat_in_reg[c*TAG_W+:TAG_W] + (accept && s_etx_chan == c);
       end
     end
   end
