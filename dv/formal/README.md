@@ -115,6 +115,61 @@ stall of any length holds a stale read and no depth of induction closes.
 When a unit is rewritten, these names are the part of a harness that you
 update. The rules themselves use only ports.
 
+### Egress input stage
+
+The four `etx_input_*` proofs run `orb_etx_input` with its token queue in the
+channelized mode (`chan_en` high) at `NUM_SEG` 2, `MAX_SOF` 1 and
+`NUM_CHAN` 2. The pool keeps its nine entries and each token queue its four
+places, so the pool still fills. Two channels are enough because the pool
+and the queues compare channel numbers only for equality and every rule
+concerns one channel, or one channel against any other. Four channels were
+tried first, and bounded runs of them reached only 15 steps in five minutes.
+
+The harness tags each beat with a 5-bit count of its channel's accepted beats
+(`s_etx_data[4:0]`) and each token with a count of its channel's tokens
+(`tok[20:16]`), and it reads the output register in the cycle after `adv`.
+
+| Proof | Rule | Assertions |
+|---|---|---|
+| `etx_input_order` | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
+| `etx_input_once` | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
+| `etx_input_token` | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
+| `etx_input_live` | A beat leaves at most 14 cycles after it becomes releasable while `adv` stays high | The watched beat's wait count stays at or below 14 |
+
+A beat is releasable, as the harness computes it from the bus, in the cycle it
+is accepted when every start in it ends or is cut inside the beat or has 64
+bytes to the end of the beat, and otherwise in the cycle the next beat of its
+channel is accepted. The liveness proof watches one beat chosen freely by the
+solver (`watch_pick`) and marks it with `s_etx_data[5]`. Its cover reaches the
+watched beat leaving while the other channel's newest beat waits for a next
+beat that does not come, which is the case of a channel stopped in mid-frame.
+
+The harness assumes only the following. Channels are below `NUM_CHAN`, every
+offered token has `ORB_T_VALID` set, data bits above the tag and the mark are
+zero, and token bits other than the valid bit, the tag and the channel are
+zero. The liveness proof also holds `adv` high in every cycle. `init_busy`,
+`s_etx_valid`, the segment flags, `empty`, `err` and `tok_valid` are free.
+
+The rules read the ports and three internal signals, `head_on` (a sub-beat
+is presented), `pop` (its last sub-beat) and, through them, the output
+register that they load. The order and once rules cannot be told apart from a
+repeated sub-beat at the ports alone, so `pop` marks the last one.
+
+#### Results
+
+The four proofs are in the `long` class. None closed within 300 s with
+`abc pdr`, and the order proof had not closed after ten minutes at four
+channels. Bounded runs from reset found no counterexample for the order rule
+to 15 steps at four channels and for the token rule to 15 steps at two. `etx_input_live` fails. From reset, the bounded
+run finds a beat that is releasable at acceptance and on the output 16 cycles
+later (step 21 of the trace, `adv` high throughout). It waits behind older
+beats that leave as two or three sub-beats each and behind a hold of its
+channel, while two of its channel's tokens are due and the other channel's
+leading beats take the token slot with a due token of their own. `Egress
+front` of `doc/internals.rst` gives 5 to 14 cycles for the large build, so
+the case is recorded here and not settled. A bound of 40 had no
+counterexample to 46 steps.
+
 ## Planted faults
 
 Every row of `faults.tsv` is a deliberate test bug. It is planted in a copy of
@@ -136,6 +191,10 @@ step on the fault's assertion.
 | `key_store_response` | A 256-bit install never leaves the write state | `rtl/orb_install_engine.v` |
 | `irx_replay_lanes2` | A frame with an input error still updates the replay state | `rtl/orb_irx_replay.v` |
 | `irx_replay_lanes1` | `lowestPN` follows `nextPN` minus the window even when that is lower | `rtl/orb_irx_replay.v` |
+| `etx_input_order` | The youngest releasable beat leaves first | `rtl/orb_etx_input.v` |
+| `etx_input_once` | A beat stays in the pool after its last sub-beat | `rtl/orb_etx_input.v` |
+| `etx_input_token` | A token is due one beat of its channel early | `rtl/orb_etx_tok_queue.v` |
+| `etx_input_live` | A beat with a short start never releases after its channel's next beat | `rtl/orb_etx_input.v` |
 
 A fault row names its line by its full text. If the line is gone or appears
 more than once after a redesign, the row fails and has to be redrawn.
@@ -151,11 +210,19 @@ for simulation. The checkers are kept with the other bound checkers in
 | `orb_tx_sa_pn_sva.sv` | `orb_tx_sa` | `etx_tx_sa_l`, `etx_tx_sa_s` |
 | `orb_key_store_interlock_sva.sv` | `orb_key_store` | `install_*` |
 | `orb_irx_replay_update_sva.sv` | `orb_irx_replay` | `irx_validator_*` |
+| `orb_etx_input_checker.sv` | `orb_etx_input` | `etx_input_*` |
 
 The unit testbenches compile the checkers with their sources, so every run
 of those tests in `make test` checks the rules, in both builds.
 `run_sva.sh` builds the three large-build tests on their own, in their own
 directories under `build/formal/sva/`, and runs them.
+
+The input stage checker states the order, once and token rules with the
+channel's history of beats and token marks. `a_sub_order` checks every
+sub-beat, `a_order` every leaving beat and `a_token_after` and `a_beat_after`
+the tokens. With the youngest-first fault of `faults.tsv` planted in a copy
+of `orb_etx_input.v`, `etx_input_l_cuts` stops on `a_sub_order`. The release
+bound has no twin in the checker. The unit testbench measures it instead.
 
 On the merged design, `run_sva.sh` ends `3 passed, 0 failed`. The replay
 checker follows the evaluate and write-back stages in the same way as the
