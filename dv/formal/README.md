@@ -152,23 +152,33 @@ zero. The liveness proof also holds `adv` high in every cycle. `init_busy`,
 
 The rules read the ports and three internal signals, `head_on` (a sub-beat
 is presented), `pop` (its last sub-beat) and, through them, the output
-register that they load. The order and once rules cannot be told apart from a
-repeated sub-beat at the ports alone, so `pop` marks the last one.
+register that they load. A repeated sub-beat and the next sub-beat of one beat look
+alike at the ports, so `pop` marks the last sub-beat.
 
 #### Results
 
-The four proofs are in the `long` class. None closed within 300 s with
-`abc pdr`, and the order proof had not closed after ten minutes at four
-channels. Bounded runs from reset found no counterexample for the order rule
-to 15 steps at four channels and for the token rule to 15 steps at two. `etx_input_live` fails. From reset, the bounded
-run finds a beat that is releasable at acceptance and on the output 16 cycles
-later (step 21 of the trace, `adv` high throughout). It waits behind older
-beats that leave as two or three sub-beats each and behind a hold of its
-channel, while two of its channel's tokens are due and the other channel's
-leading beats take the token slot with a due token of their own. `Egress
-front` of `doc/internals.rst` gives 5 to 14 cycles for the large build, so
-the case is recorded here and not settled. A bound of 40 had no
-counterexample to 46 steps.
+The four proofs are in the `long` class, and none of them has closed. With
+`abc pdr`, `etx_input_order` ran for ten minutes at four channels and for
+1,000 s at two without closing, and `etx_input_live` ran for 1,000 s without
+an answer. `etx_input_once` and `etx_input_token` have had no full run. The
+rules are therefore shown bounded only, and helper invariants on the pool
+(tags of the valid entries against the harness counts, the age matrix against
+the order of acceptance) are the next step for induction.
+
+Bounded runs from reset found no counterexample for the order rule to 15 steps
+at four channels and for the token rule to 15 steps at two. `etx_input_live`
+fails. From reset, the bounded run (`live_bmc`) finds a beat of channel 0 that
+is releasable at its acceptance in step 5 and is still not on the output 15
+cycles later (step 21, `adv` high throughout). It waits behind older beats
+that leave as two or three sub-beats each, and behind a hold of its own
+channel (two of its tokens due) that lasts several cycles while beats of the
+other channel lead. `Egress front` of `doc/internals.rst` gives 5 to 14 cycles
+for the large build, so the case is recorded here and not settled. A bound of
+40 had no counterexample to 46 steps.
+
+Because the unit as it stands also exceeds the bound of 14, the planted fault
+of `etx_input_live` is caught trivially and shows nothing until the bound is
+settled.
 
 ## Planted faults
 
