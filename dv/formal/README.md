@@ -165,10 +165,11 @@ rules are therefore shown bounded only, and helper invariants on the pool
 (tags of the valid entries against the harness counts, the age matrix against
 the order of acceptance) are the next step for induction.
 
-Bounded runs from reset found no counterexample for the order rule to 15 steps
-at four channels and for the token rule to 15 steps at two. `etx_input_live`
-fails. From reset, the bounded run (`live_bmc`) finds a beat of channel 0 that
-is releasable at its acceptance in step 5 and is still not on the output 15
+Bounded runs from reset (`abc bmc3`) found no counterexample to step 16 for
+the order and once rules and to step 15 for the token rule, at two channels,
+and to step 15 for the order rule at four channels. `etx_input_live` fails.
+From reset, the bounded run (`live_bmc`) finds a beat of channel 0 that is
+releasable at its acceptance in step 5 and is still not on the output 15
 cycles later (step 21, `adv` high throughout). It waits behind older beats
 that leave as two or three sub-beats each, and behind a hold of its own
 channel (two of its tokens due) that lasts several cycles while beats of the
