@@ -293,9 +293,9 @@ other channel lead. `Egress front` of `doc/internals.rst` gives 5 to 14 cycles
 for the large build, so the case is recorded here and not settled. A bound of
 40 had no counterexample to 46 steps.
 
-Because the unit as it stands also exceeds the bound of 14, the planted fault
-of `etx_input_live` is caught trivially and shows nothing until the bound is
-settled.
+Because the unit as it stands also exceeds the bound of 14, `etx_input_live`
+has no planted fault: one would be caught whatever it changed, until the
+bound is settled.
 
 ## Planted faults
 
@@ -323,7 +323,6 @@ step on the fault's assertion.
 | `etx_input_order` | The youngest releasable beat leaves first | `rtl/orb_etx_input.v` |
 | `etx_input_once` | A beat stays in the pool after its last sub-beat | `rtl/orb_etx_input.v` |
 | `etx_input_token` | A token is due one beat of its channel early | `rtl/orb_etx_tok_queue.v` |
-| `etx_input_live` | A beat with a short start never releases after its channel's next beat | `rtl/orb_etx_input.v` |
 
 A fault row names its line by its full text. If the line is gone or appears
 more than once after a redesign, the row fails and has to be redrawn.
