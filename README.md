@@ -437,9 +437,10 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
 | Code coverage leaves out the long runs and eight units | `make coverage` and CI merge every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. Because the tests start from random state, five arms that no valid beat takes (in the small parser and AES farm, and the expander's end-count limit) are hit on register contents that no valid beat has written yet, and they count as hit. |
-| Functional cover bins ruled out | 10 of the 340 bins in the large build and 37 in the small build are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
+| Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed, so the table holds 36 rows. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
+| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. Its bounded rule that a channel's beat leaves while another channel is stopped is not proved: a bounded run from reset with a bound of 8 cycles found a counterexample (a releasable beat held while two of its channel's tokens were due), and a bound of 10 had not reached depth 24 after 9 minutes. The counterexample has not been analysed. The egress input stage's four rules (`etx_input_*`, at two segments and two channels) hold only to a bounded depth (steps 15 to 16) and none closed by induction within 1,000 s, so they sit in the `long` class of `dv/formal/proofs.tsv` and `dv/formal/run_formal.py long` fails on them. Its release bound, 14 cycles in `doc/internals.rst` (Egress front), fails at that reduced size: a beat of channel 0 releasable at step 5 has not left 15 cycles later with `adv` high, behind older beats that leave in two or three sub-beats each. Whether the large build can do the same has not been settled; its unit testbench checks the 14 cycles and passes. The egress stage's order and token rules also run in simulation (`orb_etx_input_checker`). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
@@ -450,7 +451,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 144 processor-minutes, so on 2 cores it would take about 72 minutes. A 2-core run has not been made. |
-| Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 124 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. These three tests are listed in `dv/lists/known_failures.tsv` (design review C6). Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
+| Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
 | Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The ingress AES farm has one more lane for the block ahead of the attached next segment, which takes the small ingress farm from 291,718 to 381,924 cells with +1,385.5 ps (`scripts/run_synth.sh`), and the large farm has not been synthesized with it. With four channels, the head of a held beat and the per-channel credit, the large `orb_irx_input` synthesizes to 70,319 cells at +113.6 ps and 41 logic levels (`ORB_PARAMS=NUM_CHAN=4 scripts/run_synth.sh orb_irx_input large`), against 34,689 cells and +981.7 ps for the one-channel stage of release 1.0, whose layout already missed setup by 13.0 ps. The large `orb_irx_strip` gives 51,724 cells at +1,025.7 ps and the small `orb_irx_input` 13,171 cells at +1,080.5 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
