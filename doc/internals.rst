@@ -1097,12 +1097,14 @@ pass. The channel's next beat gives the verdict and releases the held beat.
 It then leaves in the same cycle unless it holds such a frame itself, so the
 strip can give two beats of one channel in a cycle, the held one first. The
 output buffer takes both, and has eight entries in the large build. It lowers
-``adv_next`` when its count plus this cycle's pushes is above 6 in
-channelized mode and above 2 in the base mode, where the strip keeps its
-queue of three beats. This cycle's pop is left out and the limit is
-registered, so neither ``m_irx_ready`` nor ``chan_en`` reaches an enable
-copy, and the pipeline can stop one cycle earlier than needed after the
-output was held.
+``adv_next`` when its registered count is above 4 in channelized mode and
+above 1 in the base mode, where the strip keeps its queue of three beats and
+sends at most one beat a cycle. That is the count plus the most beats a cycle
+can push, against 6 and 2, with this cycle's pop left out and the threshold
+registered, so that neither ``m_irx_ready``, the strip's valid nor
+``chan_en`` reaches an enable copy. The pipeline can then stop up to a cycle
+earlier than needed after the output was held, and with the output never
+held the count stays low enough that it never stops.
 
 Ingress front hold domain
 -------------------------
