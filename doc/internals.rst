@@ -1103,8 +1103,8 @@ sends at most one beat a cycle. That is the count plus the most beats a cycle
 can push, against 6 and 2, with this cycle's pop left out and the threshold
 registered, so that neither ``m_irx_ready``, the strip's valid nor
 ``chan_en`` reaches an enable copy. The pipeline can then stop up to a cycle
-earlier than needed after the output was held, and with the output never
-held the count stays low enough that it never stops.
+earlier than needed. In the base mode, with the output never held, the count
+stays at 1 or less, so it never stops there.
 
 Ingress front hold domain
 -------------------------
