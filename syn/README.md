@@ -267,40 +267,60 @@ The large `orb_irx_strip` keeps its 3,443 flip-flops but maps to 21,918
 cells against 16,704 in its row, so cell counts of the two readers can
 differ by more than the boundary effect.
 
-### Large build through its units
+### Results of the channelized RTL
 
-The large build with the channelized mode holds 6,887,563 cells in a 680 MB
-stitched netlist. The Yosys count would have needed about 29 GB and OpenSTA
-on the whole top about 20 GB, so it is timed through its units. The rows
-below come from `scripts/synth_top.sh large` with `ORB_STA_MAX_GB=12`, on a
-store of mapped modules from an earlier run of the same RTL (nothing was
-mapped again), with other jobs on the machine. The cell count took 11.6 s
-and 14 MB. Each row was timed alone at WC from the stitched netlist.
+Both build tops were synthesized again on the RTL of the channelized mode
+(commit `9b0414d` of the ingress output buffer, the RTL of this version) by
+`scripts/synth_top.sh small large` from a store of mapped modules of the
+same RTL, which mapped again only the output buffer and the units above it.
+The large build holds 6,885,158 cells in a 680 MB stitched netlist. The
+Yosys count would have needed about 29 GB and OpenSTA on the whole top about
+20 GB, so the large top was timed through its units (default
+`ORB_STA_MAX_GB`, 19 GB on this machine), and the paths between those units
+through `orb_macsec`, and its 13 cells of glue, were not timed. The small
+top was timed whole. Each row was timed at WC from the stitched netlist,
+with other simulations on the machine. The hold slack of every row is
++32.6 ps or more.
 
-| Top or unit | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
-|---|---|---|---|---|---|---|---|
-| `orb_aes_farm`, egress | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:01, 2.8 GB |
-| `orb_aes_farm`, ingress | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | 1:03, 3.1 GB |
-| `orb_gcm_core`, egress | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:32, 4.8 GB |
-| `orb_gcm_core`, ingress | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:37, 5.5 GB |
-| `u_etx` | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:29, 8.4 GB |
-| `u_irx` | 3,426,747 | 325,172 | 0 | −793.7 | 15 | `chan_en` to `u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 2:36, 9.2 GB |
-| `u_key_store` | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:30, 2.1 GB |
-| `u_regs` | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:23, 1.8 GB |
-| `u_stats` | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:26, 2.0 GB |
+| Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
+|---|---|---|---|---|---|---|---|---|
+| `orb_macsec_100g` | small | 2,006,190 | 232,999 | 111 | +716.1 | 7 | `m_etx_ready` to `u_etx/u_gcm/u_farm/adv_copies.copy_reg[0]` | 1:20, 5.4 GB |
+| `orb_aes_farm`, egress | small | 306,458 | 26,157 | 0 | +1,379.0 | 23 | key pipe round 9 to round 10 | |
+| `orb_aes_farm`, ingress | small | 405,036 | 30,715 | 0 | +1,358.6 | 23 | key pipe round 6 to round 7 | |
+| `orb_gcm_core`, egress | small | 560,211 | 50,104 | 0 | +1,379.0 | 23 | as the farm | |
+| `orb_gcm_core`, ingress | small | 747,432 | 73,410 | 0 | +1,358.6 | 23 | as the farm | |
+| `orb_macsec_400g` | large | 6,885,158 | 659,076 | 204 | not timed whole | | | |
+| `orb_aes_farm`, egress | large | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:25, 2.8 GB |
+| `orb_aes_farm`, ingress | large | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | |
+| `orb_gcm_core`, egress | large | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:52, 4.8 GB |
+| `orb_gcm_core`, ingress | large | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:46, 5.5 GB |
+| `u_etx` | large | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:38, 8.4 GB |
+| `u_irx` | large | 3,424,342 | 325,174 | 0 | +96.3 | 40 | `chan_en` to `u_input/out_icv_reg[21]` | 2:39, 9.2 GB |
+| `u_key_store` | large | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:31, 2.1 GB |
+| `u_regs` | large | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:22, 1.8 GB |
+| `u_stats` | large | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:27, 2.0 GB |
 
-The units hold every cell of the top but 13, which sit in `orb_macsec`
-itself. The run fails on `u_irx`. Its worst path starts at the input
-`chan_en`, which `orb_macsec` drives from a register that is loaded only in
-reset, and runs through the advance logic of the ingress GCM core to the
-enable copies of its next-key delay line. With the SDC's 500 ps input delay
-it arrives 793.7 ps late, and without that delay it would still miss by
-293.7 ps. The hold slack of every row is at least +32.6 ps.
+Against release 1.0 (5,998,191 cells and 557,461 flip-flops in the large
+build, 1,876,953 and 219,606 in the small build), the large build grew by
+886,967 cells and 101,615 flip-flops. Most of that is the egress packer
+(683,908 cells of its own, one segment ring per channel) and the ingress
+farm's extra lane. The area of the release 1.0 tops was not recorded, so the
+area that the mode added is not given yet.
 
-The small build, run the same way from the store, is still timed whole
-(2,006,593 cells, 1:25 and 5.4 GB in OpenSTA). It misses by 328.5 ps on a
-path from the input `m_irx_ready` to the same enable copies of the ingress
-next-key delay line.
+The first run of this RTL missed in both builds on the ingress enable: the
+output buffer computed `adv_next` from `m_irx_ready`, `chan_en` and the
+strip's valid, and that net drives about 350 enable copies in the GCM core
+with no buffer tree before placement (small top -328.5 ps from
+`m_irx_ready`, large `u_irx` -793.7 ps from `chan_en`). Taking this cycle's
+pop out of the rule mended the small top, but a registered limit still left
+the strip's valid in the path (small top -329.4 ps, large `u_irx` -769.8
+ps). The buffer now compares its registered count with a registered
+threshold (`doc/internals.rst`, Ingress output), which gave the figures
+above. The worst path of the large `u_irx` now runs from `chan_en` through
+the channel logic of the ingress input stage (40 levels), which is also the
+block whose release 1.0 layout missed by 13.0 ps, so its layout is at risk.
+The large packer took 27:44 and 2.3 GB to map. The scan and the tail took
+the most memory to map (4.4 and 3.4 GB).
 
 ## Layout
 
