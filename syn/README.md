@@ -302,9 +302,9 @@ with other simulations on the machine. The hold slack of every row is
 
 Against release 1.0 (5,998,191 cells and 557,461 flip-flops in the large
 build, 1,876,953 and 219,606 in the small build), the large build grew by
-886,967 cells and 101,615 flip-flops. Most of that is the egress packer
-(683,908 cells of its own, one segment ring per channel) and the ingress
-farm's extra lane. The area of the release 1.0 tops was not recorded, so the
+886,967 cells and 101,615 flip-flops. The egress packer alone now maps to
+683,908 cells (one segment ring per channel), and the large ingress farm grew
+from 1,034,060 to 1,156,524 cells with its extra lane. The area of the release 1.0 tops was not recorded, so the
 area that the mode added is not given yet.
 
 The first run of this RTL missed in both builds on the ingress enable: the
