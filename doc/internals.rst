@@ -1097,14 +1097,9 @@ pass. The channel's next beat gives the verdict and releases the held beat.
 It then leaves in the same cycle unless it holds such a frame itself, so the
 strip can give two beats of one channel in a cycle, the held one first. The
 output buffer takes both, and has eight entries in the large build. It lowers
-``adv_next`` when its registered count is above 4 in channelized mode and
-above 1 in the base mode, where the strip keeps its queue of three beats and
-sends at most one beat a cycle. That is the count plus the most beats a cycle
-can push, against 6 and 2, with this cycle's pop left out and the threshold
-registered, so that neither ``m_irx_ready``, the strip's valid nor
-``chan_en`` reaches an enable copy. The pipeline can then stop up to a cycle
-earlier than needed. In the base mode, with the output never held, the count
-stays at 1 or less, so it never stops there.
+``adv_next`` at a count above 6 in channelized mode and above 2 in the base
+mode, where the strip keeps its queue of three beats and the buffer behaves as
+in a build without channels.
 
 Ingress front hold domain
 -------------------------

@@ -43,8 +43,6 @@ module orb_irx_outbuf #(
   localparam CNT_W = PTR_W + 1;
   localparam integer BASE_LIMIT = 2;
   localparam integer CHAN_LIMIT = DEPTH - 2;
-  localparam integer BASE_THRESH = BASE_LIMIT - 1;
-  localparam integer CHAN_THRESH = CHAN_LIMIT - 2;
   localparam BEAT_W = `ORB_CHAN_W + 128 * NUM_SEG + (3 + `ORB_EMPTY_W) * NUM_SEG;
 
   reg [BEAT_W-1:0] mem[0:DEPTH-1];
@@ -57,23 +55,12 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} +
       {{(CNT_W - 1) {1'b0}}, push2} - {{(CNT_W - 1) {1'b0}}, pop};
-
+  wire [CNT_W-1:0] limit = chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
   assign overflow = count_next > DEPTH[CNT_W-1:0];
-
-  // Decide the advance from the registered count alone, taking this cycle's
-  // pushes at their most (two beats in channelized mode, one in the base
-  // mode) and leaving out this cycle's pop. The strip's valid and m_ready
-  // then reach no enable copy of the GCM core, at the cost of stopping the
-  // pipeline up to a cycle early after the output was held. The threshold
-  // is registered because chan_en is static after reset.
-  reg [CNT_W-1:0] thresh_reg;
-  always @(posedge clk) begin
-    thresh_reg <= chan_en ? CHAN_THRESH[CNT_W-1:0] : BASE_THRESH[CNT_W-1:0];
-  end
 
   // Hold adv_next at the reset value of adv, because the GCM core's enable
   // copies load it in reset too
-  assign adv_next = !rst && (count <= thresh_reg);
+  assign adv_next = !rst && (count_next <= limit);
 
   always @(posedge clk) begin
     if (rst) begin
