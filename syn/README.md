@@ -269,58 +269,67 @@ differ by more than the boundary effect.
 
 ### Results of the channelized RTL
 
-Both build tops were synthesized again on the RTL of the channelized mode
-(commit `9b0414d` of the ingress output buffer, the RTL of this version) by
-`scripts/synth_top.sh small large` from a store of mapped modules of the
-same RTL, which mapped again only the output buffer and the units above it.
-The large build holds 6,885,158 cells in a 680 MB stitched netlist. The
-Yosys count would have needed about 29 GB and OpenSTA on the whole top about
-20 GB, so the large top was timed through its units (default
-`ORB_STA_MAX_GB`, 19 GB on this machine), and the paths between those units
-through `orb_macsec`, and its 13 cells of glue, were not timed. The small
-top was timed whole. Each row was timed at WC from the stitched netlist,
-with other simulations on the machine. The hold slack of every row is
-+32.6 ps or more.
+Both build tops were synthesized on the RTL of the channelized mode (commit
+`31c856b`, whose RTL is that of this version) by `scripts/synth_top.sh large
+small` from an empty store, `ORB_SYNTH_JOBS=3`, beside long simulations. The
+large build holds 6,887,563 cells in a 680 MB stitched netlist. The Yosys
+count would have needed about 29 GB and OpenSTA on the whole top about 20 GB,
+so the large top was timed through its units with the streaming count on the
+same store (`ORB_STA_MAX_GB=12`), and the paths between those units through
+`orb_macsec`, and its 13 cells of glue, were not timed. The small top was
+timed whole. Each row was timed at WC from the stitched netlist. The hold
+slack of every row is +32.6 ps or more.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
-| `orb_macsec_100g` | small | 2,006,190 | 232,999 | 111 | +716.1 | 7 | `m_etx_ready` to `u_etx/u_gcm/u_farm/adv_copies.copy_reg[0]` | 1:20, 5.4 GB |
-| `orb_aes_farm`, egress | small | 306,458 | 26,157 | 0 | +1,379.0 | 23 | key pipe round 9 to round 10 | |
-| `orb_aes_farm`, ingress | small | 405,036 | 30,715 | 0 | +1,358.6 | 23 | key pipe round 6 to round 7 | |
-| `orb_gcm_core`, egress | small | 560,211 | 50,104 | 0 | +1,379.0 | 23 | as the farm | |
-| `orb_gcm_core`, ingress | small | 747,432 | 73,410 | 0 | +1,358.6 | 23 | as the farm | |
-| `orb_macsec_400g` | large | 6,885,158 | 659,076 | 204 | not timed whole | | | |
-| `orb_aes_farm`, egress | large | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:25, 2.8 GB |
-| `orb_aes_farm`, ingress | large | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | |
-| `orb_gcm_core`, egress | large | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:52, 4.8 GB |
-| `orb_gcm_core`, ingress | large | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:46, 5.5 GB |
-| `u_etx` | large | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:38, 8.4 GB |
-| `u_irx` | large | 3,424,342 | 325,174 | 0 | +96.3 | 40 | `chan_en` to `u_input/out_icv_reg[21]` | 2:39, 9.2 GB |
-| `u_key_store` | large | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:31, 2.1 GB |
-| `u_regs` | large | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:22, 1.8 GB |
-| `u_stats` | large | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:27, 2.0 GB |
+| `orb_macsec_100g` | small | 2,006,593 | 232,998 | 111 | -328.5 | 7 | `m_irx_ready` to `u_irx/u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 1:23, 5.4 GB |
+| `orb_aes_farm`, egress | small | 306,458 | 26,157 | 0 | +1,379.0 | 23 | key pipe round 9 to round 10 | 0:19, 1.0 GB |
+| `orb_aes_farm`, ingress | small | 405,036 | 30,715 | 0 | +1,358.6 | 23 | key pipe round 6 to round 7 | 0:22, 1.2 GB |
+| `orb_gcm_core`, egress | small | 560,211 | 50,104 | 0 | +1,379.0 | 23 | as the farm | 0:29, 1.6 GB |
+| `orb_gcm_core`, ingress | small | 747,432 | 73,410 | 0 | +1,358.6 | 23 | as the farm | 0:35, 2.0 GB |
+| `orb_macsec_400g` | large | 6,887,563 | | 204 | not timed whole | | | |
+| `orb_aes_farm`, egress | large | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:01, 2.8 GB |
+| `orb_aes_farm`, ingress | large | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | 1:03, 3.1 GB |
+| `orb_gcm_core`, egress | large | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:32, 4.8 GB |
+| `orb_gcm_core`, ingress | large | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:37, 5.5 GB |
+| `u_etx` | large | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:29, 8.4 GB |
+| `u_irx` | large | 3,426,747 | 325,172 | 0 | -793.7 | 15 | `chan_en` to `u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 2:36, 9.2 GB |
+| `u_key_store` | large | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:30, 2.1 GB |
+| `u_regs` | large | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:23, 1.8 GB |
+| `u_stats` | large | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:26, 2.0 GB |
+
+`make synth` therefore fails on this RTL, in both builds on the same net.
+The ingress output buffer computes `adv_next` from `m_irx_ready`, `chan_en`
+and the strip's valid, and that net drives about 350 enable copies in the
+ingress GCM core, one more delay line of them since the next-segment lane
+was added, with no buffer tree before placement. In the large `u_irx` the
+path from `chan_en` arrives 793.7 ps late with the SDC's 500 ps input delay
+and would still miss by 293.7 ps without it.
+
+Two changes to the buffer's rule were tried and are not in this version:
+
+| Attempt | Rule | Synthesis | Simulation |
+|---|---|---|---|
+| 1 | Count plus this cycle's pushes, without its pop, against a registered limit | small top -329.4 ps, large `u_irx` -769.8 ps (the strip's valid is still in the path) | `tb_chan_random_long` failed on 13 checks: ingress frames and counters of two SAs differed from the model (frames counted `InPktsInvalid` where the model had them OK, not in use or unused), about cycle 450,000 and 1,645,000 |
+| 2 | Registered count against a registered threshold (the count plus the most pushes of a cycle) | small top +716.1 ps, large `u_irx` +96.3 ps (40 levels in the input stage from `chan_en`), every unit positive | `s_irx_ready` fell under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`, because the pipeline stopped a cycle early while double beats from the strip raised the count |
+
+The mismatch of attempt 1 appeared only with that rule: the same seed passed
+on this version and on attempt 2 (20,000 events each, the latter to 17,750
+events when it was read). A change of stall timing alone should not change
+any result, so it points to a fault of the ingress path that depends on when
+the pipeline stops, and it has not been analysed. The fix left is to split
+the enable net before the copies (a second level of copies fed from a
+decision one cycle earlier, with buffer room for the extra cycle), which
+touches the GCM core that both directions share.
 
 Against release 1.0 (5,998,191 cells and 557,461 flip-flops in the large
 build, 1,876,953 and 219,606 in the small build), the large build grew by
-886,967 cells and 101,615 flip-flops. The egress packer alone now maps to
-683,908 cells (one segment ring per channel), and the large ingress farm grew
-from 1,034,060 to 1,156,524 cells with its extra lane. The area of the release 1.0 tops was not recorded, so the
-area that the mode added is not given yet.
-
-The first run of this RTL missed in both builds on the ingress enable: the
-output buffer computed `adv_next` from `m_irx_ready`, `chan_en` and the
-strip's valid, and that net drives about 350 enable copies in the GCM core
-with no buffer tree before placement (small top -328.5 ps from
-`m_irx_ready`, large `u_irx` -793.7 ps from `chan_en`). Taking this cycle's
-pop out of the rule mended the small top, but a registered limit still left
-the strip's valid in the path (small top -329.4 ps, large `u_irx` -769.8
-ps). The buffer now compares its registered count with a registered
-threshold (`doc/internals.rst`, Ingress output), which gave the figures
-above. The worst path of the large `u_irx` now runs from `chan_en` through
-the channel logic of the ingress input stage (40 levels), which is also the
-block whose release 1.0 layout missed by 13.0 ps, so its layout is at risk.
-The large packer took 27:44 and 2.3 GB to map. The scan and the tail took
-the most memory to map (4.4 and 3.4 GB).
+889,372 cells. The egress packer alone now maps to 683,908 cells (one
+segment ring per channel), and the large ingress farm grew from 1,034,060 to
+1,156,524 cells with its extra lane. The area of the release 1.0 tops was not
+recorded, so the area that the mode added is not given yet. The large packer
+took 27:44 and 2.3 GB to map, and the scan and the tail took the most memory
+to map (4.4 and 3.4 GB).
 
 ## Layout
 
