@@ -287,7 +287,7 @@ slack of every row is +32.6 ps or more.
 | `orb_aes_farm`, ingress | small | 405,036 | 30,715 | 0 | +1,358.6 | 23 | key pipe round 6 to round 7 | 0:22, 1.2 GB |
 | `orb_gcm_core`, egress | small | 560,211 | 50,104 | 0 | +1,379.0 | 23 | as the farm | 0:29, 1.6 GB |
 | `orb_gcm_core`, ingress | small | 747,432 | 73,410 | 0 | +1,358.6 | 23 | as the farm | 0:35, 2.0 GB |
-| `orb_macsec_400g` | large | 6,887,563 | | 204 | not timed whole | | | |
+| `orb_macsec_400g` | large | 6,887,563 | not read | 204 | not timed whole | | | |
 | `orb_aes_farm`, egress | large | 1,047,515 | 64,669 | 0 | +1,360.5 | 21 | key pipe round 11 to round 12 | 1:01, 2.8 GB |
 | `orb_aes_farm`, ingress | large | 1,156,524 | 69,255 | 0 | +1,338.5 | 25 | key pipe round 4 to round 5 | 1:03, 3.1 GB |
 | `orb_gcm_core`, egress | large | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:32, 4.8 GB |
@@ -306,14 +306,15 @@ was added, with no buffer tree before placement. In the large `u_irx` the
 path from `chan_en` arrives 793.7 ps late with the SDC's 500 ps input delay
 and would still miss by 293.7 ps without it.
 
-Two changes to the buffer's rule were tried and are not in this version:
+Three changes to the buffer's rule were tried, and none is in this version:
 
 | Attempt | Rule | Synthesis | Simulation |
 |---|---|---|---|
-| 1 | Count plus this cycle's pushes, without its pop, against a registered limit | small top -329.4 ps, large `u_irx` -769.8 ps (the strip's valid is still in the path) | `tb_chan_random_long` failed on 13 checks: ingress frames and counters of two SAs differed from the model (frames counted `InPktsInvalid` where the model had them OK, not in use or unused), about cycle 450,000 and 1,645,000 |
+| 1a | Count plus this cycle's pushes, without its pop, against the limit chosen by `chan_en` | small top +716.1 ps (large build not run) | not run long |
+| 1b | As 1a with the limit registered | small top -329.4 ps, large `u_irx` -769.8 ps (the strip's valid is still in the path) | `tb_chan_random_long` failed on 13 checks: ingress frames and counters of two SAs differed from the model (frames counted `InPktsInvalid` where the model had them OK, not in use or unused), about cycle 450,000 and 1,645,000 |
 | 2 | Registered count against a registered threshold (the count plus the most pushes of a cycle) | small top +716.1 ps, large `u_irx` +96.3 ps (40 levels in the input stage from `chan_en`), every unit positive | `s_irx_ready` fell under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`, because the pipeline stopped a cycle early while double beats from the strip raised the count |
 
-The mismatch of attempt 1 appeared only with that rule: the same seed passed
+The mismatch of attempt 1b appeared only with that rule: the same seed passed
 on this version and on attempt 2 (20,000 events each, the latter to 17,750
 events when it was read). A change of stall timing alone should not change
 any result, so it points to a fault of the ingress path that depends on when
