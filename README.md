@@ -136,12 +136,13 @@ Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it. The RTL of
 every unit changed with the channelized mode. The figures of `make test`
 entries, the mutants, the proofs and the coverage below were read from the
-logs of the CI run of commit `166bbfb` (Running), and those of `make model`
+logs of the CI run of commit `CIHASH` (Running), and those of `make model`
 from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
-the same as in release 1.0, except the key install (161 to 163 cycles). The
-rows of `long.list` entries, `make synth` and `make pnr` were measured on the
-RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
-`c86eae5`) and have not been repeated on this version (Known issues).
+the same as in release 1.0, except the key install (161 to 164 cycles). The
+`long.list` entries were run on commit `542296c` and `make synth` on commit
+`31c856b`, whose RTL is that of this version. The `make pnr` rows were
+measured on the RTL of release 1.0 (commit `e955009`) and have not been
+repeated on this version (Known issues).
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
@@ -154,13 +155,15 @@ RTL of release 1.0 (commit `e955009`, the `long.list` entries on commit
 | Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
+| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds, 5,748 and 5,672 installs of at most 172 cycles | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
+| The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner, every unit's paths included | 0 ps or more | +406.6 ps, 5,998,191 cells | +766.3 ps, 1,876,953 cells | `make synth` (`syn/README.md`, Build tops) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -793.7 ps in `u_irx` (missed), every other unit +183.8 ps or more, 6,887,563 cells, timed unit by unit because the whole top needs about 20 GB | -328.5 ps (missed), 2,006,593 cells, timed whole | `make synth` on commit `31c856b` (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 23 killed, 2 equivalent by proof (M01, M33, both run again on this RTL), 1 waived (M24, hangs the simulator), of 26 rows | | `make mutants` in the CI run of commit `166bbfb` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 15 passed, 0 failed in the CI run of commit `166bbfb`, and `irx_replay_lanes2` passed in 140 s on the validator of this version | | `make formal`, `dv/formal/run_formal.py long` |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | MUTLINE | | `make mutants` in the CI run of commit `CIHASH` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | FORMLINE in the CI run of commit `CIHASH`. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) pass, and the four egress input-stage rows fail (Known issues) | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI run of commit `166bbfb` (see Code coverage) |
 | Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `166bbfb` (`dv/tb/README.rst`, Functional coverage) |
@@ -198,6 +201,9 @@ outputs never held, every frame and counter matched the model of its channel:
 | Egress output segment use, sizes by channel | at least 98% | 100.00% | 100.00% | 99.82% | `tb_chan_perf_by_chan` |
 | First-segment latency, egress, 64 bytes and sizes by channel | 96 cycles | 75 to 88 | 76 to 90 | 78 to 92 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
 | First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 66 | 57 to 86 | 57 to 120 (missed) | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
+| `s_irx_ready` low, 65, 1,518, 9,216 bytes and mix on every channel | never | 0 beats | 0 beats | 0 beats | `tb_chan_perf_65`, `_1518`, `_9216`, `_mix` (`long.list`) |
+| Egress output segment use, same runs | at least 98% | 99.84 to 100.00% | 99.92 to 100.00% | 99.96 to 100.00% | same |
+| First-segment latency, egress and ingress, same runs | 96 cycles | 72 to 89 and 61 to 68 | 73 to 91 and 58 to 77 | 70 to 84 and 58 to 146 (ingress missed at 65 bytes) | same (`dv/tb/README.rst`, Long runs of the mode) |
 
 The ingress latency is counted from the beat that lets a frame's first beat
 proceed (`doc/interface.rst`, Latency of the mode), and its misses are in
