@@ -435,7 +435,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 
 | Issue | Reason |
 |---|---|
-| The large validator and replay have no block run of their own | `make synth` maps and times both build tops whole (the large top at +406.6 ps, 5,998,191 cells), and the large `orb_irx_validator` with `orb_irx_replay` meets 2,500 ps from its module netlists of the last `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
+| The large validator and replay have no block run of their own | `make synth` times the large build through its units, and in release 1.0 the large `orb_irx_validator` with `orb_irx_replay` met 2,500 ps from its module netlists of that `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
 | `make pnr` passes 41 of 45 blocks | Four blocks are misses after two attempts each, with their best figures in `syn/README.md` (Layout): the small register block (4,440 violations left in detailed routing), the small egress input stage (about 10 GB, never free beside the other runs) the small key store control, and the large ingress input stage (first killed for lack of memory in detailed routing, then routed clean with hold met but setup at WC missed by 13.0 ps on a select net that repair buffered with a `BUFx2`). The key store control first failed in clock tree synthesis, where hold buffers on the RAM macro inputs driven by its cut ports could not all be placed, and then in detailed placement, where 169 buffers that design repair had put over its 24 RAM macros found no free site. So `orb_key_store` and its RAM wrappers, and `orb_etx_input` of the small build, have no passing layout, and `orb_regs` and `orb_irx_input` pass in one build only. The large build's units above 40,000 cells, the transmit SA state table and the replay tables are laid out at reduced sizes only. Detailed routing peaked at 3.5 to 5.9 GB for blocks of 6,000 to 16,000 cells, 7.8 to 10.2 GB for 26,000 to 32,000 cells 13.2 to 13.8 GB for 41,000 to 46,000 cells, and 16.4 GB for the large expander (35,848 cells on a die sized for its 6,061 ports). |
@@ -454,16 +454,18 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
-| Fanout of the large top's worst path before placement | The worst path of the large top (+406.6 ps) ends in a gate that drives 340 enable copies of the egress AES farm with no buffer tree, because `make synth` does not place. The layout's repair decides its real margin, and the large top is not laid out. |
+| Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The egress enable of the large `u_etx` (+183.8 ps from `m_etx_ready` into 340 enable copies of the egress farm) and the ingress enable that misses (above) are such nets, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 144 processor-minutes, so on 2 cores it would take about 72 minutes. A 2-core run has not been made. |
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
-| Channelized mode not closed | The mode has no SymbiYosys proof of its input stages, no cover-point closure and no `make synth` or `make pnr` run on the RTL of this version. The designers synthesized their units alone with four channels at 2,500 ps with positive slack, but the egress packer, which keeps one 32-entry segment ring per channel, grew to about 701,000 cells with +214 ps. The ingress AES farm has one more lane for the block ahead of the attached next segment, which takes the small ingress farm from 291,718 to 381,924 cells with +1,385.5 ps (`scripts/run_synth.sh`), and the large farm has not been synthesized with it. With four channels, the head of a held beat and the per-channel credit, the large `orb_irx_input` synthesizes to 70,319 cells at +113.6 ps and 41 logic levels (`ORB_PARAMS=NUM_CHAN=4 scripts/run_synth.sh orb_irx_input large`), against 34,689 cells and +981.7 ps for the one-channel stage of release 1.0, whose layout already missed setup by 13.0 ps. The large `orb_irx_strip` gives 51,724 cells at +1,025.7 ps and the small `orb_irx_input` 13,171 cells at +1,080.5 ps. The `long.list` runs of the mode (`tb_chan_random_long`, `tb_chan_random_second`, `tb_chan_perf_*`, `tb_chan_pair_*`) have not been run. |
+| Channelized mode not closed | The mode's `make pnr` has not been run: no block whose RTL changed has been laid out again, and the four layout misses of release 1.0 have not been tried again, so the Layout figures are those of release 1.0. `make synth` misses 2,500 ps on the ingress enable (next row). Its long runs, mutants, cover points and part of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
+| `make synth` misses on the ingress enable | Both builds miss 2,500 ps on one net: the ingress output buffer computes `adv_next` from `m_irx_ready`, `chan_en` and the strip's valid, and that net drives about 350 enable copies in the ingress GCM core, with no buffer tree before placement. The small top misses by 328.5 ps from `m_irx_ready` and the large `u_irx` by 793.7 ps from `chan_en` (293.7 ps without the SDC's input delay). Every other unit of both builds meets 2,500 ps. Three buffer rules were tried and none is kept (`syn/README.md`, Results of the channelized RTL): leaving out the pop mended the small top only, and a registered count against a registered threshold met timing in both builds but dropped `s_irx_ready` under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`. The fix left is a second level of enable copies fed from a decision one cycle earlier. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. The area that the mode added is not given, because the area of release 1.0 was not recorded. |
+| A long-run mismatch under another stall rule | With the output buffer's rule 1b (`syn/README.md`), `tb_chan_random_long` found ingress frames of two SAs counted `InPktsInvalid` where the model had them OK, not in use or unused, and a frame passed that the model discarded as not using its SA. The same seed passes with the buffer of this version and with rule 2, so only the stall timing differs. A change of stall timing should change no result, so this points to a fault of the ingress path, probably of the key or SA state that a frame sees, that shows only when the pipeline stops at particular points. It has not been analysed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
 | Ingress beats can leave in two parts | To let a frame's verdict pass without the beat after it, an ingress beat that ends inside a frame can leave `m_irx` as two beats, its segments before the frame open at its end and then the rest, each with the other's segments idle (`doc/interface.rst`, Segmented bus). This also happens in the base mode, where release 1.0 gave each input beat one output beat. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
-| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The figures of `make test` entries in Measured results come from the CI run of this version. The `long.list` runs, `make synth`, `make pnr` and `make model` figures were measured on the RTL of release 1.0 (commit `e955009`) and have not been repeated on this version, except that `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
+| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test` and `long.list` figures and `make synth` were measured on the RTL of this version. The `make pnr` figures are those of release 1.0 (commit `e955009`) and have not been repeated. `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
 | Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |
