@@ -139,8 +139,9 @@ entries, the mutants, the proofs and the coverage below were read from the
 logs of the CI run of commit `CIHASH` (Running), and those of `make model`
 from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
 the same as in release 1.0, except the key install (161 to 164 cycles). The
-`long.list` entries were run on commit `542296c` and `make synth` on commit
-`31c856b`, whose RTL is that of this version. The `make pnr` rows were
+`long.list` entries were run on commits `31c856b` and `542296c` (which fixes
+the pair testbench only) and `make synth` on commit `31c856b`, whose RTL is
+that of this version. The `make pnr` rows were
 measured on the RTL of release 1.0 (commit `e955009`) and have not been
 repeated on this version (Known issues).
 
