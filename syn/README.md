@@ -315,8 +315,8 @@ Three changes to the buffer's rule were tried, and none is in this version:
 | 2 | Registered count against a registered threshold (the count plus the most pushes of a cycle) | small top +716.1 ps, large `u_irx` +96.3 ps (40 levels in the input stage from `chan_en`), every unit positive | `s_irx_ready` fell under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`, because the pipeline stopped a cycle early while double beats from the strip raised the count |
 
 The mismatch of attempt 1b appeared only with that rule: the same seed passed
-on this version and on attempt 2 (20,000 events each, the latter to 17,750
-events when it was read). A change of stall timing alone should not change
+on this version and on attempt 2 (20,000 events each, every frame and
+counter matching the model). A change of stall timing alone should not change
 any result, so it points to a fault of the ingress path that depends on when
 the pipeline stops, and it has not been analysed. The fix left is to split
 the enable net before the copies (a second level of copies fed from a
