@@ -112,16 +112,16 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `166bbfb`, from a fresh clone with an empty HOME
-on a machine with 8 cores and 24 GB and nothing else running, took 1,889 s
-(31 min 29 s) of wall time and 144 minutes (8,632 s) of processor time, as
-measured by `/usr/bin/time -v .ci/run`, with a peak of 6.2 GB in one process.
+A full `.ci/run` of commit `1dde522`, from a fresh clone with an empty HOME
+on a machine with 8 cores and 24 GB and nothing else running, took 1,949 s
+(32 min 29 s) of wall time and 149 minutes (8,963 s) of processor time, as
+measured by `/usr/bin/time -v .ci/run`, with a peak of 6.4 GB in one process.
 The tests in their coverage build and the coverage checks ran three lists at
-a time and took 1,663 s and 118 processor-minutes, with lint and elaboration
-beside them, and the mutants and proofs took the remaining 226 s. It ended
-with 409 passed, 0 failed and 4 skipped. The four skipped tests are the
+a time and took 1,661 s and 116 processor-minutes, with lint and elaboration
+beside them, and the mutants and proofs took the remaining 288 s. It ended
+with 433 passed, 0 failed and 4 skipped. The four skipped tests are the
 known failures of `dv/lists/known_failures.tsv`. A 2-core run was not
-measured. At 144 processor-minutes it would need about 72 minutes of wall
+measured. At 149 processor-minutes it would need about 75 minutes of wall
 time on 2 cores, within CI's 120 minutes but past its aim of half an hour.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
@@ -136,7 +136,7 @@ Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it. The RTL of
 every unit changed with the channelized mode. The figures of `make test`
 entries, the mutants, the proofs and the coverage below were read from the
-logs of the CI run of commit `CIHASH` (Running), and those of `make model`
+logs of the CI run of commit `1dde522` (Running), and those of `make model`
 from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
 the same as in release 1.0, except the key install (161 to 164 cycles). The
 `long.list` entries were run on commits `31c856b` and `542296c` (which fixes
@@ -163,11 +163,11 @@ repeated on this version (Known issues).
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -793.7 ps in `u_irx` (missed), every other unit +183.8 ps or more, 6,887,563 cells, timed unit by unit because the whole top needs about 20 GB | -328.5 ps (missed), 2,006,593 cells, timed whole | `make synth` on commit `31c856b` (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | MUTLINE | | `make mutants` in the CI run of commit `CIHASH` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | FORMLINE in the CI run of commit `CIHASH`. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) pass, and the four egress input-stage rows fail (Known issues) | | `make formal`, `dv/formal/run_formal.py long` |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 33 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 36 rows, M36 to M45 drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `1dde522` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 11 proofs and 16 planted faults passed, 0 failed, in the CI run of commit `1dde522`. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) pass, and the four egress input-stage rows fail (Known issues) | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI run of commit `166bbfb` (see Code coverage) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | 330 of 340 hit, 10 ruled out | 303 of 340 hit, 37 ruled out | the CI run of commit `166bbfb` (`dv/tb/README.rst`, Functional coverage) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI run of commit `1dde522` (see Code coverage) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | 398 of 408 hit, 10 ruled out | 303 of 408 hit, 105 ruled out (the 75 bins of the channelized mode among them) | the CI run of commit `1dde522` (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
@@ -297,7 +297,7 @@ limit of the specification rules out:
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
 The tables below come from the coverage data of the CI run of commit
-`166bbfb`. Every unit is at 100% of lines and branches except the install
+`1dde522`. Every unit is at 100% of lines and branches except the install
 engine in both builds (its state default), and in the small build one branch
 of the egress packer and one line and branch of the transmit SA, which are not
 hit and are not waived. The cover bins of the same runs are given
@@ -340,7 +340,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 139/139 | 100.0% | 0 |
+| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 137/137 | 100.0% | 0 |
 | `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
 | `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
 | `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
@@ -404,7 +404,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
 | `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
 | `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 139/139 | 100.0% | 0 |
+| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 137/137 | 100.0% | 0 |
 | `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
 | `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
 | `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
@@ -457,7 +457,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
 | Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The egress enable of the large `u_etx` (+183.8 ps from `m_etx_ready` into 340 enable copies of the egress farm) and the ingress enable that misses (above) are such nets, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
-| CI on two cores | CI aims at half an hour. `.ci/run` takes about 31 minutes on 8 cores and 144 processor-minutes, so on 2 cores it would take about 72 minutes. A 2-core run has not been made. |
+| CI on two cores | CI aims at half an hour. `.ci/run` takes about 32 minutes on 8 cores and 149 processor-minutes, so on 2 cores it would take about 75 minutes. A 2-core run has not been made. |
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
 | Channelized mode not closed | The mode's `make pnr` has not been run: no block whose RTL changed has been laid out again, and the four layout misses of release 1.0 have not been tried again, so the Layout figures are those of release 1.0. `make synth` misses 2,500 ps on the ingress enable (next row). Its long runs, mutants, cover points and part of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
 | `make synth` misses on the ingress enable | Both builds miss 2,500 ps on one net: the ingress output buffer computes `adv_next` from `m_irx_ready`, `chan_en` and the strip's valid, and that net drives about 350 enable copies in the ingress GCM core, with no buffer tree before placement. The small top misses by 328.5 ps from `m_irx_ready` and the large `u_irx` by 793.7 ps from `chan_en` (293.7 ps without the SDC's input delay). Every other unit of both builds meets 2,500 ps. Three buffer rules were tried and none is kept (`syn/README.md`, Results of the channelized RTL): leaving out the pop mended the small top only, and a registered count against a registered threshold met timing in both builds but dropped `s_irx_ready` under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`. The fix left is a second level of enable copies fed from a decision one cycle earlier. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. The area that the mode added is not given, because the area of release 1.0 was not recorded. |
