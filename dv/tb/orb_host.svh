@@ -173,13 +173,15 @@ class orb_host;
     axil.write_simple(`ORB_REG_IRQ_ENABLE, 32'h3);
   endtask
 
-  // Channel of the entry a commit names, and the directions its token goes to
+  // Channel of the entry a commit names, as the model's owner of its action, and the directions
+  // its token goes to
   function int commit_chan(bit [3:0] op, int index);
     case (op)
-      `ORB_TOK_LOWPN: return (index >> 7) & 3;
-      `ORB_TOK_RXSC: return (index >> 5) & 3;
-      `ORB_TOK_PORT: return index & 3;
-      default: return (index >> 4) & 3;
+      `ORB_TOK_LOWPN: return index / (4 * PART_RXSC);
+      `ORB_TOK_RXSC: return index / PART_RXSC;
+      `ORB_TOK_PORT: return index % NUM_CHAN;
+      `ORB_TOK_RULE: return index / PART_RULE;
+      default: return index / PART_SECY;
     endcase
   endfunction
 
