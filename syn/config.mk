@@ -31,7 +31,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export VERILOG_DEFINES = $(if $(strip $(ORB_RAMS)),-D ORB_FAKERAM,)
 export ADDITIONAL_LEFS = $(foreach ram,$(ORB_RAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(ORB_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
-export MACRO_PLACE_HALO = 2 2
+# Macro halo in um, widened for a block whose macros crowd its die
+ORB_MACRO_HALO ?= 2
+export MACRO_PLACE_HALO = $(ORB_MACRO_HALO) $(ORB_MACRO_HALO)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
