@@ -323,14 +323,27 @@ the enable net before the copies (a second level of copies fed from a
 decision one cycle earlier, with buffer room for the extra cycle), which
 touches the GCM core that both directions share.
 
-Against release 1.0 (5,998,191 cells and 557,461 flip-flops in the large
-build, 1,876,953 and 219,606 in the small build), the large build grew by
-889,372 cells. The egress packer alone now maps to 683,908 cells (one
-segment ring per channel), and the large ingress farm grew from 1,034,060 to
-1,156,524 cells with its extra lane. The area of the release 1.0 tops was not
-recorded, so the area that the mode added is not given yet. The large packer
-took 27:44 and 2.3 GB to map, and the scan and the tail took the most memory
-to map (4.4 and 3.4 GB).
+The area that the mode added was measured by counting both versions of the
+large build with the same scripts and flow settings: the RTL of release 1.0
+(`rtl/` of commit `e955009`) and that of this version, each mapped by
+`scripts/synth_top.sh large` with the cell count of `syn/count_cells.py` and
+without the timing runs. The release 1.0 count gave the same cells and
+flip-flops as the run recorded for that release. Areas are at the slow
+corner and include the 204 RAM macros, which both versions share.
+
+| Unit | Cells, release 1.0 | Cells, this version | Flip-flops, release 1.0 | Flip-flops, this version | Area, release 1.0 (um^2) | Area, this version (um^2) | Area added (um^2) |
+|---|---|---|---|---|---|---|---|
+| `orb_macsec_400g` | 5,998,191 | 6,887,563 | 557,461 | 659,074 | 952,983.9 | 1,062,638.3 | 109,654.4 (11.5 %) |
+| `u_etx` | 2,581,873 | 3,087,211 | 236,578 | 290,117 | 331,760.6 | 392,011.6 | 60,251.0 |
+| `u_irx` | 3,132,428 | 3,426,747 | 286,668 | 325,172 | 397,582.7 | 436,244.5 | 38,661.8 |
+| `u_key_store` | 142,537 | 230,962 | 12,406 | 21,640 | 165,965.4 | 176,454.0 | 10,488.6 |
+| `u_regs` | 16,371 | 17,657 | 2,419 | 2,754 | 2,161.5 | 2,413.7 | 252.2 |
+| `u_stats` | 124,973 | 124,973 | 19,390 | 19,390 | 55,512.9 | 55,512.9 | 0 |
+
+The egress packer alone now maps to 683,908 cells (one segment ring per
+channel), and the large ingress farm grew from 1,034,060 to 1,156,524 cells
+with its extra lane. The large packer took 27:44 and 2.3 GB to map, and the
+scan and the tail took the most memory to map (4.4 and 3.4 GB).
 
 ## Layout
 
