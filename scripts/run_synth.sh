@@ -22,7 +22,7 @@ done
 case "$BUILD" in
   large)
     TOP_LIST="rtl/orb_macsec_400g.f"
-    BUILD_PARAMS="NUM_SEG 8 MAX_SOF 2 NUM_SECY 64 NUM_RXSC 128 NUM_RULE 64 ENCRYPT 1"
+    BUILD_PARAMS="NUM_SEG 8 MAX_SOF 2 NUM_SECY 64 NUM_RXSC 128 NUM_RULE 64 ENCRYPT 1 NUM_CHAN 4"
     ;;
   small)
     TOP_LIST="rtl/orb_macsec_100g.f"
