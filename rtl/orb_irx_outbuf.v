@@ -35,14 +35,23 @@ module orb_irx_outbuf #(
     output wire                            overflow
 );
 
-  // Advance is registered, so one more cycle of input can arrive after it
-  // falls. In channelized mode a cycle can bring two beats, and the extra
-  // entries absorb the beats that the strip stage releases in pairs.
-  localparam DEPTH = (NUM_CHAN > 1) ? 8 : 4;
+  // Limits on the registered count. One beat leaves a cycle at most, so a
+  // limit one above that of a rule on the next count (2 and 6) never stops
+  // the pipeline in a state where that rule would advance.
+  localparam integer BASE_LIMIT = 3;
+  localparam integer CHAN_LIMIT = 7;
+
+  // The decision of a cycle governs the pushes of the next cycle, and the
+  // pushes of this cycle are not in the count yet, so the buffer holds the
+  // limit and two cycles of the most pushes of a cycle
+  localparam integer BASE_PUSH = 1;
+  localparam integer CHAN_PUSH = 2;
+  localparam integer BASE_DEPTH = BASE_LIMIT + 2 * BASE_PUSH;
+  localparam integer CHAN_DEPTH = CHAN_LIMIT + 2 * CHAN_PUSH;
+  localparam integer DEPTH = (NUM_CHAN > 1) ? CHAN_DEPTH : BASE_DEPTH;
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = PTR_W + 1;
-  localparam integer BASE_LIMIT = 2;
-  localparam integer CHAN_LIMIT = DEPTH - 2;
+  localparam integer LAST = DEPTH - 1;
   localparam BEAT_W = `ORB_CHAN_W + 128 * NUM_SEG + (3 + `ORB_EMPTY_W) * NUM_SEG;
 
   reg [BEAT_W-1:0] mem[0:DEPTH-1];
@@ -55,12 +64,24 @@ module orb_irx_outbuf #(
   wire pop = m_valid && m_ready;
   wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} +
       {{(CNT_W - 1) {1'b0}}, push2} - {{(CNT_W - 1) {1'b0}}, pop};
-  wire [CNT_W-1:0] limit = chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
   assign overflow = count_next > DEPTH[CNT_W-1:0];
 
-  // Hold adv_next at the reset value of adv, because the GCM core's enable
-  // copies load it in reset too
-  assign adv_next = !rst && (count_next <= limit);
+  // Wrap the pointers at the last entry
+  wire [PTR_W-1:0] wr_ptr2 = (wr_ptr == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
+  wire [PTR_W-1:0] wr_ptr3 = (wr_ptr2 == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr2 + 1'b1;
+  wire [PTR_W-1:0] rd_ptr_inc = (rd_ptr == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+
+  // Register the limit, because chan_en is static after reset
+  reg  [CNT_W-1:0] limit_reg;
+  always @(posedge clk) begin
+    limit_reg <= chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
+  end
+
+  // Decide the advance from the registered count alone, so that neither
+  // m_ready nor the strip's valid reaches the enable copies of the GCM core.
+  // Hold adv_next at the reset value of adv, because the copies load it in
+  // reset too.
+  assign adv_next = !rst && (count <= limit_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -69,8 +90,9 @@ module orb_irx_outbuf #(
       count  <= {CNT_W{1'b0}};
       adv    <= 1'b0;
     end else begin
-      wr_ptr <= wr_ptr + {{(PTR_W - 1) {1'b0}}, push} + {{(PTR_W - 1) {1'b0}}, push2};
-      if (pop) rd_ptr <= rd_ptr + 1'b1;
+      if (push2) wr_ptr <= wr_ptr3;
+      else if (push) wr_ptr <= wr_ptr2;
+      if (pop) rd_ptr <= rd_ptr_inc;
       count <= count_next;
       adv   <= adv_next;
     end
@@ -88,7 +110,6 @@ module orb_irx_outbuf #(
   end
 
   // Both beats of a cycle belong to one channel, the held one first
-  wire [PTR_W-1:0] wr_ptr2 = wr_ptr + 1'b1;
   always @(posedge clk) begin
     if (push) begin
       mem[wr_ptr] <= {in_chan, in_err & in_eop, in_empty & eop_empty_mask, in_eop, in_sop, in_data};

@@ -18,7 +18,8 @@ MODEL_SRC = $(REPO)/dv/common/orb_openssl_dpi.c $(REPO)/dv/model/orb_model_pkg.s
 TB_SRC = $(REPO)/dv/tb/orb_tb_if.sv $(REPO)/dv/tb/orb_tb_pkg.sv $(REPO)/dv/checkers/orb_stream_checker.sv \
 	$(REPO)/dv/checkers/orb_chan_checker.sv $(REPO)/dv/checkers/orb_irx_input_order_sva.sv \
 	$(REPO)/dv/checkers/orb_etx_pack_cover.sv $(REPO)/dv/checkers/orb_irx_input_cover.sv \
-	$(REPO)/dv/checkers/orb_irx_validator_cover.sv $(REPO)/dv/checkers/orb_key_store_cover.sv
+	$(REPO)/dv/checkers/orb_irx_validator_cover.sv $(REPO)/dv/checkers/orb_key_store_cover.sv \
+	$(REPO)/dv/checkers/orb_irx_outbuf_checker.sv
 TB_DEPS = $(wildcard $(REPO)/dv/tb/*.sv $(REPO)/dv/tb/*.svh $(REPO)/dv/model/*.sv $(REPO)/dv/checkers/*.sv $(REPO)/dv/common/*)
 
 # Engine testbench, one binary per build (and per pairing) shared by every test. The tests of

@@ -23,6 +23,7 @@ OBJ     := $(ROOT)/build/$(OBJ_DIR)/irx_top_$(BUILD)
 RTL     := $(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/irx_front.f $(ROOT)/rtl/gcm.f $(ROOT)/rtl/aes.f $(ROOT)/rtl/irx.f | sed 's|^rtl/|$(ROOT)/rtl/|')
 SOURCES := $(RTL) \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \
+           $(ROOT)/dv/checkers/orb_irx_outbuf_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_checker.sv \
            tb_irx_top.sv
 

@@ -19,6 +19,7 @@ endif
 OBJ     := $(ROOT)/build/irx/irx_validator_$(BUILD)_$(GCM_LAT)
 SOURCES := $(shell cat $(ROOT)/rtl/common.f $(ROOT)/rtl/irx.f | sed -n 's|^rtl/|$(ROOT)/rtl/|p' | grep -v 'orb_irx\.v$$') \
            $(ROOT)/dv/checkers/orb_irx_validator_checker.sv \
+           $(ROOT)/dv/checkers/orb_irx_outbuf_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_checker.sv \
            $(ROOT)/dv/checkers/orb_irx_replay_update_sva.sv \
            tb_irx_validator.sv
