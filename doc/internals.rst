@@ -1095,11 +1095,45 @@ In channelized mode the strip keeps at most one such beat per channel, built
 except for the ``err`` of the waiting frame, and lets beats of other channels
 pass. The channel's next beat gives the verdict and releases the held beat.
 It then leaves in the same cycle unless it holds such a frame itself, so the
-strip can give two beats of one channel in a cycle, the held one first. The
-output buffer takes both, and has eight entries in the large build. It lowers
-``adv_next`` at a count above 6 in channelized mode and above 2 in the base
-mode, where the strip keeps its queue of three beats and the buffer behaves as
-in a build without channels.
+strip can give two beats of one channel in a cycle, the held one first, and
+the output buffer takes both. In the base mode the strip keeps its queue of
+three beats and gives at most one beat a cycle.
+
+Output buffer and advance
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``orb_irx_outbuf`` owns the validator's hold domain. It drives ``adv_next``
+from two registers only, its count of held beats and a limit loaded from
+``chan_en`` in every cycle. ``adv_next`` is high while the count is at most
+the limit, and low while ``rst`` is high. Neither ``m_irx_ready`` nor the
+strip's valid reaches the enable copies of the GCM core, because that net
+drives about 350 copies and is not buffered before placement.
+
+The strip pushes beats only in a cycle in which ``adv`` is high. The count of
+a cycle sets ``adv`` of the next cycle, and the beats pushed in this cycle
+are not in it yet, so the buffer holds the limit plus two cycles of the most
+pushes of a cycle. At most one beat leaves in a cycle, so the count of a
+cycle is at most one above that of the next cycle. The limit is therefore one
+above that of a rule on the next cycle's count (2 and 6), and the pipeline
+never stops in a state in which such a rule would let it advance. With
+``m_irx_ready`` high, a cycle pushes two beats only after a cycle that pushed
+none for the same channel, so the count stays below the limit and the
+pipeline does not stop.
+
+========= =========== ================== ===== =======
+Build     Mode        Beats pushed       Limit Entries
+                      in a cycle, most
+========= =========== ================== ===== =======
+Small     Base        1                  3     5
+Large     Base        1                  3     11
+Large     Channelized 2                  7     11
+========= =========== ================== ===== =======
+
+``overflow`` is high when a cycle's pushes would take the buffer beyond its
+entries, which the limit rules out. The bound checker
+``orb_irx_outbuf_checker`` counts the held beats from the handshakes, and
+checks that they never exceed the entries and that no beat is pushed while
+``adv`` is low.
 
 Ingress front hold domain
 -------------------------
