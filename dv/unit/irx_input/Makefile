@@ -4,7 +4,8 @@ ROOT := $(abspath ../../..)
 BUILD ?= large
 SEED ?= mixed_traffic
 FRAMES ?=
-# TB=chan runs the channelized testbench of the stage alone
+# TB=chan runs the channelized testbench of the stage alone, TB=token_wait
+# its directed case of a second due token
 TB ?= front
 
 ifeq ($(BUILD),small)
@@ -18,6 +19,11 @@ TOP := tb_irx_input
 OBJ := $(ROOT)/build/irx_front/chan_input
 PARAMS :=
 BENCH := $(ROOT)/dv/unit/irx_input/tb_irx_input.sv
+else ifeq ($(TB),token_wait)
+TOP := tb_irx_input_token_wait
+OBJ := $(ROOT)/build/irx_front/token_wait
+PARAMS :=
+BENCH := $(ROOT)/dv/unit/irx_input/tb_irx_input_token_wait.sv
 else
 TOP := tb_irx_front
 OBJ := $(ROOT)/build/irx_front/input_$(BUILD)
