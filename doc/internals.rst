@@ -413,8 +413,21 @@ pool while ``front_adv`` stays high, and the three stages ahead of it and the
 credit bring that to nine. ``s_etx_ready`` therefore falls only while
 ``front_adv`` is low, while an entry leaves as several sub-beats, and in the
 cycles after a beat has waited behind a second due token of its channel.
-Under these conditions a beat is on the output 5 to 14 cycles after the
-cycle in which it becomes releasable, which the unit testbench checks.
+While ``front_adv`` stays high, the first sub-beat of a beat is on the
+output 5 to 14 cycles after the cycle in which the beat becomes releasable,
+plus one cycle for every later sub-beat that another entry sends in that time
+and one for every cycle after the first in which the beat's channel is held
+for a second due token. The 14 cycles are five cycles through the stage, one
+cycle for each of the at most eight entries ahead of the beat, and one cycle
+of hold. Later
+sub-beats come only from frames under 49 bytes and from cuts. A hold ends once
+all but one of the channel's due tokens have left, one token per cycle, and
+the due token of the channel of a starting beat goes first. A channel with
+three or four tokens due together can therefore stay held for several cycles
+while beats of other channels start with due tokens of their own, and this
+time depends on the token traffic of the other channels. The unit testbench
+checks the 14 cycles on traffic without later sub-beats, and
+``orb_etx_input_checker`` (``a_release_bound``) checks the whole rule.
 
 ``orb_etx_classifier`` has a header, a match and a pick stage. A ``RULE`` or
 ``PORT`` token is written into the table as it enters the header stage, so

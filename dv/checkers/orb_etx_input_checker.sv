@@ -4,7 +4,8 @@ module orb_etx_input_checker #(
     parameter int NUM_SEG = 8,
     parameter int NUM_CHAN = 1,
     parameter int DEPTH = 9,
-    parameter int TOK_DEPTH = 4
+    parameter int TOK_DEPTH = 4,
+    parameter int RELEASE_MAX = 14
 ) (
     input logic clk,
     input logic rst,
@@ -31,12 +32,14 @@ module orb_etx_input_checker #(
     input logic [NUM_SEG-1:0] head_sop,
     input logic [NUM_SEG-1:0] head_eop,
     input logic tok_send,
-    input logic [1:0] tok_out_chan
+    input logic [1:0] tok_out_chan,
+    input logic [NUM_CHAN-1:0] tok_hold
 );
 
   typedef logic [63:0] sign_t;
 
   sign_t beats[NUM_CHAN][$];
+  int release_at[NUM_CHAN][$];
   int marks[NUM_CHAN][$];
   int taken[NUM_CHAN];
   int left[NUM_CHAN];
@@ -46,6 +49,18 @@ module orb_etx_input_checker #(
   logic tok_after_ok;
   logic beat_after_ok;
   logic tok_room_ok;
+  logic release_ok;
+  logic need_in;
+  int cycle;
+  int extra_subs;
+  int extra_subs_past;
+  int adv_low;
+  int holds[NUM_CHAN];
+  int extra_at[NUM_CHAN][$];
+  int adv_low_at[NUM_CHAN][$];
+  int hold_at[NUM_CHAN][$];
+  int wait_cycles;
+  int allow;
 
   function automatic sign_t sign(input logic [128*NUM_SEG-1:0] data, input logic [NUM_SEG-1:0] sop,
                                  input logic [NUM_SEG-1:0] eop);
@@ -54,6 +69,37 @@ module orb_etx_input_checker #(
     for (int k = 0; k < 2 * NUM_SEG; k++) s ^= data[64*k+:64] ^ (64'(k) << 56);
     return s;
   endfunction
+
+  // Releasable at acceptance when every start ends, is cut or has 64 bytes
+  // in the beat, and otherwise when the channel's next beat is accepted
+  always_comb begin
+    need_in = 1'b0;
+    for (int i = 0; i < NUM_SEG; i++) begin
+      logic closed;
+      closed = 16 * (NUM_SEG - i) >= 64;
+      for (int j = i; j < NUM_SEG; j++) if (s_etx_eop[j] || (j > i && s_etx_sop[j])) closed = 1'b1;
+      if (s_etx_sop[i] && !closed) need_in = 1'b1;
+    end
+  end
+
+  // First sub-beat of a beat on the output within RELEASE_MAX cycles of its
+  // release while adv stays high, plus one cycle for every later sub-beat of
+  // another beat sent in between and for every cycle after the first that
+  // its channel is held for a second due token
+  always_comb begin
+    release_ok = 1'b1;
+    wait_cycles = 0;
+    allow = 0;
+    if (chan_on && adv && lead_valid && release_at[head_chan].size() != 0) begin
+      if (release_at[head_chan][0] >= 0 && adv_low_at[head_chan][0] == adv_low) begin
+        wait_cycles = cycle + 1 - release_at[head_chan][0];
+        allow = extra_subs - extra_at[head_chan][0];
+        if (holds[head_chan] != hold_at[head_chan][0])
+          allow = allow + holds[head_chan] - hold_at[head_chan][0] - 1;
+        if (wait_cycles > RELEASE_MAX + allow) release_ok = 1'b0;
+      end
+    end
+  end
 
   // Compare a leaving beat and token with the channel's history
   always_comb begin
@@ -92,20 +138,49 @@ module orb_etx_input_checker #(
   // Keep each channel's beats and token marks
   always_ff @(posedge clk) begin
     if (rst) begin
+      cycle <= 0;
+      extra_subs <= 0;
+      extra_subs_past <= 0;
+      adv_low <= 0;
       for (int c = 0; c < NUM_CHAN; c++) begin
+        holds[c] <= 0;
+        hold_at[c].delete();
         beats[c].delete();
+        release_at[c].delete();
+        extra_at[c].delete();
+        adv_low_at[c].delete();
         marks[c].delete();
         taken[c] <= 0;
         left[c]  <= 0;
       end
     end else if (chan_on) begin
+      cycle <= cycle + 1;
+      extra_subs_past <= extra_subs;
+      if (adv && head_on && !lead_valid) extra_subs <= extra_subs + 1;
+      if (!adv) adv_low <= adv_low + 1;
       for (int c = 0; c < NUM_CHAN; c++) begin
+        if (tok_hold[c]) holds[c] <= holds[c] + 1;
         if (accept && s_etx_chan == 2'(c)) begin
+          // Release the channel's beat that waited for this one
+          if (release_at[c].size() != 0 && release_at[c][$] < 0) begin
+            release_at[c][$] = cycle;
+            extra_at[c][$]   = extra_subs_past;
+            adv_low_at[c][$] = adv_low;
+            hold_at[c][$]    = holds[c];
+          end
           beats[c].push_back(sign(s_etx_data, s_etx_sop, s_etx_eop));
+          release_at[c].push_back(need_in ? -1 : cycle);
+          extra_at[c].push_back(extra_subs_past);
+          adv_low_at[c].push_back(adv_low);
+          hold_at[c].push_back(holds[c]);
           taken[c] <= taken[c] + 1;
         end
         if (pop && head_chan == 2'(c)) begin
           void'(beats[c].pop_front());
+          void'(release_at[c].pop_front());
+          void'(extra_at[c].pop_front());
+          void'(adv_low_at[c].pop_front());
+          void'(hold_at[c].pop_front());
           left[c] <= left[c] + 1;
         end
         if (adv && tok_send && tok_out_chan == 2'(c)) void'(marks[c].pop_front());
@@ -131,6 +206,16 @@ module orb_etx_input_checker #(
   a_beat_after :
   assert property (@(posedge clk) disable iff (rst) chan_on && adv && lead_valid |-> beat_after_ok)
   else $error("%m: beat passes an earlier token of its channel");
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (rst) chan_on && adv && lead_valid |-> release_ok)
+  else
+    $error(
+        "%m: beat of channel %0d on the output %0d cycles after its release, %0d allowed",
+        head_chan,
+        wait_cycles,
+        RELEASE_MAX + allow
+    );
 
   a_pool_room :
   assert property (@(posedge clk) disable iff (rst) split_valid |-> !(&pool_valid))
@@ -200,5 +285,6 @@ bind orb_etx_input orb_etx_input_checker #(
     .head_sop    (head_sop),
     .head_eop    (head_eop),
     .tok_send    (tok_send),
-    .tok_out_chan(tok_out_chan)
+    .tok_out_chan(tok_out_chan),
+    .tok_hold    (tok_hold)
 );

@@ -6,16 +6,23 @@ live prove
 order_bmc bmc
 once_bmc bmc
 token_bmc bmc
-live_bmc bmc
+live_bmc live_bounded
+live_large live_bounded_large
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 24
+live_bounded: mode bmc
+live_bounded: depth 25
+live_bounded_large: mode bmc
+live_bounded_large: depth 26
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
+live_bounded: abc bmc3
+live_bounded_large: abc bmc3
 
 [script]
 order: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
@@ -26,6 +33,7 @@ token: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_inpu
 token_bmc: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 live: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 live_bmc: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+live_large: read_slang -I . -G CHECK=3 -G NUM_SEG=8 -G MAX_SOF=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 prep -top orb_etx_input_formal
 flatten
 opt -full

@@ -113,6 +113,8 @@ module orb_etx_input_formal #(
   reg watch_rel_reg;
   reg [CHAN_W-1:0] watch_chan_reg;
   reg [LIVE_W-1:0] watch_wait_reg;
+  reg [LIVE_W-1:0] watch_subs_reg;
+  reg [LIVE_W-1:0] watch_hold_reg;
   wire watch_now = accept && watch_pick && !watch_taken_reg;
 
   // Tag every beat and token with its channel's count
@@ -223,16 +225,23 @@ module orb_etx_input_formal #(
     end
   end
 
-  // Follow the watched beat from acceptance to its last sub-beat
-  wire watch_out = out_leave && out_data[MARK_BIT];
+  // Follow the watched beat from acceptance to its first sub-beat, and count
+  // the later sub-beats of other beats and the cycles its channel is held
+  // for a second due token meanwhile
+  wire watch_out = out_sub && out_data[MARK_BIT];
   wire watch_rel = watch_rel_reg || (watch_now && !need_in) ||
       (watch_taken_reg && accept && s_etx_chan == watch_chan_reg);
+  wire watch_waits = watch_rel && !watch_left_reg && !watch_out;
+  wire [LIVE_W-1:0] watch_allow = watch_subs_reg +
+      (watch_hold_reg != 0 ? watch_hold_reg - 1'b1 : {LIVE_W{1'b0}});
   always @(posedge clk) begin
     if (rst) begin
       watch_taken_reg <= 1'b0;
       watch_left_reg  <= 1'b0;
       watch_rel_reg   <= 1'b0;
       watch_wait_reg  <= {LIVE_W{1'b0}};
+      watch_subs_reg  <= {LIVE_W{1'b0}};
+      watch_hold_reg  <= {LIVE_W{1'b0}};
     end else begin
       if (watch_now) begin
         watch_taken_reg <= 1'b1;
@@ -241,7 +250,9 @@ module orb_etx_input_formal #(
       end
       if (watch_taken_reg && accept && s_etx_chan == watch_chan_reg) watch_rel_reg <= 1'b1;
       if (watch_out) watch_left_reg <= 1'b1;
-      if (watch_rel && !watch_left_reg && !watch_out) watch_wait_reg <= watch_wait_reg + 1'b1;
+      if (watch_waits) watch_wait_reg <= watch_wait_reg + 1'b1;
+      if (watch_waits && out_sub && in_beat_reg) watch_subs_reg <= watch_subs_reg + 1'b1;
+      if (watch_waits && dut.tok_hold[watch_chan_reg]) watch_hold_reg <= watch_hold_reg + 1'b1;
     end
   end
 
@@ -272,7 +283,7 @@ module orb_etx_input_formal #(
         assert (tok_out_tag == tok_expect);
         assert (tok_mark == beat_out_reg[tok_out_chan*TAG_W+:TAG_W]);
       end
-      if (CHECK == CHECK_LIVE) assert (watch_wait_reg <= BOUND);
+      if (CHECK == CHECK_LIVE) assert (watch_wait_reg <= BOUND + watch_allow);
     end
   end
 

@@ -87,11 +87,36 @@ them together, while each bounded task of `faults.tsv` checks its own rule.
 
 The progress rule (a releasable beat of another channel leaves within N
 advancing cycles while one channel is stopped inside a frame) is written in
-the harness as `CHECK=3` with the task `progress_bmc`, but it has no row yet.
-With at most `MAX_SOF` starts per beat and no two tokens in back-to-back
-cycles assumed, a bounded run from reset found a wait of more than 8
-advancing cycles, and the run for N = 10 did not finish depth 24 within nine
-minutes. The counterexample at N = 8 has not been analysed.
+the harness as `CHECK=3` with the task `progress_bmc`. It has no row, because
+the stage breaks it whatever N is. The bounded run from reset with N = 8
+(`-G WAIT_LIMIT=8`, at most `MAX_SOF` starts per beat and no two tokens in
+back-to-back cycles assumed) took 9 minutes and ends at step 19 with channel
+1 stopped. The oldest beat of channel 3 is releasable from step 8 and is shown
+only in step 18, after 9 advancing cycles:
+
+| Steps | What holds the beat of channel 3 |
+|---|---|
+| 7 to 12 | Two tokens of channel 3 are due, so the channel is held. The stage sends the tokens of channels 1 and 0 first (steps 8, 10 and 11) and that of channel 3 only in step 12 (`adv` is low in step 9). A younger beat of channel 1 starts to leave in step 12 |
+| 13 | The second part of that beat of channel 1 |
+| 14 to 15 | An older beat of channel 2 leaves in two parts |
+| 16 to 17 | The beat leaves in two parts itself |
+
+The harness is right. The assumptions are those of the interface, and the
+beat is releasable as the stage's own rule gives it. The wait comes from the
+token order of `orb_irx_input`: a due token of the released beat's channel
+goes first and otherwise that of the lowest channel, while a channel with two
+tokens due releases no beat. A channel held that way therefore waits for as
+long as a lower channel has a token due in every cycle, and `doc/internals.rst`
+(Channelized input) gives one cycle. The back-to-back assumption of the
+harness hides this. The engine does not keep it, because back-to-back receive
+SC commits of one channel give one ingress token in every cycle (the stop
+token in the accepting cycle, the SC token in the next). The directed test
+`irx_input_chan_token_wait` drives the case, with two tokens of channel 3
+queued behind a beat and a token of channel 0 in every cycle. Its beat B
+leaves 203 cycles after it was accepted, when the channel 0 tokens stop,
+against the 4 cycles that the one-cycle wait gives. The test is a known
+failure until the token order is changed, and the case is in the README's
+known issues. No bound for this rule is proved.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
@@ -250,15 +275,21 @@ The harness tags each beat with a 5-bit count of its channel's accepted beats
 | `etx_input_order` | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
 | `etx_input_once` | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
 | `etx_input_token` | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
-| `etx_input_live` | A beat leaves at most 14 cycles after it becomes releasable while `adv` stays high | The watched beat's wait count stays at or below 14 |
+| `etx_input_live` | The first sub-beat of a beat is on the output at most 14 cycles after the beat becomes releasable while `adv` stays high, plus one cycle for every later sub-beat of another beat and every cycle after the first in which its channel is held for a second due token (`doc/internals.rst`, Egress front) | The watched beat's wait count stays at or below 14 plus its allowance |
+| `etx_input_live_large` | As `etx_input_live`, at `NUM_SEG` 8 and `MAX_SOF` 2 | As `etx_input_live` |
 
 A beat is releasable, as the harness computes it from the bus, in the cycle it
 is accepted when every start in it ends or is cut inside the beat or has 64
 bytes to the end of the beat, and otherwise in the cycle the next beat of its
 channel is accepted. The liveness proof watches one beat chosen freely by the
-solver (`watch_pick`) and marks it with `s_etx_data[5]`. Its cover reaches the
-watched beat leaving while the other channel's newest beat waits for a next
-beat that does not come, which is the case of a channel stopped in mid-frame.
+solver (`watch_pick`) and marks it with `s_etx_data[5]`. It counts the
+cycles from the release to the first sub-beat of the watched beat on the
+output, as the document and the unit testbench do. Meanwhile it counts the
+later sub-beats of other beats on the output and the cycles in which
+`tok_hold` of the watched channel is set, which give the allowance. Its cover
+reaches the watched beat leaving while the other channel's newest beat waits
+for a next beat that does not come, which is the case of a channel stopped in
+mid-frame.
 
 The harness assumes only the following. Channels are below `NUM_CHAN`, every
 offered token has `ORB_T_VALID` set, data bits above the tag and the mark are
@@ -269,33 +300,66 @@ zero. The liveness proof also holds `adv` high in every cycle. `init_busy`,
 The rules read the ports and three internal signals, `head_on` (a sub-beat
 is presented), `pop` (its last sub-beat) and, through them, the output
 register that they load. A repeated sub-beat and the next sub-beat of one beat look
-alike at the ports, so `pop` marks the last sub-beat.
+alike at the ports, so `pop` marks the last sub-beat. The liveness proofs also
+read `tok_hold`.
 
 #### Results
 
-The four proofs are in the `long` class, and none of them has closed. With
-`abc pdr`, `etx_input_order` ran for ten minutes at four channels and for
-1,000 s at two without closing, and `etx_input_live` ran for 1,000 s without
-an answer. `etx_input_once` and `etx_input_token` have had no full run. The
+The order, once and token proofs are in the `long` class, and none of them
+has closed. With `abc pdr`, `etx_input_order` ran for ten minutes at four
+channels and for 1,000 s at two without closing, and the first liveness rule
+(below) ran for 1,000 s without an answer. `etx_input_once` and `etx_input_token` have had no full run. The
 rules are therefore shown bounded only, and helper invariants on the pool
 (tags of the valid entries against the harness counts, the age matrix against
 the order of acceptance) are the next step for induction.
 
 Bounded runs from reset (`abc bmc3`) found no counterexample to step 16 for
 the order and once rules and to step 15 for the token rule, at two channels,
-and to step 15 for the order rule at four channels. `etx_input_live` fails.
-From reset, the bounded run (`live_bmc`) finds a beat of channel 0 that is
-releasable at its acceptance in step 5 and is still not on the output 15
-cycles later (step 21, `adv` high throughout). It waits behind older beats
-that leave as two or three sub-beats each, and behind a hold of its own
-channel (two of its tokens due) that lasts several cycles while beats of the
-other channel lead. `Egress front` of `doc/internals.rst` gives 5 to 14 cycles
-for the large build, so the case is recorded here and not settled. A bound of
-40 had no counterexample to 46 steps.
+and to step 15 for the order rule at four channels.
 
-Because the unit as it stands also exceeds the bound of 14, `etx_input_live`
-has no planted fault: one would be caught whatever it changed, until the
-bound is settled.
+The first liveness rule gave 14 cycles from the release to the last sub-beat
+of the beat, with no allowance. Its bounded run from reset (`live_bmc`) found
+a beat of channel 0 that is releasable at its acceptance in step 5 and whose
+last sub-beat is on the output only in step 20, 15 cycles later. Read against
+the RTL, the trace shows three causes:
+
+| Cause | Steps | Verdict |
+|---|---|---|
+| The harness counted to the last sub-beat, while `doc/internals.rst` and the unit testbench count to the first. The watched beat leaves in three sub-beats (two one-segment frames, the first of which cuts the open frame), and its first is on the output in step 18, 13 cycles after the release | 17 to 19 | Harness fault, fixed |
+| An older beat of its own channel and a beat of channel 1 leave in two sub-beats each | 9 to 10, 15 to 16 | Legitimate. At two segments and `MAX_SOF` 1 every beat with two starts or two ends splits, which the large build does only for frames under 49 bytes and for cuts, but there it does the same |
+| Three tokens of channel 0 fall due together in step 11, so the channel is held until two have left (steps 11 and 15). The turn is channel 1's in step 12, and beats of channel 1 start with due tokens of their own in steps 13 and 14, whose tokens go first | 11 to 15 | Legitimate, and the same at eight segments |
+
+With the count to the first sub-beat and no allowance, the bounded runs fail
+at both sizes, which settles the 14 cycles of the large build: two older
+entries of 16-byte frames that leave in six and five sub-beats give a wait
+of 15 at step 20 at eight segments. With an allowance for later sub-beats
+only, both sizes fail at step 23 in the same way. At eight segments channel 1
+has four tokens due and is held from step 12 to step 20 while beats of
+channel 0 start with tokens of their own, so its beat is on the output 15
+cycles after its release, although the stage had sent no later sub-beat. The rule of `doc/internals.rst` is
+therefore 14 cycles plus one for every later sub-beat of another entry and
+one for every hold cycle after the first. The 14 cycles are five through the
+stage, one for each of the at most eight entries ahead and one of hold.
+
+This rule holds in the bounded runs of `etx_input_live` (two segments, 25
+steps) and `etx_input_live_large` (eight segments, 26 steps), which are `ci`
+rows because they finish within 300 s. A counterexample needs at least 15
+cycles after the release, so 25 steps cover a watched beat accepted up to
+step 9 with up to seven beats ahead of it, not a pool filled from any state.
+The rule is not proved by induction, and neither the length of a hold nor the
+release bound without the allowance has a figure. A hold ends only when the
+other channels leave a token slot free, so its length depends on their token
+traffic. In a directed simulation with one channel sending a beat and a
+token in every cycle, its token credit of four places broke the stream of
+beats with due tokens every few cycles, and in the engine the register block
+offers an egress commit token at most in every other cycle (one write per two
+cycles in `orb_regs_commit`). Whether three channels can hold a
+fourth without limit at the unit's ports has not been settled.
+
+With `run_formal.py proofs`, two runs at a time at a load of about 9 on 8
+cores, `etx_input_live` passed in 94 s and `etx_input_live_large` in 130 s.
+The planted fault of both rows makes every beat wait for its channel's next
+beat, and `run_formal.py faults` caught it from reset in 9 s and 16 s.
 
 ## Planted faults
 
@@ -323,6 +387,8 @@ step on the fault's assertion.
 | `etx_input_order` | The youngest releasable beat leaves first | `rtl/orb_etx_input.v` |
 | `etx_input_once` | A beat stays in the pool after its last sub-beat | `rtl/orb_etx_input.v` |
 | `etx_input_token` | A token is due one beat of its channel early | `rtl/orb_etx_tok_queue.v` |
+| `etx_input_live` | A beat waits for its channel's next beat even when every start in it has 64 bytes | `rtl/orb_etx_input.v` |
+| `etx_input_live_large` | As `etx_input_live` | `rtl/orb_etx_input.v` |
 
 A fault row names its line by its full text. If the line is gone or appears
 more than once after a redesign, the row fails and has to be redrawn.
@@ -349,8 +415,16 @@ The input stage checker states the order, once and token rules with the
 channel's history of beats and token marks. `a_sub_order` checks every
 sub-beat, `a_order` every leaving beat and `a_token_after` and `a_beat_after`
 the tokens. With the youngest-first fault of `faults.tsv` planted in a copy
-of `orb_etx_input.v`, `etx_input_l_cuts` stops on `a_sub_order`. The release
-bound has no twin in the checker. The unit testbench measures it instead.
+of `orb_etx_input.v`, `etx_input_l_cuts` stops on `a_sub_order`.
+`a_release_bound` is the twin of `etx_input_live`. It keeps the release cycle
+of every beat from the bus, as the harness does, and checks the first
+sub-beat of each beat whose wait saw `adv` high throughout against 14 cycles
+plus the later sub-beats of other beats and the hold cycles of its channel
+after the first. It runs in every large-build test of `etx_input.list`, which
+all pass with it. With the fault of the `etx_input_live` row planted in a
+copy of the unit, it stopped `etx_input_l_stop_mid_frame` (16 cycles against
+14 allowed) and `etx_input_l_saturated` (19 against 14), after the
+testbench's own order check had already reported the fault.
 
 On the merged design, `run_sva.sh` ends `3 passed, 0 failed`. The replay
 checker follows the evaluate and write-back stages in the same way as the
