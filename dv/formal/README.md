@@ -101,16 +101,17 @@ only in step 18, after 9 advancing cycles:
 | 14 to 15 | An older beat of channel 2 leaves in two parts |
 | 16 to 17 | The beat leaves in two parts itself |
 
-The harness is right. The assumptions are those of the interface, and the
-beat is releasable as the stage's own rule gives it. The wait comes from the
+The harness is right. Its assumptions only narrow what the interface allows,
+and the beat is releasable by the stage's own rule. The wait comes from the
 token order of `orb_irx_input`: a due token of the released beat's channel
 goes first and otherwise that of the lowest channel, while a channel with two
 tokens due releases no beat. A channel held that way therefore waits for as
 long as a lower channel has a token due in every cycle, and `doc/internals.rst`
 (Channelized input) gives one cycle. The back-to-back assumption of the
-harness hides this. The engine does not keep it, because back-to-back receive
-SC commits of one channel give one ingress token in every cycle (the stop
-token in the accepting cycle, the SC token in the next). The directed test
+harness hides this. The engine does not keep it: as `orb_regs_commit` reads,
+back-to-back receive SC commits of one channel give one ingress token in every
+cycle (the stop token in the accepting cycle, the SC token in the next), which
+no top-level test drives yet. The directed test
 `irx_input_chan_token_wait` drives the case, with two tokens of channel 3
 queued behind a beat and a token of channel 0 in every cycle. Its beat B
 leaves 203 cycles after it was accepted, when the channel 0 tokens stop,
