@@ -350,12 +350,17 @@ step 9 with up to seven beats ahead of it, not a pool filled from any state.
 The rule is not proved by induction, and neither the length of a hold nor the
 release bound without the allowance has a figure. A hold ends only when the
 other channels leave a token slot free, so its length depends on their token
-traffic. In a directed simulation with one channel sending a beat and a
-token in every cycle, its token credit of four places broke the stream of
-beats with due tokens every few cycles, and in the engine the register block
-offers an egress commit token at most in every other cycle (one write per two
-cycles in `orb_regs_commit`). Whether three channels can hold a
-fourth without limit at the unit's ports has not been settled.
+traffic, and at the unit's ports it has no limit. In a directed simulation of
+the large build, channels 0 and 1 send beats in turn and a token in every
+cycle, each for the channel whose beat comes next, so that every starting beat
+has a due token of its own channel. Channel 3, held with two tokens due, then
+stays held for as long as the stream lasts, and its beat left 186 cycles after
+its release when the stream stopped after 200 cycles. One channel alone
+cannot do this, because its four token places break the stream every few
+cycles. In the engine the register block offers an egress commit token at
+most in every other cycle (one write per two cycles in `orb_regs_commit`), and
+the key store's tokens come only with installs, so the engine cannot keep
+such a stream up. That is read from the RTL and not shown by a test.
 
 With `run_formal.py proofs`, two runs at a time at a load of about 9 on 8
 cores, `etx_input_live` passed in 94 s and `etx_input_live_large` in 130 s.
