@@ -49,6 +49,11 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/dv/checkers/orb_irx_input_order_sva.sv \
 	$(BENCH)
 
+# The directed case takes its tokens from the commit block
+ifeq ($(TB),token_wait)
+SOURCES := $(ROOT)/rtl/orb_regs_commit.v $(SOURCES)
+endif
+
 .PHONY: run build clean
 
 run: build

@@ -108,16 +108,17 @@ goes first and otherwise that of the lowest channel, while a channel with two
 tokens due releases no beat. A channel held that way therefore waits for as
 long as a lower channel has a token due in every cycle, and `doc/internals.rst`
 (Channelized input) gives one cycle. The back-to-back assumption of the
-harness hides this. The engine does not keep it: as `orb_regs_commit` reads,
-back-to-back receive SC commits of one channel give one ingress token in every
-cycle (the stop token in the accepting cycle, the SC token in the next), which
-no top-level test drives yet. The directed test
-`irx_input_chan_token_wait` drives the case, with two tokens of channel 3
-queued behind a beat and a token of channel 0 in every cycle. Its beat B
-leaves 203 cycles after it was accepted, when the channel 0 tokens stop,
-against the 4 cycles that the one-cycle wait gives. The test is a known
-failure until the token order is changed, and the case is in the README's
-known issues. No bound for this rule is proved.
+harness hides this, and the engine does not keep it. Receive SC commits of
+one channel written back to back give one ingress token in every cycle (the
+stop token in the accepting cycle, the SC token in the next, one write every
+two cycles). The directed test `irx_input_chan_token_wait` connects
+`orb_regs_commit` to the stage: two lowestPN commits of channel 3 queue their
+tokens behind a beat A, and 100 receive SC commits of channel 0 are written
+from the cycle in which beat B of channel 3 closes A's frame. B leaves 204
+cycles after it was accepted, when the commits end, against the 4 cycles that
+the one-cycle wait gives. The test is
+a known failure until the token order is changed, and the case is in the
+README's known issues. No bound for this rule is proved.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
