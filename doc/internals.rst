@@ -419,10 +419,9 @@ plus one cycle for every later sub-beat that another entry sends in that time
 and one for every cycle after the first in which the beat's channel is held
 for a second due token. The 14 cycles are five cycles through the stage, one
 cycle for each of the at most eight entries ahead of the beat, and one cycle
-of hold. Later
-sub-beats come only from frames under 49 bytes and from cuts. A hold ends once
-all but one of the channel's due tokens have left, one token per cycle, and
-the due token of the channel of a starting beat goes first. A channel with
+of hold. Later sub-beats come only from frames under 49 bytes and from cuts.
+A hold ends once all but one of the channel's due tokens have left, one token
+per cycle, and the due token of the channel of a starting beat goes first. A channel with
 three or four tokens due together can therefore stay held for several cycles
 while beats of other channels start with due tokens of their own, and this
 time depends on the token traffic of the other channels. The unit testbench
