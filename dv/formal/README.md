@@ -348,8 +348,11 @@ steps) and `etx_input_live_large` (eight segments, 26 steps), which are `ci`
 rows because they finish within 300 s. A counterexample needs at least 15
 cycles after the release, so 25 steps cover a watched beat accepted up to
 step 9 with up to seven beats ahead of it, not a pool filled from any state.
-The rule is not proved by induction, and neither the length of a hold nor the
-release bound without the allowance has a figure. A hold ends only when the
+Longer bounded runs of the same rule at eight segments, stopped after 40
+minutes, had no counterexample to 27 steps at two channels and to 25 steps at
+four channels, the channel count of the large build. The rule is not proved by
+induction, and neither the length of a hold nor the release bound without the
+allowance has a figure. A hold ends only when the
 other channels leave a token slot free, so its length depends on their token
 traffic, and at the unit's ports it has no limit. In a directed simulation of
 the large build, channels 0 and 1 send beats in turn and a token in every
