@@ -4,7 +4,8 @@ ROOT := $(abspath ../../..)
 BUILD ?= large
 SEED ?= mixed_traffic
 FRAMES ?=
-# TB=chan runs the channelized testbench of the stage alone
+# TB=chan runs the channelized testbench of the stage alone, TB=token_wait
+# its directed case of a second due token
 TB ?= front
 
 ifeq ($(BUILD),small)
@@ -18,6 +19,11 @@ TOP := tb_irx_input
 OBJ := $(ROOT)/build/irx_front/chan_input
 PARAMS :=
 BENCH := $(ROOT)/dv/unit/irx_input/tb_irx_input.sv
+else ifeq ($(TB),token_wait)
+TOP := tb_irx_input_token_wait
+OBJ := $(ROOT)/build/irx_front/token_wait
+PARAMS :=
+BENCH := $(ROOT)/dv/unit/irx_input/tb_irx_input_token_wait.sv
 else
 TOP := tb_irx_front
 OBJ := $(ROOT)/build/irx_front/input_$(BUILD)
@@ -42,6 +48,11 @@ SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
 	$(ROOT)/dv/checkers/orb_irx_input_order_sva.sv \
 	$(BENCH)
+
+# The directed case takes its tokens from the commit block
+ifeq ($(TB),token_wait)
+SOURCES := $(ROOT)/rtl/orb_regs_commit.v $(SOURCES)
+endif
 
 .PHONY: run build clean
 
