@@ -1,7 +1,7 @@
 [tasks]
-order prove
-once prove
-token prove
+order ind
+once ind
+token ind
 live prove
 order_bmc bmc
 once_bmc bmc
@@ -9,21 +9,24 @@ token_bmc bmc
 live_bmc bmc
 
 [options]
+ind: mode prove
+ind: depth 1
 prove: mode prove
 bmc: mode bmc
 bmc: depth 24
 
 [engines]
+ind: smtbmc bitwuzla
 prove: abc pdr
 bmc: abc bmc3
 
 [script]
-order: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
-order_bmc: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
-once: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
-once_bmc: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
-token: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
-token_bmc: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+order: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 -G INVARIANTS=1 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+order_bmc: read_slang -I . -G CHECK=0 -G NUM_CHAN=2 -G INVARIANTS=0 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+once: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 -G INVARIANTS=1 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+once_bmc: read_slang -I . -G CHECK=1 -G NUM_CHAN=2 -G INVARIANTS=0 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+token: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 -G INVARIANTS=1 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
+token_bmc: read_slang -I . -G CHECK=2 -G NUM_CHAN=2 -G INVARIANTS=0 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 live: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 live_bmc: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_input.v orb_etx_input_formal.sv --top orb_etx_input_formal
 prep -top orb_etx_input_formal
