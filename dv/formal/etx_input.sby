@@ -32,8 +32,17 @@ live_bmc: read_slang -I . -G CHECK=3 -G NUM_CHAN=2 orb_etx_tok_queue.v orb_etx_i
 prep -top orb_etx_input_formal
 flatten
 opt -full
-techmap
-opt -fast
+~ind: techmap
+~ind: opt -fast
+# Split only the flip-flops for induction, because a full techmap of the token
+# invariants takes Yosys over a minute
+ind: techmap t:$*dff* t:$*ff*
+ind: opt_clean
+ind: splitcells
+ind: opt_clean
+ind: splitcells
+ind: opt_clean
+ind: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 

@@ -373,6 +373,7 @@ module orb_etx_input_formal #(
     reg [ENTRY_W-1:0] entry;
     reg [TAG_W-1:0] rank_e;
     reg [OCC_W-1:0] used;
+    reg [TAG_W-1:0] ahead;
     pool_bad = 32'd0;
     used = {OCC_W{1'b0}};
 
@@ -401,23 +402,29 @@ module orb_etx_input_formal #(
       if (pool_valid[e]) begin
         used = used + 1'b1;
         if (pool_chan[e*CHAN_W+:CHAN_W] >= NUM_CHAN) pool_bad[1] = 1'b1;
-        if (rank_e >= pool_count[chan_e*OCC_W+:OCC_W]) pool_bad[2] = 1'b1;
-        if (!dut.pool_done_reg[e] && rank_e != pool_count[chan_e*OCC_W+:OCC_W] - 1'b1)
-          pool_bad[3] = 1'b1;
         if (!plan_ok(entry[AT_LIVE+:NUM_SEG], entry[AT_CUT+:NUM_SEG], entry[AT_SOP+:NUM_SEG],
                      entry[AT_INDEX+:NUM_SEG*SUB_W], entry[SUB_W-1:0]))
           pool_bad[4] = 1'b1;
       end
     end
+
+    // A rank counts the older beats of the channel, so that the oldest beat is
+    // found without a counting argument over the pool, and a beat still open
+    // for its next beat is the newest of its channel
     for (e = 0; e < DEPTH; e = e + 1) begin
+      ahead = {TAG_W{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (i != e && pool_valid[i] && pool_valid[e]) begin
           if (older[i*DEPTH+e] == older[e*DEPTH+i]) pool_bad[5] = 1'b1;
-          if (pool_chan[i*CHAN_W+:CHAN_W] == pool_chan[e*CHAN_W+:CHAN_W] &&
-              older[i*DEPTH+e] != (pool_rank[i*TAG_W+:TAG_W] < pool_rank[e*TAG_W+:TAG_W]))
-            pool_bad[6] = 1'b1;
+          if (pool_chan[i*CHAN_W+:CHAN_W] == pool_chan[e*CHAN_W+:CHAN_W]) begin
+            if (older[i*DEPTH+e]) ahead = ahead + 1'b1;
+            if (older[i*DEPTH+e] != (pool_rank[i*TAG_W+:TAG_W] < pool_rank[e*TAG_W+:TAG_W]))
+              pool_bad[6] = 1'b1;
+            if (!dut.pool_done_reg[e] && !older[i*DEPTH+e]) pool_bad[3] = 1'b1;
+          end
         end
       end
+      if (pool_valid[e] && ahead != pool_rank[e*TAG_W+:TAG_W]) pool_bad[2] = 1'b1;
     end
 
     // Stages ahead of the pool, each younger than the pool and the stage after it
