@@ -227,6 +227,8 @@ stall of any length holds a stale read and no depth of induction closes.
 | `key_store_*` | `gen_dir[*].count_reg`, `sel_valid_reg`, `sel_sa_reg`, `ret_valid_reg`, `ret_sa_reg`, `wr_en_dir`, `wr_addr_dir`, and the engine's `state_reg`, `slot_reg`, `op_reg`, `calc_done_reg` |
 | `irx_replay_lanes*` | `u_low_table.entry_reg`, `u_next_table.entry_reg`, `eval_valid`, `eval_open`, `eval_replay`, `eval_check`, `eval_icv_ok`, `eval_in_err`, `eval_late`, `eval_sa`, `eval_open_sa`, `eval_open_replay`, `eval_tok_reg`, `eval_tok_sa_reg`, `base_state`, `wb_write_reg`, `wb_sa_reg`, `wb_state_reg`, `wb_tok_reg`, `wb_tok_sa_reg`, `wb_tok_set_next_reg`, `wb_tok_pn_reg` |
 | `irx_replay_chan_*` | As `irx_replay_lanes*`, and `eval_tok_pn_reg`, `eval_tok_set_next_reg`, `eval_tok_chan`, `eval_chan`, `park_next_set_reg`, `park_next_reg` |
+| `etx_input_order`, `etx_input_once` | `pool_reg` (tag, start, live, cut and sub-beat fields), `pool_chan_reg`, `pool_valid_reg`, `pool_done_reg`, `older_reg`, `cur_reg`, `sub_reg`, `sub_next_reg`, `occ_reg`, `credit_reg`, `pend_tok_reg`, `cap_valid_reg`, `cap_beat_reg`, `cap_bus_reg`, `cap_chan_reg`, `mark_valid_reg`, `mark_bus_reg`, `mark_chan_reg`, `mark_live_reg`, `mark_cut_reg`, `split_valid_reg`, `split_entry_reg`, `split_chan_reg` |
+| `etx_input_token` | In `g_tokens.u_tok_queue`: `taken_reg`, `left_reg`, `queue_reg`, `wr_ptr_reg`, `rd_ptr_reg`, `count_reg`, `occ_reg`, `credit`, `cap_valid_reg`, `cap_tok_reg`, `cap_chan_reg` |
 
 When a unit is rewritten, these names are the part of a harness that you
 update. The rules themselves use only ports.
@@ -271,19 +273,59 @@ is presented), `pop` (its last sub-beat) and, through them, the output
 register that they load. A repeated sub-beat and the next sub-beat of one beat look
 alike at the ports, so `pop` marks the last sub-beat.
 
+#### Induction
+
+The order, once and token proofs close by k-induction at depth 1 with
+`smtbmc bitwuzla`. The harness states invariants (`INVARIANTS=1`) that tie
+its counts to the unit's state. They are asserted on the present state, while
+the rules are asserted on the cycle before, and they count a beat or token on
+the output register as gone already. The order and once proofs assert the pool
+invariants and the token proof the token invariants, because the token rule
+depends on the pool only through `pop` and its channel.
+
+| Group | Invariant |
+|---|---|
+| Pool | The beats of a channel accepted and not gone equal its valid pool entries plus its beats in the capture, marking and split stages, whose tags are the channel's newest in order |
+| Pool | The rank of a valid entry (its tag less the channel's beats gone) equals the number of valid entries of its channel marked older in `older_reg` |
+| Pool | Of two valid entries exactly one is older, and within a channel the older has the lower rank. An entry whose start still waits for the channel's next beat (`pool_done_reg` low) is the newest of its channel |
+| Pool | `occ_reg` counts the pool entries and the stages ahead, at most nine, and at most eight while `credit_reg` is set |
+| Pool | While a beat is part way out (`sub_reg` not 0), `cur_reg` selects exactly one valid entry, of rank 0 and of the channel on the output register, and `sub_reg` is at most its last sub-beat |
+| Pool | The sub-beat numbers of every entry rise with the segment, a cut start opens a new sub-beat, and no sub-beat before the last is empty. The segments of the current beat still to leave lie at or above the last segment shown |
+| Token | `taken_reg` equals the harness count of accepted beats and `left_reg` its count of beats gone |
+| Token | The queue's `occ_reg` is `count_reg` plus the token in its capture register, at most four and at most three with credit, and the write pointer is the read pointer plus `count_reg` |
+| Token | The queued tokens of a channel carry its next tags in order, its channel and the valid bit, and the mark the harness recorded when the token was taken |
+
+The rank is stated as a count of older entries, and not as a value below the
+channel's entry count, so that the solver finds the oldest entry of a channel
+without a counting argument over the nine entries. For induction the flip-flops
+are split to the bits that are read, instead of the full techmap of the other
+tasks, because Yosys took over a minute to map the token invariants.
+
 #### Results
 
-The four proofs are in the `long` class, and none of them has closed. With
-`abc pdr`, `etx_input_order` ran for ten minutes at four channels and for
-1,000 s at two without closing, and `etx_input_live` ran for 1,000 s without
-an answer. `etx_input_once` and `etx_input_token` have had no full run. The
-rules are therefore shown bounded only, and helper invariants on the pool
-(tags of the valid entries against the harness counts, the age matrix against
-the order of acceptance) are the next step for induction.
+The order, once and token proofs closed by induction on the RTL of this
+version, run one at a time with `run_formal.py proofs` on commit `d1805d5`
+at a load of 12 to 15 on 8 cores. Their planted faults were each caught from
+reset within 11 s. The times include Yosys, which takes about 10 s.
 
-Bounded runs from reset (`abc bmc3`) found no counterexample to step 16 for
-the order and once rules and to step 15 for the token rule, at two channels,
-and to step 15 for the order rule at four channels. `etx_input_live` fails.
+| Proof | Method | Result | Time |
+|---|---|---|---|
+| `etx_input_order` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 145 s |
+| `etx_input_once` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 144 s |
+| `etx_input_token` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 20 s |
+
+In every run of the order and once proofs at loads of 12 to 18, with these
+invariants or a form that left the sub-beat invariants out of the once proof,
+each took 125 s to 194 s. They stay inside the 300 s of a CI run with a margin
+of about a factor of 1.5 only. On an earlier form of the invariants, Yices
+took longer than Bitwuzla and Boolector gave no answer within ten minutes.
+
+`etx_input_live` is in the `long` class and has not closed. With `abc pdr`
+it ran for 1,000 s without an answer. Before the invariants, `etx_input_order`
+ran with `abc pdr` for ten minutes at four channels and for 1,000 s at two
+without closing, and bounded runs from reset (`abc bmc3`) found no
+counterexample to step 16 for the order and once rules and to step 15 for the
+token rule at two channels. `etx_input_live` fails.
 From reset, the bounded run (`live_bmc`) finds a beat of channel 0 that is
 releasable at its acceptance in step 5 and is still not on the output 15
 cycles later (step 21, `adv` high throughout). It waits behind older beats
@@ -302,8 +344,9 @@ bound is settled.
 Every row of `faults.tsv` is a deliberate test bug. It is planted in a copy of
 the unit under `build/formal/`, never in `rtl/`, to show that its proof can
 fail. The copy runs the bounded (`_bmc`) task of the proof, which has to end
-with a counterexample from reset. The transmit SA and replay bounded tasks
-leave the induction invariants out, so their counterexample is on a rule. The
+with a counterexample from reset. The transmit SA, replay and egress input
+bounded tasks leave the induction invariants out, so their counterexample is
+on a rule. The
 response fault only shows once key expansion has ended, more than 150 cycles
 after reset, so that row runs the induction task and counts a failed induction
 step on the fault's assertion.
