@@ -51,7 +51,7 @@ model:
 	@scripts/run_model.sh model/orb_replay.m:NUM_CHAN=1 model/orb_replay.m:NUM_CHAN=2 model/orb_interlock.m model/orb_chan_input.m
 
 formal:
-	@python3 dv/formal/run_formal.py all
+	@FORMAL_JOBS=$${FORMAL_JOBS:-$(NPROC)} python3 dv/formal/run_formal.py all
 
 mutants:
 	@python3 scripts/mutants.py run
