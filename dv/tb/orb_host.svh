@@ -138,10 +138,22 @@ class orb_host;
   int errors;
   int install_max_cycles;
   int install_count;
+  int installs_timed_by_irq;
   int counter_reads;
   bit chan_mode;
   longint install_done_cycle;
+  longint install_seen_cycle;
   longint staged_cycle;
+
+  // Install and disable commands written whose INSTALL_DONE the host has not yet seen. An
+  // install written while none was open waits here for irq, which puts its slot in use in the
+  // model in the cycle it rises, unless another command is written first.
+  int commands_open;
+  int commands_written;
+  orb_action alone_install;
+  int alone_serial;
+  orb_action timed_install;
+  bit irq_watched;
   longint unsigned partial[string];
   int mismatches[string];
 
@@ -154,7 +166,11 @@ class orb_host;
     errors = 0;
     install_max_cycles = 0;
     install_count = 0;
+    installs_timed_by_irq = 0;
     counter_reads = 0;
+    commands_open = 0;
+    commands_written = 0;
+    irq_watched = 0;
   endfunction
 
   function void fail(string text);
@@ -171,7 +187,56 @@ class orb_host;
     axil.read(`ORB_REG_ID, word);
     if (word != `ORB_ID_VALUE) fail($sformatf("ID reads %h", word));
     axil.write_simple(`ORB_REG_IRQ_ENABLE, 32'h3);
+
+    // Drop the commands that a reset lost, and start the irq watch once
+    commands_open = 0;
+    alone_install = null;
+    timed_install = null;
+    if (!irq_watched) begin
+      irq_watched = 1;
+      fork
+        watch_irq();
+      join_none
+    end
   endtask
+
+  // Only the install-done causes raise irq, so with one command open a rise of irq is its
+  // INSTALL_DONE, and frames accepted from that cycle on use the new key. The slot is put in use
+  // in the model at once, because the model takes each frame one cycle after it is accepted,
+  // which is before a status read could show the install done.
+  task watch_irq();
+    bit was_high = 1;
+    forever begin
+      @(sys.cb);
+      if (sys.cb.irq === 1'b1 && !was_high && alone_install != null && alone_serial == commands_written) begin
+        alone_install.stamp = sys.cb.cycle - 1;
+        model.schedule(alone_install);
+        timed_install = alone_install;
+        alone_install = null;
+        installs_timed_by_irq++;
+      end
+      was_high = sys.cb.irq === 1'b1;
+    end
+  endtask
+
+  // Count a command as it is written, and keep an install written while none was open
+  function void open_command(orb_action install);
+    alone_install = commands_open == 0 ? install : null;
+    alone_serial = commands_written + 1;
+    commands_open++;
+    commands_written++;
+  endfunction
+
+  // Close a command whose INSTALL_DONE was seen, returning whether the irq watch has already
+  // put its slot in use
+  function bit close_command(bit ingress, int slot);
+    bit timed = timed_install != null && timed_install.ingress == ingress && timed_install.index == slot;
+    if (timed) timed_install = null;
+    if (alone_install != null && alone_install.ingress == ingress && alone_install.index == slot)
+      alone_install = null;
+    commands_open--;
+    return timed;
+  endfunction
 
   // Channel of the entry a commit names, as the model's owner of its action, and the directions
   // its token goes to
@@ -381,8 +446,14 @@ class orb_host;
     bit [31:0] word;
     longint response_cycle;
     orb_action inval = new();
+    orb_action valid = new();
 
     stage_key(ingress, sa, pn);
+    valid.kind = ACT_SA_INSTALL;
+    valid.ingress = ingress;
+    valid.index = slot;
+    valid.sa = sa;
+    valid.pn = pn;
 
     // Issue the command
     word = 0;
@@ -391,6 +462,7 @@ class orb_host;
     word[`ORB_INST_CMD_OP] = `ORB_INST_INSTALL;
     if (cov != null) cov.commit(16);
     if (cov != null && chan_mode) cov.chan_write(1, ingress ? 2 : 1, slot_chan(ingress, slot), sys.cb.cycle);
+    open_command(valid);
     axil.write(base + `ORB_INST_CMD, word, accept_cycle, response_cycle);
     inval.kind = ACT_SA_INVAL;
     inval.ingress = ingress;
@@ -413,7 +485,7 @@ class orb_host;
     valid.sa = sa;
     valid.pn = pn;
     valid.stamp = install_done_cycle - 1;
-    model.schedule(valid);
+    if (!close_command(ingress, slot)) model.schedule(valid);
     clear_done(done_bit);
   endtask
 
@@ -445,9 +517,10 @@ class orb_host;
   endtask
 
   // Wait until the install of a channel no longer shows as pending, and put its slot in use in
-  // the model. Other channels' installs may complete meanwhile, so irq cannot tell which one did;
-  // the cycles counted run to the status read that first shows it done, which is at or after
-  // the real end, and frames of the slot are kept away until then.
+  // the model unless the irq watch has. The cycles counted run to the status read that first
+  // shows it done. When other commands were open, irq cannot tell which one completed, so the
+  // slot goes in use from that read, which is at or after the real end, and frames of the slot
+  // must be kept away until then.
   task install_wait(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
                     input longint accept_cycle, output int cycles, input int limit = 20000);
     bit [31:0] word;
@@ -473,6 +546,7 @@ class orb_host;
       end
     end
     install_done_cycle = axil.last_read_accept;
+    install_seen_cycle = sys.cb.cycle;
     cycles = int'(install_done_cycle - accept_cycle);
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
@@ -482,7 +556,7 @@ class orb_host;
     valid.sa = sa;
     valid.pn = pn;
     valid.stamp = install_done_cycle - 1;
-    model.schedule(valid);
+    if (!close_command(ingress, slot)) model.schedule(valid);
   endtask
 
   // Clear the install-done bit of a direction after every install of a group is done
@@ -519,6 +593,7 @@ class orb_host;
     word[`ORB_INST_CMD_SLOT] = 9'(slot);
     word[`ORB_INST_CMD_OP] = `ORB_INST_DISABLE;
     if (cov != null) cov.commit(17);
+    open_command(null);
     axil.write(base + `ORB_INST_CMD, word, accept_cycle, response_cycle);
     inval.kind = ACT_SA_INVAL;
     inval.ingress = ingress;
@@ -531,6 +606,7 @@ class orb_host;
   task disable_end(input bit ingress, input longint accept_cycle);
     int cycles;
     wait_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE, accept_cycle, cycles);
+    void'(close_command(ingress, -1));
     clear_done(ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE);
   endtask
 
