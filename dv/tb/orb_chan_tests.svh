@@ -425,6 +425,96 @@
     $display("%s: events: %s, total %0d", env.test_name, text, total);
   endtask
 
+  // Frames of one receive SA in every cycle around the end of its install. Frames accepted from
+  // the first cycle in which INSTALL_DONE reads 1, when irq rises, use the new key. A round hits
+  // when a frame of the SA is accepted from that cycle up to the response of the status read
+  // that shows the install done, which is where a model that waits for that read goes wrong.
+  bit edge_feeding;
+  longint edge_irq_rise;
+  orb_frame edge_sent[$];
+
+  task test_chan_install_end();
+    int rounds = size > 0 ? size : 16;
+    int c = 2;
+    int secy = chan_secy(c, 0);
+    int sc = chan_sc(c, 0);
+    bit [1:0] an;
+    int hits = 0;
+    int window_frames = 0;
+    int timed_before;
+    chan_setup(1, `ORB_SUITE_AES128, 1);
+    an = env.tx_an[secy];
+    timed_before = env.host.installs_timed_by_irq;
+    $display("%s: %0d installs of receive SC %0d under its own 64-byte frames on channel %0d", env.test_name,
+             rounds, sc, c);
+
+    for (int r = 0; r < rounds; r++) begin
+      sa_t key = env.random_key(env.secy_cfg[secy].suite);
+      int slot;
+      int cycles;
+      int in_window = 0;
+      an = an + 1;
+      slot = 4 * sc + an;
+
+      // Send with the new key from here on, and note the rise of irq
+      env.rx_keys[slot] = key;
+      env.peer_pn[slot] = 1;
+      edge_sent.delete();
+      edge_irq_rise = -1;
+      edge_feeding = 1;
+      fork
+        feed_one_sa(c, sc, an);
+        watch_irq_rise();
+      join_none
+      repeat (20) @(sys.cb);
+      env.host.chan_install(1, slot, key, 1, cycles);
+      env.rx_installed[slot] = 1;
+      repeat (40) @(sys.cb);
+      edge_feeding = 0;
+      env.drain(8000);
+
+      // Count the frames accepted between the rise of irq and the response that showed the install done
+      foreach (edge_sent[i])
+        if (edge_sent[i].start_cycle >= edge_irq_rise && edge_sent[i].start_cycle < env.host.install_seen_cycle)
+          in_window++;
+      if (in_window > 0) hits++;
+      window_frames += in_window;
+      $display("%s: round %0d, slot %0d: irq rose in cycle %0d, status read done in %0d answered in %0d, %0d frames between",
+               env.test_name, r, slot, edge_irq_rise, env.host.install_done_cycle, env.host.install_seen_cycle,
+               in_window);
+      check(edge_irq_rise >= 0, $sformatf("round %0d: irq never rose for the install of slot %0d", r, slot));
+    end
+
+    chan_check_counters(1);
+    $display("%s: %0d of %0d rounds had frames accepted between INSTALL_DONE and its status read, %0d frames",
+             env.test_name, hits, rounds, window_frames);
+    check(hits > 0, "no frame was accepted between INSTALL_DONE and the status response that showed it");
+    $display("%s: %0d of %0d installs put in use by the model at the rise of irq", env.test_name,
+             env.host.installs_timed_by_irq - timed_before, rounds);
+    check(env.host.installs_timed_by_irq - timed_before == rounds, "an install was not timed by irq");
+  endtask
+
+  // Keep three 64-byte frames of one SA waiting on a channel
+  task feed_one_sa(int c, int sc, bit [1:0] an);
+    while (edge_feeding) begin
+      while (env.irx_source.pending(c) < 3) begin
+        orb_frame frame = env.make_secured(sc, an, 32, IRX_GOOD, 0);
+        env.irx_source.push(frame);
+        edge_sent.push_back(frame);
+      end
+      @(sys.cb);
+    end
+  endtask
+
+  task watch_irq_rise();
+    bit was_high = 1;
+    while (edge_irq_rise < 0) begin
+      @(sys.cb);
+      if (sys.cb.irq === 1'b1 && !was_high) edge_irq_rise = sys.cb.cycle;
+      was_high = sys.cb.irq === 1'b1;
+    end
+  endtask
+
   // Hold the sources, push frames in the given channel order and let them go
   task run_script(int order[$]);
     env.etx_source.script = order;

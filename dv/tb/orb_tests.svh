@@ -156,6 +156,7 @@ class orb_tests;
       "chan_latency": test_chan_latency();
       "chan_rollover": test_chan_rollover();
       "chan_random": test_chan_random();
+      "chan_install_end": test_chan_install_end();
       "chan_corners": test_chan_corners();
       "chan_stall_tokens": test_chan_stall_tokens();
       "chan_isolation": test_chan_isolation();
