@@ -463,7 +463,6 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
 | Channelized mode not closed | The mode's `make pnr` has not been run: no block whose RTL changed has been laid out again, and the four layout misses of release 1.0 have not been tried again, so the Layout figures are those of release 1.0. `make synth` misses 2,500 ps on the ingress enable (next row). Its long runs, mutants, cover points and part of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
 | `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
-| A long-run mismatch under another stall rule | With the output buffer's rule 1b (`syn/README.md`), `tb_chan_random_long` found ingress frames of two SAs counted `InPktsInvalid` where the model had them OK, not in use or unused, and a frame passed that the model discarded as not using its SA. The same seed passes with the buffer of this version and with rule 2, so only the stall timing differs. A change of stall timing should change no result, so this points to a fault of the ingress path, probably of the key or SA state that a frame sees, that shows only when the pipeline stops at particular points. It has not been analysed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
 | Ingress beats can leave in two parts | To let a frame's verdict pass without the beat after it, an ingress beat that ends inside a frame can leave `m_irx` as two beats, its segments before the frame open at its end and then the rest, each with the other's segments idle (`doc/interface.rst`, Segmented bus). This also happens in the base mode, where release 1.0 gave each input beat one output beat. |

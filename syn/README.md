@@ -313,9 +313,20 @@ Four rules of the buffer were tried. The last is in this version:
 | Attempt | Rule | Synthesis | Simulation |
 |---|---|---|---|
 | 1a | Count plus this cycle's pushes, without its pop, against the limit chosen by `chan_en` | small top +716.1 ps (large build not run) | not run long |
-| 1b | As 1a with the limit registered | small top -329.4 ps, large `u_irx` -769.8 ps (the strip's valid is still in the path) | `tb_chan_random_long` failed on 13 checks, from a fault of the testbench's model (see below) |
+| 1b | As 1a with the limit registered | small top -329.4 ps, large `u_irx` -769.8 ps (the strip's valid is still in the path) | `tb_chan_random_long` failed on 13 checks, from a fault of the testbench's model (below) |
 | 2 | Registered count against a registered threshold (the count plus the most pushes of a cycle) | small top +716.1 ps, large `u_irx` +96.3 ps (40 levels in the input stage from `chan_en`), every unit positive | `s_irx_ready` fell under saturated channelized ingress in `tb_chan_perf_65` and `tb_chan_perf_1518`, because the pipeline stopped a cycle early while double beats from the strip raised the count |
 | 3 | Registered count against a registered limit one above that of the exact rule (7 and 3), with room for two cycles of the most pushes (11 and 5 entries) | small top +193.9 ps, large `u_irx` -743.5 ps | every figure of the performance rows as before, `tb_chan_random_long` passes |
+
+The 13 failed checks of rule 1b came from the testbench. The model put a
+newly installed receive SA in use only when the host's first `INST_STATUS`
+read showed the install done, which can come cycles after the first cycle in
+which `INSTALL_DONE` reads 1. A frame of that SA accepted in between was
+judged by the model against the old state, while the RTL used the new key, as
+`doc/interface.rst` (Commit rule) requires. The stall rule only moved such a
+frame into that gap. The host now takes the end of an install that is the
+only command open from the rise of `irq`, the same seed passes on rule 1b
+with that fix, and `tb_chan_install_end` drives frames of the SA in every
+cycle around the end of 16 installs.
 
 With rule 3, the small top (2,004,581 cells, 233,275 flip-flops) meets
 2,500 ps, from the buffer's `count` register to the same enable copy in 3
