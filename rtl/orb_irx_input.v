@@ -68,6 +68,11 @@ module orb_irx_input #(
   // A held beat's head waits this long for a free cycle before it takes its
   // turn among the whole beats
   localparam AGE_W = 3;
+  // A due token that has waited two cycles goes ahead of the others
+  localparam TAGE_W = 2;
+  localparam [TAGE_W-1:0] TOK_LATE = 2;
+  localparam LAST = NUM_CHAN - 1;
+  localparam [CHAN_W-1:0] LAST_CHAN = LAST[CHAN_W-1:0];
   localparam PTR_W = $clog2(NUM_SEG + 1);
   localparam [PTR_W-1:0] MAX_CNT = MAX_SOF[PTR_W-1:0];
   localparam [PTR_W-1:0] LAST_CUT = NUM_SEG[PTR_W-1:0];
@@ -140,6 +145,11 @@ module orb_irx_input #(
   reg [NUM_CHAN*TOK_SLOTS*CNT_W-1:0] tok_wait_reg;
   reg [NUM_CHAN*TCNT_W-1:0] tok_count_reg;
   reg [NUM_CHAN-1:0] tok_credit_reg;
+
+  // Token turn, and the cycles each channel's due token has waited
+  reg [CHAN_W-1:0] tok_turn_reg;
+  reg tok_keep_reg;
+  reg [NUM_CHAN*TAGE_W-1:0] tok_age_reg;
 
   // Output registers
   reg out_valid_reg;
@@ -275,21 +285,66 @@ module orb_irx_input #(
   wire [CNT_W-1:0] limit;
   wire room_for_head = used_reg < limit - 1'b1;
 
-  // Release a channel's oldest beat once the window behind it is full or no
-  // frame is open at the channel's newest beat. A second token that is due
-  // holds the channel back, because only one token leaves per cycle.
-  reg [CNT_W-1:0] chan_count;
+  // Find the due tokens
   always @* begin
     for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
-      chan_count = count_reg[CNT_W*ch+:CNT_W];
       tok_due[ch] = tok_count_reg[TCNT_W*ch+:TCNT_W] != {TCNT_W{1'b0}}
           && tok_wait_reg[CNT_W*TOK_SLOTS*ch+:CNT_W] == {CNT_W{1'b0}};
       tok_block[ch] = TOK_SLOTS > 1 && tok_count_reg[TCNT_W*ch+:TCNT_W] > TOK_ONE
           && tok_wait_reg[CNT_W*(TOK_SLOTS*ch+1)+:CNT_W] == {CNT_W{1'b0}};
+    end
+  end
+
+  // Grant the one token of the cycle from registered state alone. A late
+  // token goes first, then a channel with two tokens due, then any due token,
+  // each class in turn from tok_turn_reg. A channel granted for two due tokens
+  // keeps the turn for one more cycle, ahead of the blocked class. The late
+  // class bounds the wait, because a stream of tokens can keep the blocked
+  // class busy.
+  reg [NUM_CHAN-1:0] tok_late;
+  reg [NUM_CHAN-1:0] tok_class;
+  reg [NUM_CHAN-1:0] grant_upper;
+  reg [NUM_CHAN-1:0] grant_lower;
+  reg [NUM_CHAN-1:0] tok_grant;
+  reg upper_found;
+  reg lower_found;
+  reg tok_keep;
+  reg [CHAN_W-1:0] emit_chan;
+  always @* begin
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
+    tok_late[ch] = tok_due[ch] && tok_age_reg[TAGE_W*ch+:TAGE_W] == TOK_LATE;
+    if (|tok_late) tok_class = tok_late;
+    else if (!tok_keep_reg && |tok_block) tok_class = tok_block;
+    else tok_class = tok_due;
+    tok_keep = !(|tok_late) && !tok_keep_reg && (|tok_block);
+
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      grant_upper[ch] = tok_class[ch] && ch[CHAN_W-1:0] >= tok_turn_reg && !upper_found;
+      grant_lower[ch] = tok_class[ch] && !lower_found;
+      upper_found = upper_found || grant_upper[ch];
+      lower_found = lower_found || tok_class[ch];
+    end
+    tok_grant = upper_found ? grant_upper : grant_lower;
+
+    emit_chan = {CHAN_W{1'b0}};
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
+    if (tok_grant[ch]) emit_chan = emit_chan | ch[CHAN_W-1:0];
+  end
+
+  // Release a channel's oldest beat once the window behind it is full or no
+  // frame is open at the channel's newest beat. A beat never passes a due
+  // token of its channel, so a channel with two tokens due is held, and one
+  // with a due token releases only while it holds the token grant.
+  reg [CNT_W-1:0] chan_count;
+  always @* begin
+    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+      chan_count = count_reg[CNT_W*ch+:CNT_W];
       chan_ready[ch] = chan_count != {CNT_W{1'b0}} && (chan_count >= FULL_CNT || !arr_open_reg[ch])
-          && !tok_block[ch];
+          && !tok_block[ch] && (!tok_due[ch] || tok_grant[ch]);
       chan_early[ch] = chan_count != {CNT_W{1'b0}} && !(chan_count >= FULL_CNT || !arr_open_reg[ch])
-          && !tok_block[ch] && due_reg[ch];
+          && !tok_block[ch] && (!tok_due[ch] || tok_grant[ch]) && due_reg[ch];
       chan_urgent[ch] = chan_early[ch] && (&due_age_reg[AGE_W*ch+:AGE_W]) && room_for_head;
     end
   end
@@ -697,26 +752,10 @@ module orb_irx_input #(
     end
   end
 
-  // Send the due token of the released beat's channel with it, and otherwise
-  // the due token of the lowest channel
-  reg [CHAN_W-1:0] emit_chan;
+  // Send the granted channel's token, which rides that channel's beat when
+  // the beat leaves in the same cycle
   reg [`ORB_TOK_W-1:0] emit_tok;
-  reg emit_found;
   always @* begin
-    emit_chan  = {CHAN_W{1'b0}};
-    emit_found = 1'b0;
-    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
-      if (tok_due[ch] && releasable && sel_chan == ch[CHAN_W-1:0]) begin
-        emit_chan  = ch[CHAN_W-1:0];
-        emit_found = 1'b1;
-      end
-    end
-    for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
-      if (tok_due[ch] && !emit_found) begin
-        emit_chan  = ch[CHAN_W-1:0];
-        emit_found = 1'b1;
-      end
-    end
     emit_tok = {`ORB_TOK_W{1'b0}};
     for (ch = 0; ch < NUM_CHAN; ch = ch + 1)
     if (emit_chan == ch[CHAN_W-1:0]) emit_tok = tok_slot_reg[`ORB_TOK_W*TOK_SLOTS*ch+:`ORB_TOK_W];
@@ -774,6 +813,28 @@ module orb_irx_input #(
     tok_wait_reg <= tok_wait_next;
     if (rst) tok_count_reg <= {NUM_CHAN * TCNT_W{1'b0}};
     else tok_count_reg <= tok_count_next;
+  end
+
+  // Pass the turn on after each token, except that a channel with two tokens
+  // due keeps it, so its second token and its held beat follow at once
+  always @(posedge clk) begin
+    if (rst) begin
+      tok_turn_reg <= {CHAN_W{1'b0}};
+      tok_keep_reg <= 1'b0;
+      tok_age_reg  <= {NUM_CHAN * TAGE_W{1'b0}};
+    end else if (adv) begin
+      tok_keep_reg <= tok_keep;
+      if (tok_emit) begin
+        if (tok_keep) tok_turn_reg <= emit_chan;
+        else if (emit_chan == LAST_CHAN) tok_turn_reg <= {CHAN_W{1'b0}};
+        else tok_turn_reg <= emit_chan + 1'b1;
+      end
+      for (ch = 0; ch < NUM_CHAN; ch = ch + 1) begin
+        if (!tok_due[ch] || tok_grant[ch]) tok_age_reg[TAGE_W*ch+:TAGE_W] <= {TAGE_W{1'b0}};
+        else if (tok_age_reg[TAGE_W*ch+:TAGE_W] != TOK_LATE)
+          tok_age_reg[TAGE_W*ch+:TAGE_W] <= tok_age_reg[TAGE_W*ch+:TAGE_W] + 1'b1;
+      end
+    end
   end
 
   // Register each channel's credit from its queue fill of the next cycle
