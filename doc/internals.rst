@@ -982,11 +982,30 @@ falls only when all six entries are in use, which needs a split or a beat held
 for a token, so it never falls for frames of 64 bytes or more while every
 token of a channel follows a beat of that channel. Each channel has its own
 token queue of four, taken from ``tok[ORB_T_CHAN]``. A token counts the beats
-of its channel held ahead of it and leaves once that count is zero, riding
-the beat of its own channel when that beat leaves in the same cycle, and
-otherwise the beat or bubble of the cycle. A beat never passes a token of its
-channel, so when two tokens of one channel are due together the channel's
-next beat waits one cycle. Bit ``c`` of ``tok_ready`` is a register that is
+of its channel held ahead of it and is due once that count is zero. One token
+leaves per cycle, on the beat or bubble of the cycle. A beat never passes a
+due token of its channel, so a channel with two tokens due releases no beat,
+and a channel with one releases its beat only in the cycle in which that token
+leaves, riding the beat.
+
+The token that leaves is chosen from registered state alone, in three
+classes:
+
+1. a channel whose due token has waited two advancing cycles,
+2. a channel with two tokens due,
+3. any channel with a token due.
+
+Within the first class present, the channels take turns from a pointer that
+passes to the channel after the one served. A channel served for two due
+tokens keeps the pointer, and the second class is skipped in the next cycle,
+so the channel's second token and its next beat leave one cycle later unless
+a token of the first class is waiting. The first class bounds the wait,
+because a stream of tokens of other channels can keep the second class
+filled. A token at the head of its channel's queue therefore leaves at most
+``NUM_CHAN + 1`` advancing cycles after it becomes due (five in the large
+build), whatever the other channels send.
+
+Bit ``c`` of ``tok_ready`` is a register that is
 high while channel ``c``'s queue has room after the cycle before. A channel
 that stops in the middle of a frame releases no token until it resumes, and
 once four are queued its bit stays low, while the tokens and beats of the

@@ -298,7 +298,7 @@ module orb_irx_input_formal #(
 
   // Invariants that tie the harness counts to the unit's pool and queues,
   // counted after the part shown in this cycle
-  reg [38:0] inv_bad;
+  reg [39:0] inv_bad;
   reg [CNT_W-1:0] marked;
   reg [SEQ_W-1:0] gone;
   reg [SEQ_W-1:0] tok_gone;
@@ -383,6 +383,12 @@ module orb_irx_input_formal #(
           inv_bad[37] = 1'b1;
 
         if (dut.slot_split_reg[s] != (dut.slot_last_reg[PTR_W*s+:PTR_W] != 0)) inv_bad[38] = 1'b1;
+
+        // No due token of a channel whose oldest beat has begun to leave
+        if ((dut.slot_sent_reg[s] || (dut.head_ptr_reg != 0 && dut.split_slot_reg[s])) &&
+            dut.tok_count_reg[TCNT_W*chan_s+:TCNT_W] != 0 &&
+            dut.tok_wait_reg[CNT_W*TOK_SLOTS*chan_s+:CNT_W] == 0)
+          inv_bad[39] = 1'b1;
 
         // Starts already shown of the channel's oldest beat
         sent_ptr = {PTR_W{1'b0}};

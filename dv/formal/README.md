@@ -68,9 +68,11 @@ the unit's own hold enable, copied in the harness, and the last part of a
 beat is marked from the unit's `pop`, because the ports do not show where a
 split part ends. That is the only internal signal the rules use.
 
-On the RTL of this version the three proofs closed by induction in 24 s,
-26 s and 21 s with `run_formal.py proofs`, two runs at a time, and each
-planted fault was caught from reset within 10 s.
+On the RTL of this version the three proofs closed by induction in 40 s,
+38 s and 24 s with `run_formal.py proofs`, two runs at a time. The token
+grant needs one invariant more than the older token choice did: a channel
+whose oldest beat has begun to leave (its head sent or a split under way) has
+no due token.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
@@ -87,38 +89,18 @@ them together, while each bounded task of `faults.tsv` checks its own rule.
 
 The progress rule (a releasable beat of another channel leaves within N
 advancing cycles while one channel is stopped inside a frame) is written in
-the harness as `CHECK=3` with the task `progress_bmc`. It has no row, because
-the stage breaks it whatever N is. The bounded run from reset with N = 8
-(`-G WAIT_LIMIT=8`, at most `MAX_SOF` starts per beat and no two tokens in
-back-to-back cycles assumed) took 9 minutes and ends at step 19 with channel
-1 stopped. The oldest beat of channel 3 is releasable from step 8 and is shown
-only in step 18, after 9 advancing cycles:
-
-| Steps | What holds the beat of channel 3 |
-|---|---|
-| 7 to 12 | Two tokens of channel 3 are due, so the channel is held. The stage sends the tokens of channels 1 and 0 first (steps 8, 10 and 11) and that of channel 3 only in step 12 (`adv` is low in step 9). A younger beat of channel 1 starts to leave in step 12 |
-| 13 | The second part of that beat of channel 1 |
-| 14 to 15 | An older beat of channel 2 leaves in two parts |
-| 16 to 17 | The beat leaves in two parts itself |
-
-The harness is right. Its assumptions only narrow what the interface allows,
-and the beat is releasable by the stage's own rule. The wait comes from the
-token order of `orb_irx_input`: a due token of the released beat's channel
-goes first and otherwise that of the lowest channel, while a channel with two
-tokens due releases no beat. A channel held that way therefore waits for as
-long as a lower channel has a token due in every cycle, and `doc/internals.rst`
-(Channelized input) gives one cycle. The back-to-back assumption of the
-harness hides this, and the engine does not keep it. Receive SC commits of
-one channel written back to back give one ingress token in every cycle (the
-stop token in the accepting cycle, the SC token in the next, one write every
-two cycles). The directed test `irx_input_chan_token_wait` connects
-`orb_regs_commit` to the stage: two lowestPN commits of channel 3 queue their
-tokens behind a beat A, and 100 receive SC commits of channel 0 are written
-from the cycle in which beat B of channel 3 closes A's frame. B leaves 204
-cycles after it was accepted, when the commits end, against the 4 cycles that
-the one-cycle wait gives. The test is
-a known failure until the token order is changed, and the case is in the
-README's known issues. No bound for this rule is proved.
+the harness as `CHECK=3` with the task `progress_bmc`. It has no row, and no
+bound for it is proved. Its bounded run from reset with N = 8 found a fault
+that is now fixed. The stage sent the due token of the released beat's
+channel and otherwise that of the lowest channel, so a channel held for two
+due tokens waited for as long as a lower channel had a token due in every
+cycle. Receive SC commits of one channel written back to back give such a
+stream. The directed test `irx_input_chan_token_wait` connects
+`orb_regs_commit` to the stage, queues two lowestPN commits of channel 3
+behind a beat and writes 100 receive SC commits of channel 0. Channel 3's
+next beat left 204 cycles after it was accepted with the old token choice and
+leaves after 4 with the present one, which `doc/internals.rst` (Channelized
+input) describes.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
