@@ -21,7 +21,9 @@ module orb_irx_input_order_sva #(
     input logic [1:0] tok_chan,
     input logic [287:0] tok,
     input logic tok_emit,
-    input logic [287:0] i_tok
+    input logic [287:0] i_tok,
+    input logic [1:0] sel_chan,
+    input logic [1:0] emit_chan
 );
 
   typedef struct {
@@ -110,6 +112,51 @@ module orb_irx_input_order_sva #(
     end
   end
 
+  // Own view of each channel's due token: a token is due once every beat of
+  // its channel accepted with or before it has been popped. Count the
+  // advancing cycles in which it stays due and is not sent.
+  longint need_q[NUM_CHAN][$];
+  longint popped[NUM_CHAN];
+  longint accepted[NUM_CHAN];
+  int due_wait[NUM_CHAN];
+  logic [NUM_CHAN-1:0] due_now;
+  logic due_bound_ok;
+  int due_late_chan;
+  always_comb begin
+    due_bound_ok  = 1'b1;
+    due_late_chan = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      due_now[c] = need_q[c].size() != 0 && popped[c] >= need_q[c][0];
+      if (due_wait[c] > NUM_CHAN) begin
+        due_bound_ok  = 1'b0;
+        due_late_chan = c;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        need_q[c].delete();
+        popped[c] = 0;
+        accepted[c] = 0;
+        due_wait[c] = 0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (!due_now[c] || (tok_emit && int'(emit_chan) % NUM_CHAN == c)) due_wait[c] = 0;
+        else if (adv) due_wait[c]++;
+      end
+      if (tok_emit && need_q[int'(emit_chan)%NUM_CHAN].size() != 0)
+        void'(need_q[int'(emit_chan)%NUM_CHAN].pop_front());
+      if (tok_accept)
+        need_q[int'(tok_chan)%NUM_CHAN].push_back(
+            accepted[int'(tok_chan)%NUM_CHAN] + longint'(push && arr_chan == tok_chan));
+      if (push) accepted[int'(arr_chan)%NUM_CHAN]++;
+      if (pop) popped[int'(sel_chan)%NUM_CHAN]++;
+    end
+  end
+
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst) part_reg |-> order_ok)
   else $error("%m: a part of channel %0d is not its oldest held beat", out_chan);
@@ -125,6 +172,13 @@ module orb_irx_input_order_sva #(
   a_tok_release :
   assert property (@(posedge clk) disable iff (rst) tok_reg |-> tok_after)
   else $error("%m: token of channel %0d left before a beat taken ahead of it", tok_out_chan);
+
+  a_tok_due_bound :
+  assert property (@(posedge clk) disable iff (rst) due_bound_ok)
+  else
+    $error(
+        "%m: due token of channel %0d waited %0d advancing cycles, more than %0d", due_late_chan, due_wait[due_late_chan], NUM_CHAN
+    );
 
 endmodule
 
