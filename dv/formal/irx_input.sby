@@ -3,16 +3,19 @@ order prove_task
 once prove_task
 tokens prove_task
 progress prove_task
+token_wait prove_task
 order_bmc bmc_task
 once_bmc bmc_task
 tokens_bmc bmc_task
 progress_bmc bmc_task
+token_wait_bmc bmc_task
 
 [options]
 prove_task: mode prove
 prove_task: depth 8
 bmc_task: mode bmc
 bmc_task: depth 12
+token_wait_bmc: depth 40
 
 [engines]
 smtbmc bitwuzla
@@ -26,6 +29,8 @@ order_bmc: read_slang -I . -G CHECK=0 -G INVARIANTS=0 orb_copy_reg.v orb_irx_inp
 once_bmc: read_slang -I . -G CHECK=1 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
 tokens_bmc: read_slang -I . -G CHECK=2 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
 progress_bmc: read_slang -I . -G CHECK=3 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+token_wait: read_slang -I . -G CHECK=4 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+token_wait_bmc: read_slang -I . -G CHECK=4 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
 prep -top orb_irx_input_formal
 
 [files]

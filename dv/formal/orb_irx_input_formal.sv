@@ -6,7 +6,7 @@ module orb_irx_input_formal #(
     parameter integer NUM_SEG    = 8,
     parameter integer MAX_SOF    = 2,
     parameter integer NUM_CHAN   = 4,
-    // 0 order, 1 exactly once, 2 tokens, 3 progress
+    // 0 order, 1 exactly once, 2 tokens, 3 progress, 4 token wait
     parameter integer CHECK      = 0,
     parameter integer INVARIANTS = 1,
     parameter integer WAIT_LIMIT = 16,
@@ -130,6 +130,7 @@ module orb_irx_input_formal #(
   reg watch_out_reg;
   reg stall_reg;
   reg tok_taken_reg;
+  reg [NUM_CHAN*WAIT_W-1:0] due_wait_reg;
 
   // Accepted beat and token
   wire push = s_irx_valid && s_irx_ready;
@@ -247,6 +248,7 @@ module orb_irx_input_formal #(
       watch_out_reg <= 1'b0;
       stall_reg <= 1'b0;
       tok_taken_reg <= 1'b0;
+      due_wait_reg <= {NUM_CHAN * WAIT_W{1'b0}};
     end else begin
       if (push) begin
         in_seq_reg[SEQ_W*s_irx_chan+:SEQ_W] <= arr_in_seq + 1'b1;
@@ -268,6 +270,14 @@ module orb_irx_input_formal #(
         if (!releasable[c] || chan_last[c]) wait_reg[WAIT_W*c+:WAIT_W] <= {WAIT_W{1'b0}};
         else if (adv_reg && !(&wait_reg[WAIT_W*c+:WAIT_W]))
           wait_reg[WAIT_W*c+:WAIT_W] <= wait_reg[WAIT_W*c+:WAIT_W] + 1'b1;
+      end
+
+      // Count the advancing cycles that each channel's due token waits
+      for (c = 0; c < NUM_CHAN; c = c + 1) begin
+        if (!dut.tok_due[c] || (dut.tok_emit && dut.emit_chan == c))
+          due_wait_reg[WAIT_W*c+:WAIT_W] <= {WAIT_W{1'b0}};
+        else if (adv_reg && !(&due_wait_reg[WAIT_W*c+:WAIT_W]))
+          due_wait_reg[WAIT_W*c+:WAIT_W] <= due_wait_reg[WAIT_W*c+:WAIT_W] + 1'b1;
       end
     end
   end
@@ -293,12 +303,15 @@ module orb_irx_input_formal #(
         for (c = 0; c < NUM_CHAN; c = c + 1)
         if (stall_reg && c != stop_chan) assert (wait_reg[WAIT_W*c+:WAIT_W] <= WAIT_LIMIT);
       end
+      if (CHECK == 4) begin
+        for (c = 0; c < NUM_CHAN; c = c + 1) assert (due_wait_reg[WAIT_W*c+:WAIT_W] <= NUM_CHAN);
+      end
     end
   end
 
   // Invariants that tie the harness counts to the unit's pool and queues,
   // counted after the part shown in this cycle
-  reg [39:0] inv_bad;
+  reg [41:0] inv_bad;
   reg [CNT_W-1:0] marked;
   reg [SEQ_W-1:0] gone;
   reg [SEQ_W-1:0] tok_gone;
@@ -344,6 +357,15 @@ module orb_irx_input_formal #(
       end
     end
     if (used_sum != dut.used_reg || dut.used_reg > POOL) inv_bad[11] = 1'b1;
+
+    // Age of each due token against the harness wait count
+    for (c = 0; c < NUM_CHAN; c = c + 1) if (CHECK == 4) begin
+      if (!dut.tok_due[c] && dut.tok_age_reg[2*c+:2] != 0) inv_bad[40] = 1'b1;
+      if (dut.tok_due[c] && dut.tok_age_reg[2*c+:2] !=
+          (due_wait_reg[WAIT_W*c+:WAIT_W] > 2 ? 2 : due_wait_reg[WAIT_W*c+:WAIT_W]))
+        inv_bad[40] = 1'b1;
+      if (due_wait_reg[WAIT_W*c+:WAIT_W] > NUM_CHAN) inv_bad[41] = 1'b1;
+    end
 
     // Each held beat: its channel, tag and rank, its starts, and what of it
     // has been shown
