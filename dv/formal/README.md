@@ -58,6 +58,7 @@ the tasks are in `irx_input.sby`.
 | `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part, the head of a held beat or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
 | `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
 | `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
+| `irx_input_token_wait` | as above | bounded from reset, 40 steps | The due token at the head of a channel's queue leaves within `NUM_CHAN + 1` (5) advancing cycles after it becomes due, whatever the other channels send |
 
 The harness numbers the beats and tokens of each channel. It writes the
 beat's number, its `sop` bits and a watch mark into the low bits of its
@@ -88,6 +89,18 @@ queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
 invariants include the rules of all three proofs, so each induction proves
 them together, while each bounded task of `faults.tsv` checks its own rule.
 
+The token wait rule counts, for each channel, the advancing cycles in which
+the unit's due token (`tok_due`) stays unsent (`tok_emit` with `emit_chan`),
+and asserts that the count never passes `NUM_CHAN`, so the token leaves in
+the fifth advancing cycle at the latest. Any token traffic is allowed. It is
+the task `token_wait_bmc` (`CHECK=4`) and is not proved. The induction task
+`token_wait`, with the invariants and one more that ties `tok_age_reg` to
+the count, failed its induction step at depth 8 in 47 s while its base case
+passed. The bounded run from reset passed 20 steps in 26 s and 40 steps in
+122 s, beside one other run at a load of about 7 on 8 cores, so the row
+runs 40 steps in `make formal`. Its planted fault, which drops the class of
+tokens that have waited two cycles, failed at step 10 in 16 s.
+
 The progress rule (a releasable beat of another channel leaves within N
 advancing cycles while one channel is stopped inside a frame) is written in
 the harness as `CHECK=3` with the task `progress_bmc`. It has no row, and no
@@ -103,22 +116,42 @@ next beat left 204 cycles after it was accepted with the old token choice and
 leaves after 4 with the present one, which `doc/internals.rst` (Channelized
 input) describes.
 
+With the present grant the bounded run used N = 16 (`WAIT_LIMIT`, the
+harness default). The figure is a sum read from the RTL and not a proved
+bound: five cycles for the beat's own due token, two parts for each of the
+at most four older beats of running channels in the pool of six, one for the
+head of the stopped channel's beat, and one spare. `progress_bmc`, set to depth 40 in a copy of `irx_input.sby`,
+checked steps 0 to 25 without a counterexample and was still on step 26 when
+it was stopped at 300 s, beside one other run at a load of about 7. It
+therefore stays without a row, in neither `ci` nor `long`.
+
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
 | `irx_input_order` | A released beat lowers the rank of the held beats of every channel | `rtl/orb_irx_input.v` |
 | `irx_input_once` | The rest of a held beat leaves again from its first segment | `rtl/orb_irx_input.v` |
 | `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input.v` |
+| `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input.v` |
 
 The concurrent twins are in `dv/checkers/orb_irx_input_order_sva.sv`, bound
 to `orb_irx_input`. The checker keeps its own queue of every accepted beat
 and token per channel and checks `a_beat_order`, `a_beat_once` (which also
-checks that no end is sent twice), `a_tok_order` and `a_tok_release`. It is
+checks that no end is sent twice), `a_tok_order`, `a_tok_release` and
+`a_tok_due_bound`. The last one is the twin of `irx_input_token_wait`. It
+marks a token due from its own count of the beats popped per channel
+(`pop` with `sel_chan`), not from the unit's `tok_due`, and counts the
+advancing cycles until `tok_emit` sends it. It is
 compiled into the `irx_input` and `irx_parser` unit testbenches and into the
 top-level testbench (`dv/tb/tb.mk`). Each twin stopped a unit test with the
 fault of its proof planted in a copy of the unit: `a_beat_order` in
 `irx_input_chan_mix_random` at 205 ns, `a_tok_release` in
 `irx_input_chan_tokens` at 805 ns, and `a_beat_once` in
-`irx_input_small_mixed` at 6,365 ns, before the testbench's own check. On the product RTL the lists
+`irx_input_small_mixed` at 6,365 ns, before the testbench's own check. With the old
+token choice (the lowest channel with a due token first, no classes) in a
+copy of the unit, `a_tok_due_bound` stopped `irx_input_chan_token_wait` at
+205 ns, when channel 3's due token had waited 5 advancing cycles against 4
+allowed. With `a_tok_due_bound` added, the list `irx_input` passes again
+(24 passed, `irx_input_chan_late_next` skipped as a known failure). The
+top-level tests were not run again with it. On the product RTL the lists
 `irx_input` (23 passed, `irx_input_chan_late_next` skipped as a known
 failure) and `irx_parser` (24 passed) and the top-level tests `tb_chan_smoke`
 and `tb_ingress_errors_100g` pass with the checker compiled in.
