@@ -150,8 +150,8 @@ token choice (the lowest channel with a due token first, no classes) in a
 copy of the unit, `a_tok_due_bound` stopped `irx_input_chan_token_wait` at
 205 ns, when channel 3's due token had waited 5 advancing cycles against 4
 allowed. With `a_tok_due_bound` added, the list `irx_input` passes again
-(24 passed, `irx_input_chan_late_next` skipped as a known failure). The
-top-level tests were not run again with it. On the product RTL the lists
+(24 passed, `irx_input_chan_late_next` skipped as a known failure), and so
+does `irx_parser` (24 passed). The top-level tests were not run again with it. On the product RTL the lists
 `irx_input` (23 passed, `irx_input_chan_late_next` skipped as a known
 failure) and `irx_parser` (24 passed) and the top-level tests `tb_chan_smoke`
 and `tb_ingress_errors_100g` pass with the checker compiled in.
