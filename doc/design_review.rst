@@ -610,3 +610,25 @@ design carries its fix.
          the model and every install within 600 cycles.
        * ``irx_input_chan_credit`` (``irx_input.list``) and the
          ``ctrl_chan`` entry of ``regs_top.list`` at unit level.
+   * - C8
+     - Ingress channel 3 has two tokens due behind its oldest beat, and
+       software writes receive SC commits of channel 0 back to back, one
+       ingress token per cycle. The input stage sends one token per cycle,
+       the due token of the lowest channel first, so channel 3's beat waits
+       for as long as the commits of channel 0 last.
+     - Serious
+     - The input stage grants its token by class and turn from registered
+       state: a token that has waited two cycles first, then a channel with
+       two tokens due, then any due token, each class in turn. A due token
+       leaves within ``NUM_CHAN + 1`` advancing cycles.
+     - * ``irx_input_chan_token_wait`` (``irx_input.list``): the commit
+         block drives 100 receive SC commits of channel 0 while channel 3
+         holds two due tokens, and channel 3's beat must leave within four
+         cycles.
+       * ``a_tok_due_bound`` in ``orb_irx_input_order_sva`` in the unit and
+         top-level tests, and the bounded proof ``irx_input_token_wait``
+         (40 steps from reset) in ``make formal``.
+       * The egress input stage has the same turn rule only among starting
+         beats, and a held channel can wait while two others send a token in
+         every cycle. The engine's token sources cannot keep that up, which
+         is read from the RTL and not shown by a test (README, Known issues).

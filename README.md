@@ -140,10 +140,17 @@ logs of the CI run of commit `1dde522` (Running), and those of `make model`
 from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
 the same as in release 1.0, except the key install (161 to 164 cycles). The
 `long.list` entries were run on commits `31c856b` and `542296c` (which fixes
-the pair testbench only) and `make synth` on commit `31c856b`, whose RTL is
-that of this version. The `make pnr` rows were
-measured on the RTL of release 1.0 (commit `e955009`) and have not been
-repeated on this version (Known issues).
+the pair testbench only), before the ingress output buffer and input stage
+changed, and `tb_chan_random_long`, `tb_chan_pair_long`, `tb_chan_perf_1518` and
+`tb_chan_perf_mix` again on commit `a259831`, whose RTL is that of this
+version, where they pass with the same performance figures.
+`tb_chan_perf_65` and `tb_chan_perf_9216` and the base-mode `tb_perf_*`
+rows gave the same figures after the output buffer changed, and
+`tb_chan_perf_65` again after the input stage's token grant changed.
+`tb_chan_random_second` and the base-mode 20,000-event and pair runs have
+not been repeated since commit `31c856b`. `make synth` was run on commit `a259831`.
+The `make pnr` rows are partly of this RTL and partly of release 1.0
+(Layout).
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
@@ -156,14 +163,14 @@ repeated on this version (Known issues).
 | Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
-| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds, 5,748 and 5,672 installs of at most 172 cycles | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
+| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,672 installs of at most 124 cycles for `chan_reconfig_second_seed` on commit `31c856b`, before the output buffer and input stage changed | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -793.7 ps in `u_irx` (missed), every other unit +183.8 ps or more, 6,887,563 cells, timed unit by unit because the whole top needs about 20 GB | -328.5 ps (missed), 2,006,593 cells, timed whole | `make synth` on commit `31c856b` (`syn/README.md`, Results of the channelized RTL) |
-| Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 109,654.4 um^2 (11.5 %) more than release 1.0: 1,062,638.3 against 952,983.9 um^2, 889,372 more cells, 101,613 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
-| Blocks laid out at 2,500 ps with every check passed | every block | 41 of 45 blocks of both builds (see Layout) | | `make pnr` (`syn/README.md`) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
+| Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
+| Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 11 blocks pass every check, the large install engine passes all but its netlist test, and the key store control and the large strip are misses. 14 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 33 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 36 rows, M36 to M45 drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `1dde522` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 11 proofs and 16 planted faults passed, 0 failed, in the CI run of commit `1dde522`. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) pass, and the four egress input-stage rows fail (Known issues) | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
@@ -230,15 +237,21 @@ larger units through their parts. The large build's units above 40,000 cells,
 the transmit SA state table and the replay tables are laid out at reduced
 sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 
-41 of the 45 blocks pass every check, each on the RTL of release 1.0 (a
-block's row was recorded after the last change of its RTL files), and none
-has been laid out again on the channelized RTL. The
-classifier, transmit SA control, scan, expander and ingress input stage of
-the small build, and the large expander, were laid out again on this RTL, and
-the large scan and output buffer were laid out for the first time. The small
-register block, the small egress input stage, the small key store control
-and the large ingress input stage are misses after two attempts each (Known
-issues).
+41 of the 45 blocks passed every check on the RTL of release 1.0. On the RTL
+of the channelized mode, 11 blocks have been laid out again and pass every
+check: the small register block (a miss of release 1.0, now passing at a
+lower placement density), the small validator control, walk, verdict,
+replay control, front buffer, expander, transmit SA control, GHASH
+alignment, ingress input stage and output buffer. The large install engine
+passes every check but its netlist test, which does not build because its
+testbench's checker reads a signal inside the engine, and it was laid out
+with one channel. The small key store control now gets through placement and
+clock tree synthesis but fails global routing in two attempts, and the large
+strip, past 40,000 cells with four channels, was killed for memory in
+detailed routing. 14 blocks whose RTL changed have not been laid out again,
+among them the large ingress input stage and output buffer, which are past
+40,000 cells with four channels. The blocks whose RTL did not change keep
+their rows of release 1.0 (Known issues).
 `syn/README.md` gives each block's cells, area, utilization, slack, checks
 and wall time.
 
@@ -440,7 +453,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | The large validator and replay have no block run of their own | `make synth` times the large build through its units, and in release 1.0 the large `orb_irx_validator` with `orb_irx_replay` met 2,500 ps from its module netlists of that `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` passes 41 of 45 blocks | Four blocks are misses after two attempts each, with their best figures in `syn/README.md` (Layout): the small register block (4,440 violations left in detailed routing), the small egress input stage (about 10 GB, never free beside the other runs) the small key store control, and the large ingress input stage (first killed for lack of memory in detailed routing, then routed clean with hold met but setup at WC missed by 13.0 ps on a select net that repair buffered with a `BUFx2`). The key store control first failed in clock tree synthesis, where hold buffers on the RAM macro inputs driven by its cut ports could not all be placed, and then in detailed placement, where 169 buffers that design repair had put over its 24 RAM macros found no free site. So `orb_key_store` and its RAM wrappers, and `orb_etx_input` of the small build, have no passing layout, and `orb_regs` and `orb_irx_input` pass in one build only. The large build's units above 40,000 cells, the transmit SA state table and the replay tables are laid out at reduced sizes only. Detailed routing peaked at 3.5 to 5.9 GB for blocks of 6,000 to 16,000 cells, 7.8 to 10.2 GB for 26,000 to 32,000 cells 13.2 to 13.8 GB for 41,000 to 46,000 cells, and 16.4 GB for the large expander (35,848 cells on a die sized for its 6,061 ports). |
+| `make pnr` is not closed on the channelized RTL | On the RTL of release 1.0, 41 of 45 blocks passed. On this RTL, 11 blocks pass every check (`syn/README.md`, Layouts of the channelized RTL), among them the small register block, a miss of release 1.0. The misses: the small key store control fails global routing in both attempts (32,119 overflow, nearly all on M6, at 18 % use, after placement and clock tree synthesis now pass with a macro halo of 8 um), and the second attempt's lower layer adjustment did not reach the router, which the platform's `fastroute.tcl` fixes at 0.25. The large strip (51,724 cells with four channels, past the 40,000 of a block) was killed for memory in its first detailed-routing pass (16.8 GB) beside other runs. The large install engine passes every check but its netlist test, which does not build because the key store checker reads the engine's internal `done_chan`, and it was laid out with one channel. Not laid out again, for lack of machine time: the small egress input stage (a miss of release 1.0, about 10 GB), classifier, packer, tail, parser, pre-check, strip, install engine and farm control, and the large expander, register block, scan, ingress input stage and output buffer. The large ingress input stage (67,724 cells) and output buffer (62,012 cells) are past 40,000 cells with four channels and need reduced sizes or parts, so the select of release 1.0's large input-stage miss has not been registered earlier. |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
@@ -448,7 +461,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed, so the table holds 36 rows. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
-| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its rule that a channel's beat leaves within a bound while another channel is stopped has no proof: a bounded run with a bound of 16 advancing cycles had no counterexample in steps 0 to 25 and did not finish step 26 within 300 s, so it has no row (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) hold only to a bounded depth (steps 15 to 16) and none closed by induction within 1,000 s, so they sit in the `long` class of `dv/formal/proofs.tsv` and `dv/formal/run_formal.py long` fails on them. The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
+| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its rule that a channel's beat leaves within a bound while another channel is stopped has no proof: a bounded run with a bound of 16 advancing cycles had no counterexample in steps 0 to 25 and did not finish step 26 within 300 s, so it has no row (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_order`, `etx_input_once`, `etx_input_token` in `make formal`), but the order and once proofs took 125 s to 194 s under load, within a factor of about 1.5 of the 300 s that CI gives a proof. The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
 | An ingress channel held for a second due token could wait without limit (fixed) | `orb_irx_input` sent the due token of the released beat's channel and otherwise that of the lowest channel, so a channel held for two due tokens waited while a lower channel had a token due in every cycle, which receive SC commits written back to back give. The formal progress rule found the wait, and `irx_input_chan_token_wait` saw 204 cycles. The stage now grants its token from registered state, a token late by two cycles first and a channel with two tokens due next, so a due token leaves within five cycles and the test passes with 4 (`doc/internals.rst`, Channelized input). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
@@ -461,13 +474,13 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI on two cores | CI aims at half an hour. `.ci/run` takes about 32 minutes on 8 cores and 149 processor-minutes, so on 2 cores it would take about 75 minutes. A 2-core run has not been made. |
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
-| Channelized mode not closed | The mode's `make pnr` has not been run: no block whose RTL changed has been laid out again, and the four layout misses of release 1.0 have not been tried again, so the Layout figures are those of release 1.0. `make synth` misses 2,500 ps on the ingress enable (next row). Its long runs, mutants, cover points and part of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
+| Channelized mode not closed | `make pnr` has been run again on 15 of the changed blocks only (row above), and `make synth` misses 2,500 ps on the ingress enable in the large build (below). Its long runs, mutants, cover points, area and most of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
 | `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
 | Ingress beats can leave in two parts | To let a frame's verdict pass without the beat after it, an ingress beat that ends inside a frame can leave `m_irx` as two beats, its segments before the frame open at its end and then the rest, each with the other's segments idle (`doc/interface.rst`, Segmented bus). This also happens in the base mode, where release 1.0 gave each input beat one output beat. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
-| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test` and `long.list` figures and `make synth` were measured on the RTL of this version. The `make pnr` figures are those of release 1.0 (commit `e955009`) and have not been repeated. `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
+| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
 | Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |

@@ -279,13 +279,14 @@ same store (`ORB_STA_MAX_GB=12`), and the paths between those units through
 `orb_macsec`, and its 13 cells of glue, were not timed. The small top was
 timed whole. Each row was timed at WC from the stitched netlist. The hold
 slack of every row is +32.6 ps or more. The rows of the small top and the
-large `u_irx` are of commit `4bbe034`, after the output buffer's rule changed
-(rule 3 below), and every other row gave the same figures on that commit.
-The large build then holds 6,903,487 cells.
+large `u_irx` are of commit `a259831`, after the output buffer's rule changed
+(rule 3 below) and the ingress input stage's token grant changed, and every
+other row gave the same figures on that commit. The large build then holds
+6,903,499 cells.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
-| `orb_macsec_100g` | small | 2,004,581 | 233,275 | 111 | +193.9 | 3 | `u_irx/u_validator/u_outbuf/count[2]` to `u_irx/u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 1:38, 5.4 GB |
+| `orb_macsec_100g` | small | 2,004,447 | 233,275 | 111 | +193.9 | 3 | `u_irx/u_validator/u_outbuf/count[2]` to `u_irx/u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 1:38, 5.4 GB |
 | `orb_aes_farm`, egress | small | 306,458 | 26,157 | 0 | +1,379.0 | 23 | key pipe round 9 to round 10 | 0:19, 1.0 GB |
 | `orb_aes_farm`, ingress | small | 405,036 | 30,715 | 0 | +1,358.6 | 23 | key pipe round 6 to round 7 | 0:22, 1.2 GB |
 | `orb_gcm_core`, egress | small | 560,211 | 50,104 | 0 | +1,379.0 | 23 | as the farm | 0:29, 1.6 GB |
@@ -296,7 +297,7 @@ The large build then holds 6,903,487 cells.
 | `orb_gcm_core`, egress | large | 1,835,038 | 146,943 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:32, 4.8 GB |
 | `orb_gcm_core`, ingress | large | 2,102,687 | 183,349 | 0 | +641.8 | 18 | `u_ks_side_delay` to `hpw_rd_addr[5]` | 1:37, 5.5 GB |
 | `u_etx` | large | 3,087,211 | 290,117 | 0 | +183.8 | 6 | `m_etx_ready` to `u_gcm/u_farm/adv_copies.copy_reg[0]` | 2:29, 8.4 GB |
-| `u_irx` | large | 3,442,671 | 328,423 | 0 | -743.5 | 4 | `u_validator/u_outbuf/count[2]` to `u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 2:55, 9.3 GB |
+| `u_irx` | large | 3,442,683 | 328,434 | 0 | -743.5 | 4 | `u_validator/u_outbuf/count[2]` to `u_gcm/gen_next.u_ks_next_delay.adv_copies.copy_reg[0]` | 2:55, 9.3 GB |
 | `u_key_store` | large | 230,962 | 21,640 | 54 | +972.1 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:30, 2.1 GB |
 | `u_regs` | large | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:23, 1.8 GB |
 | `u_stats` | large | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:26, 2.0 GB |
@@ -328,7 +329,8 @@ only command open from the rise of `irq`, the same seed passes on rule 1b
 with that fix, and `tb_chan_install_end` drives frames of the SA in every
 cycle around the end of 16 installs.
 
-With rule 3, the small top (2,004,581 cells, 233,275 flip-flops) meets
+With rule 3, the small top (2,004,581 cells, 233,275 flip-flops on commit
+`4bbe034`) meets
 2,500 ps, from the buffer's `count` register to the same enable copy in 3
 levels. The large `u_irx` (3,442,671 cells, 328,423 flip-flops) still misses
 by 743.5 ps on the same net, now from a register: the logic takes 244 ps
@@ -344,7 +346,8 @@ the buffer and the GCM core that both directions share. Every other unit of
 both builds is as in the table above.
 
 These figures are from `scripts/synth_top.sh small large` on commit
-`4bbe034`, from the module store of the earlier run, so only the changed
+`4bbe034`, and again on commit `a259831` with the same slacks and paths,
+each from the module store of the run before it, so only the changed
 modules were mapped again. The run read `syn/config.mk` as it was before
 the macro halo became a block setting (`ORB_MACRO_HALO`), a change that acts
 on the floorplan only, because the store is keyed by that file's text.
@@ -353,15 +356,16 @@ The area that the mode added was measured by counting both versions of the
 large build with the same scripts and flow settings: the RTL of release 1.0
 (`rtl/` of commit `e955009`) and that of this version, each mapped by
 `scripts/synth_top.sh large` with the cell count of `syn/count_cells.py` and
-without the timing runs. The release 1.0 count gave the same cells and
-flip-flops as the run recorded for that release. Areas are at the slow
+without the timing runs, and this version's figures from the count of
+`make synth` on commit `a259831`. The release 1.0 count gave the same cells
+and flip-flops as the run recorded for that release. Areas are at the slow
 corner and include the 204 RAM macros, which both versions share.
 
 | Unit | Cells, release 1.0 | Cells, this version | Flip-flops, release 1.0 | Flip-flops, this version | Area, release 1.0 (um^2) | Area, this version (um^2) | Area added (um^2) |
 |---|---|---|---|---|---|---|---|
-| `orb_macsec_400g` | 5,998,191 | 6,887,563 | 557,461 | 659,074 | 952,983.9 | 1,062,638.3 | 109,654.4 (11.5 %) |
+| `orb_macsec_400g` | 5,998,191 | 6,903,499 | 557,461 | 662,336 | 952,983.9 | 1,065,159.2 | 112,175.3 (11.8 %) |
 | `u_etx` | 2,581,873 | 3,087,211 | 236,578 | 290,117 | 331,760.6 | 392,011.6 | 60,251.0 |
-| `u_irx` | 3,132,428 | 3,426,747 | 286,668 | 325,172 | 397,582.7 | 436,244.5 | 38,661.8 |
+| `u_irx` | 3,132,428 | 3,442,683 | 286,668 | 328,434 | 397,582.7 | 438,765.4 | 41,182.7 |
 | `u_key_store` | 142,537 | 230,962 | 12,406 | 21,640 | 165,965.4 | 176,454.0 | 10,488.6 |
 | `u_regs` | 16,371 | 17,657 | 2,419 | 2,754 | 2,161.5 | 2,413.7 | 252.2 |
 | `u_stats` | 124,973 | 124,973 | 19,390 | 19,390 | 55,512.9 | 55,512.9 | 0 |
@@ -1038,6 +1042,42 @@ of the five register file shapes that it uses. Its SA state table is laid
 out at 32 entries instead of 64, a reduced size, because the full table
 synthesizes to 43,252 cells. The replay unit is laid out the same way, with
 its two tables at 32 entries instead of 128.
+
+### Layouts of the channelized RTL
+
+The blocks below were laid out on the RTL of the channelized mode with
+`scripts/run_pnr.sh NAME`, `NUM_CORES` 2 or 3, two to four layouts at a time
+beside a synthesis run and simulations and proofs (a load of 7 to 15 on 8
+cores), so the wall times mostly show the load. The output buffer row is of
+its registered advance rule, and the small ingress input stage row is of the
+RTL before its token grant changed (commit `8d33dc8`). The RTL of every other
+block is that of this version. Since commit `7e37425` the large build's
+parameters include `NUM_CHAN` 4, which the block rows had left at one. The
+large install engine was synthesized before that change, so its row has one
+channel. Peak memory is that of the whole run.
+
+| Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+ROWS
+Misses and notes:
+
+| Block | Status |
+|---|---|
+| `orb_regs_small` | Passes in its third attempt, with `PLACE_DENSITY=0.40` and cell padding, the setting named after the two attempts of release 1.0. |
+| `orb_key_store_ctrl_small` | Two attempts on this RTL, a miss. With its macro halo widened to 8 um (`ORB_MACRO_HALO`) and `CORE_UTILIZATION=30`, placement and clock tree synthesis now pass (1,438 hold buffers for 2,287 endpoints), where both attempts of release 1.0 stopped in detailed placement. Global routing then ends with congestion (`GRT-0116`): 32,119 overflow, of which 31,468 on M6, at 18 % use of the routing resources. The second attempt set `ROUTING_LAYER_ADJUSTMENT=0.10`, which did not reach the router, because the platform's `fastroute.tcl` fixes the adjustment at 0.25, and ended the same way (85 and 92 min, 2.9 GB). A global-routing script of the project with a lower M6 adjustment, or macros placed with channels for M6, is the next thing to try. |
+| `orb_install_engine_large` | Layout passes every check but the netlist test, which does not build: the key store checker that the `install` test binds reads the engine's internal `done_chan`, which the routed netlist does not keep. A per-channel done port on the engine would let it run. The block was synthesized with one channel (above). |
+| `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
+
+Not laid out again on this RTL, for lack of machine time: `orb_etx_input_small`,
+`orb_etx_classifier_small`, `orb_etx_pack_small`, `orb_etx_tail_small`,
+`orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_irx_strip_small`,
+`orb_install_engine_small`, `orb_aes_farm_ctrl_small`, `orb_etx_expand_large`,
+`orb_regs_large`, `orb_etx_scan_large`, `orb_irx_input_large` and
+`orb_irx_outbuf_large`. With four channels the large ingress input stage
+(67,712 cells) and output buffer (62,012 cells) are past the 40,000 of a
+block, so they need reduced sizes or parts. The register files, statistics,
+FIFO, AES round parts, S-box, GF(2^128) multiplier and delay line have not
+changed since release 1.0, and their rows above stand.
 
 ### Reset from X with advancing inputs
 
