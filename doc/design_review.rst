@@ -628,7 +628,7 @@ design carries its fix.
        * ``a_tok_due_bound`` in ``orb_irx_input_order_sva`` in the unit and
          top-level tests, and the bounded proof ``irx_input_token_wait``
          (40 steps from reset) in ``make formal``.
-       * The egress input stage has the same turn rule only among starting
-         beats, and a held channel can wait while two others send a token in
-         every cycle. The engine's token sources cannot keep that up, which
-         is read from the RTL and not shown by a test (README, Known issues).
+       * In the egress input stage a held channel can still wait while two
+         other channels start every beat with a due token of their own. The
+         engine's token sources cannot keep that up, which is read from the
+         RTL and not shown by a test (README, Known issues).

@@ -1058,7 +1058,19 @@ channel. Peak memory is that of the whole run.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-ROWS
+| `orb_regs_small` | 17,642 | 2,384.9 | 50.2 % | 0 | 0 | +602.5 / +1,084.4 | +44.6 / +27.9 | pass | pass | 52 min, 6.1 GB | pass |
+| `orb_irx_validator_ctrl_small` | 445 | 18.2 | 4.4 % | 0 | 0 | +1,303.5 / +1,408.4 | +100.0 / +100.0 | none | none | 1 min, 1.0 GB | pass |
+| `orb_irx_replay_ctrl_small` | 9,315 | 1,177.5 | 50.3 % | 0 | 0 | +229.3 / +1,166.4 | +18.6 / +21.7 | pass | none | 25 min, 3.6 GB | pass |
+| `orb_irx_verdict_small` | 4,624 | 667.0 | 58.3 % | 0 | 0 | +1,292.5 / +1,635.7 | +10.6 / +23.1 | pass | none | 9 min, 1.9 GB | pass |
+| `orb_irx_walk_small` | 7,837 | 1,148.8 | 56.1 % | 0 | 0 | +1,355.2 / +1,698.6 | +18.3 / +22.2 | pass | none | 29 min, 4.9 GB | pass |
+| `orb_irx_front_buf_small` | 14,346 | 1,873.7 | 52.9 % | 0 | 0 | +648.0 / +1,076.2 | +24.8 / +19.0 | pass | pass | 42 min, 4.5 GB | pass |
+| `orb_etx_expand_small` | 6,933 | 937.2 | 43.8 % | 0 | 0 | +967.9 / +1,258.5 | +25.0 / +23.9 | pass | none | 15 min, 3.3 GB | pass |
+| `orb_tx_sa_ctrl_small` | 9,878 | 1,475.6 | 53.0 % | 0 | 0 | +644.4 / +1,261.1 | +12.0 / +15.3 | pass | none | 17 min, 3.4 GB | pass |
+| `orb_install_engine_large` | 29,256 | 3,588.2 | 48.3 % | 0 | 0 | +960.9 / +1,260.6 | +95.5 / +45.2 | pass | fail | 64 min, 8.5 GB | fail (netlist test) |
+| `orb_ghash_align_small` | 20,840 | 2,727.7 | 50.0 % | 0 | 0 | +887.8 / +1,227.8 | +54.6 / +31.9 | pass | none | 42 min, 6.2 GB | pass |
+| `orb_irx_outbuf_small` | 6,920 | 1,104.6 | 49.4 % | 0 | 0 | +950.8 / +1,307.9 | +25.7 / +24.0 | pass | none | 20 min, 2.8 GB | pass |
+| `orb_irx_input_small` | 14,690 | 2,171.8 | 51.1 % | 0 | 0 | +504.0 / +1,349.5 | +39.8 / +25.8 | pass | none | 37 min, 4.8 GB | pass |
+
 Misses and notes:
 
 | Block | Status |
