@@ -1070,6 +1070,7 @@ channel. Peak memory is that of the whole run.
 | `orb_ghash_align_small` | 20,840 | 2,727.7 | 50.0 % | 0 | 0 | +887.8 / +1,227.8 | +54.6 / +31.9 | pass | none | 42 min, 6.2 GB | pass |
 | `orb_irx_outbuf_small` | 6,920 | 1,104.6 | 49.4 % | 0 | 0 | +950.8 / +1,307.9 | +25.7 / +24.0 | pass | none | 20 min, 2.8 GB | pass |
 | `orb_irx_input_small` | 14,690 | 2,171.8 | 51.1 % | 0 | 0 | +504.0 / +1,349.5 | +39.8 / +25.8 | pass | none | 37 min, 4.8 GB | pass |
+| `orb_etx_scan_small` | 15,815 | 2,353.1 | 49.8 % | 0 | 0 | +948.3 / +1,251.6 | +63.5 / +38.2 | pass | none | 54 min, 5.2 GB | pass |
 
 Misses and notes:
 
