@@ -123,7 +123,7 @@ none gone. Each row ended as follows:
 | M38 | `etx_framer_l_chan_mix_rr` | killed | frame record compare |
 | M39 | `etx_input_s_base_tokens` | killed | input checker `a_token_credit` |
 | M40 | `etx_input_l_tokens` | killed | input checker `a_beat_after` |
-| M41 | `irx_input_chan_tokens` | killed | input checker `a_tok_credit` |
+| M41 | `irx_input_chan_tokens` | killed, then left the table (below) | input checker `a_tok_credit` |
 | M42 | `irx_validator_chan_rr_l` | killed | frame start and length compare |
 | M43 | `irx_validator_chan_reset_mid_l` | killed | replay checker `a_no_fall` |
 | M44 | `install_large_chan` | killed | cycle watchdog |
@@ -171,3 +171,8 @@ defaults, the ingress input stage, the pre-check's open-frame flag and the
 expander's context were kept per channel, because their lines were gone.
 M23 had been equivalent by two SymbiYosys proofs, whose run files left
 with it.
+
+The row M41 left the table when the ingress input stage's token choice was
+rewritten as a grant by class and turn, because its line (`emit_found`) is
+gone. It had been killed. Nine rows of the draw on the channelized lines
+remain.
