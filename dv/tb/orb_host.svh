@@ -238,6 +238,24 @@ class orb_host;
     return timed;
   endfunction
 
+  // Build the SA_VALID action of an install
+  function orb_action install_action(bit ingress, int slot, sa_t sa, bit [63:0] pn);
+    orb_action valid = new();
+    valid.kind = ACT_SA_INSTALL;
+    valid.ingress = ingress;
+    valid.index = slot;
+    valid.sa = sa;
+    valid.pn = pn;
+    return valid;
+  endfunction
+
+  // Put an installed slot in use in the model from install_done_cycle, unless the irq watch has
+  function void install_in_use(bit ingress, int slot, sa_t sa, bit [63:0] pn);
+    orb_action valid = install_action(ingress, slot, sa, pn);
+    valid.stamp = install_done_cycle - 1;
+    if (!close_command(ingress, slot)) model.schedule(valid);
+  endfunction
+
   // Channel of the entry a commit names, as the model's owner of its action, and the directions
   // its token goes to
   function int commit_chan(bit [3:0] op, int index);
@@ -446,14 +464,8 @@ class orb_host;
     bit [31:0] word;
     longint response_cycle;
     orb_action inval = new();
-    orb_action valid = new();
 
     stage_key(ingress, sa, pn);
-    valid.kind = ACT_SA_INSTALL;
-    valid.ingress = ingress;
-    valid.index = slot;
-    valid.sa = sa;
-    valid.pn = pn;
 
     // Issue the command
     word = 0;
@@ -462,7 +474,7 @@ class orb_host;
     word[`ORB_INST_CMD_OP] = `ORB_INST_INSTALL;
     if (cov != null) cov.commit(16);
     if (cov != null && chan_mode) cov.chan_write(1, ingress ? 2 : 1, slot_chan(ingress, slot), sys.cb.cycle);
-    open_command(valid);
+    open_command(install_action(ingress, slot, sa, pn));
     axil.write(base + `ORB_INST_CMD, word, accept_cycle, response_cycle);
     inval.kind = ACT_SA_INVAL;
     inval.ingress = ingress;
@@ -475,17 +487,10 @@ class orb_host;
   task install_end(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
                    input longint accept_cycle, output int cycles);
     int done_bit = ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE;
-    orb_action valid = new();
     wait_done(done_bit, accept_cycle, cycles);
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
-    valid.kind = ACT_SA_INSTALL;
-    valid.ingress = ingress;
-    valid.index = slot;
-    valid.sa = sa;
-    valid.pn = pn;
-    valid.stamp = install_done_cycle - 1;
-    if (!close_command(ingress, slot)) model.schedule(valid);
+    install_in_use(ingress, slot, sa, pn);
     clear_done(done_bit);
   endtask
 
@@ -524,7 +529,6 @@ class orb_host;
   task install_wait(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
                     input longint accept_cycle, output int cycles, input int limit = 20000);
     bit [31:0] word;
-    orb_action valid = new();
     int chan = slot_chan(ingress, slot);
     bit busy_alone = 0;
     forever begin
@@ -550,13 +554,7 @@ class orb_host;
     cycles = int'(install_done_cycle - accept_cycle);
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
-    valid.kind = ACT_SA_INSTALL;
-    valid.ingress = ingress;
-    valid.index = slot;
-    valid.sa = sa;
-    valid.pn = pn;
-    valid.stamp = install_done_cycle - 1;
-    if (!close_command(ingress, slot)) model.schedule(valid);
+    install_in_use(ingress, slot, sa, pn);
   endtask
 
   // Clear the install-done bit of a direction after every install of a group is done
