@@ -206,10 +206,12 @@ Signal              Width                    Meaning
 ``inst_pn``         64                       Initial PN of the slot.
 ``inst_pending``    ``NUM_CHAN``             One bit per channel that holds a
                                              command.
-``inst_done``       1                        One-cycle pulse when a valid
-                                             token is accepted, or for
-                                             ``DISABLE`` the cycle after its
-                                             not-valid token is accepted.
+``inst_done``       ``NUM_CHAN``             One-cycle pulse per channel when
+                                             its valid token is accepted, or
+                                             for ``DISABLE`` the cycle after
+                                             its not-valid token is accepted.
+                                             The key store ORs the channels
+                                             for its ``*_inst_done`` output.
 =================== ======================== ==================================
 
 Read data is not held by the memory. The reader captures it in a register

@@ -26,7 +26,7 @@ module orb_install_engine #(
     input  wire [                  31:0] inst_ssci,
     input  wire [                  63:0] inst_pn,
     output wire [          NUM_CHAN-1:0] inst_pending,
-    output wire                          inst_done,
+    output wire [          NUM_CHAN-1:0] inst_done,
     // Tokens
     output wire                          tok_valid,
     input  wire [          NUM_CHAN-1:0] tok_ready,
@@ -351,7 +351,7 @@ module orb_install_engine #(
 
   // The presented command is the only one that can be in its INVAL state
   assign inst_ready = tok_fire && (state_all[3*tok_pick+:3] == ST_INVAL);
-  assign inst_done = |done_chan;
+  assign inst_done = done_chan;
 
   // Write every copy of one channel's slot, one copy per cycle
   assign write_last = (copy_reg == LAST_COPY);

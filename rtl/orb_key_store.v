@@ -115,7 +115,8 @@ module orb_key_store #(
   wire [        2*`ORB_TOK_W-1:0] tok_dir;
   wire [                     1:0] inst_ready_dir;
   wire [          2*NUM_CHAN-1:0] inst_pending_dir;
-  wire [                     1:0] inst_done_dir;
+  // Install ends per channel, which the bound checker also reads
+  wire [          2*NUM_CHAN-1:0] inst_done_chan_dir;
 
   // Install writes and drain state, observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -259,7 +260,7 @@ module orb_key_store #(
           .inst_ssci    (inst_ssci_dir[dir*32+:32]),
           .inst_pn      (inst_pn_dir[dir*64+:64]),
           .inst_pending (inst_pending_dir[dir*NUM_CHAN+:NUM_CHAN]),
-          .inst_done    (inst_done_dir[dir]),
+          .inst_done    (inst_done_chan_dir[dir*NUM_CHAN+:NUM_CHAN]),
           .tok_valid    (tok_valid_dir[dir]),
           .tok_ready    (tok_ready_dir[dir*NUM_CHAN+:NUM_CHAN]),
           .tok          (tok_dir[dir*`ORB_TOK_W+:`ORB_TOK_W]),
@@ -391,8 +392,8 @@ module orb_key_store #(
   assign irx_inst_ready = inst_ready_dir[1];
   assign etx_inst_pending = inst_pending_dir[0+:NUM_CHAN];
   assign irx_inst_pending = inst_pending_dir[NUM_CHAN+:NUM_CHAN];
-  assign etx_inst_done = inst_done_dir[0];
-  assign irx_inst_done = inst_done_dir[1];
+  assign etx_inst_done = |inst_done_chan_dir[0+:NUM_CHAN];
+  assign irx_inst_done = |inst_done_chan_dir[NUM_CHAN+:NUM_CHAN];
 
   // Answer each channel's receive SC drain query
   generate

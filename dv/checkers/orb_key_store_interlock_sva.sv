@@ -141,7 +141,7 @@ bind orb_key_store orb_key_store_interlock_sva #(
     .inst_ready_dir   (inst_ready_dir),
     .inst_op_dir      (inst_op_dir),
     .inst_slot_dir    (inst_slot_dir),
-    .done_chan_dir    ({gen_dir[1].u_engine.done_chan, gen_dir[0].u_engine.done_chan}),
+    .done_chan_dir    (inst_done_chan_dir),
     .wr_en_dir        (wr_en_dir),
     .wr_addr_dir      (wr_addr_dir),
     .powers_ready_dir ({gen_dir[1].u_engine.powers_ready, gen_dir[0].u_engine.powers_ready})
