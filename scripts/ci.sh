@@ -7,6 +7,18 @@ fail=0
 skip=0
 begin=$(date +%s)
 
+# The coverage trees take several GB at their peak, and a run that fills the
+# disk fails test by test, so say what the machine has and stop early when
+# the disk is short
+free_gb=$(df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}')
+memory_gb=$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
+echo "ci: $(nproc) cores, $memory_gb GB of memory available, $free_gb GB of disk free"
+if [ "${free_gb:-0}" -lt "${CI_MIN_FREE_GB:-20}" ]; then
+  echo "FAIL disk: $free_gb GB free, the run needs ${CI_MIN_FREE_GB:-20} GB"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 step() {
   local name=$1
   shift
@@ -66,6 +78,7 @@ echo "ci: tests and static checks done after $(($(date +%s) - begin)) s"
 counted mutants python3 scripts/mutants.py run
 counted formal make --no-print-directory formal
 
+echo "ci: $(df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}') GB of disk free at the end"
 times >build/logs/ci-times.txt
 echo "ci: done after $(($(date +%s) - begin)) s, processor time $(tail -n 1 build/logs/ci-times.txt)"
 echo "$pass passed, $fail failed, $skip skipped"

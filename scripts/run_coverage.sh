@@ -96,7 +96,10 @@ run_list() {
       result_line PASS "$test" "($count coverage files, $seconds s)"
     fi
   done <"$list"
-  echo "done $name $(date -u +%H:%M:%S)"
+  # The list's objects and precompiled headers take most of its tree and
+  # are not read again; the coverage files stay for the cover bins
+  find "$tree/build" \( -name "*.o" -o -name "*.gch" -o -name "*.a" \) -type f -delete 2>/dev/null
+  echo "done $name $(date -u +%H:%M:%S), tree $(du -sm "$tree" | cut -f1) MB"
 }
 
 # Run the lists, at most COV_JOBS at once
