@@ -18,9 +18,14 @@ after it select rows.
 
 A proof whose last column in `proofs.tsv` reads `long` is left out of
 `make formal` and CI, because one run takes longer than the 300 s that CI
-gives it. You run it with `dv/formal/run_formal.py long` (time-out
+gives it or leaves CI no room for its time. You run it with `dv/formal/run_formal.py long` (time-out
 `FORMAL_LONG_TIMEOUT`, 1,800 s). Its planted fault stays in `make formal`.
-Two proofs are long, `irx_replay_lanes2` and `irx_replay_chan_lanes2`. Since
+Four proofs are long: `irx_replay_lanes2`, `irx_replay_chan_lanes2`,
+`etx_input_order` and `etx_input_once`. The two egress input-stage proofs
+take 125 s to 194 s each (below), inside the 300 s of a run, but they were
+the two longest runs of `make formal` and put CI past its 40 minutes, so they
+run with the long proofs since the CI run of commit `ce59d74`. For
+`irx_replay_lanes2`: since
 the replay tables moved into `orb_regfile` the first took 592 s and 602 s in
 two runs on a machine with a load of about 25 on 8 cores, and 53 s on the RTL
 of this version beside two layouts. Run side by side at a load of about 9, the
@@ -366,8 +371,8 @@ reset within 11 s. The times include Yosys, which takes about 10 s.
 
 In every run of the order and once proofs at loads of 12 to 18, with these
 invariants or a form that left the sub-beat invariants out of the once proof,
-each took 125 s to 194 s. They stay inside the 300 s of a CI run with a margin
-of about a factor of 1.5 only. On an earlier form of the invariants, Yices
+each took 125 s to 194 s. They stayed inside the 300 s of a CI run with a margin
+of about a factor of 1.5 only, and are now in the long class (above). On an earlier form of the invariants, Yices
 took longer than Bitwuzla and Boolector gave no answer within ten minutes.
 
 The first liveness rule gave 14 cycles from the release to the last sub-beat
