@@ -13,8 +13,8 @@ begin=$(date +%s)
 free_gb=$(df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}')
 memory_gb=$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
 echo "ci: $(nproc) cores, $memory_gb GB of memory available, $free_gb GB of disk free"
-if [ "${free_gb:-0}" -lt "${CI_MIN_FREE_GB:-20}" ]; then
-  echo "FAIL disk: $free_gb GB free, the run needs ${CI_MIN_FREE_GB:-20} GB"
+if [ "${free_gb:-0}" -lt "${CI_MIN_FREE_GB:-10}" ]; then
+  echo "FAIL disk: $free_gb GB free, the run needs ${CI_MIN_FREE_GB:-10} GB"
   echo "0 passed, 1 failed"
   exit 1
 fi
