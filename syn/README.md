@@ -1056,6 +1056,13 @@ parameters include `NUM_CHAN` 4, which the block rows had left at one. The
 large install engine was synthesized before that change, so its row has one
 channel. Peak memory is that of the whole run.
 
+The rows after the first thirteen were laid out on commit `01f8c12` or
+later, whose RTL differs from that of the rows above only in the install
+engine's per-channel done port, with `NUM_CORES` 2 to 4, three or four
+layouts at a time beside the long simulations (a load of about 11 on 8
+cores). Their peak memory is that of the largest process of the run
+(`/usr/bin/time -v`).
+
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `orb_regs_small` | 17,642 | 2,384.9 | 50.2 % | 0 | 0 | +602.5 / +1,084.4 | +44.6 / +27.9 | pass | pass | 52 min, 6.1 GB | pass |
@@ -1071,20 +1078,25 @@ channel. Peak memory is that of the whole run.
 | `orb_irx_outbuf_small` | 6,920 | 1,104.6 | 49.4 % | 0 | 0 | +950.8 / +1,307.9 | +25.7 / +24.0 | pass | none | 20 min, 2.8 GB | pass |
 | `orb_irx_input_small` | 14,690 | 2,171.8 | 51.1 % | 0 | 0 | +504.0 / +1,349.5 | +39.8 / +25.8 | pass | none | 37 min, 4.8 GB | pass |
 | `orb_etx_scan_small` | 15,815 | 2,353.1 | 49.8 % | 0 | 0 | +948.3 / +1,251.6 | +63.5 / +38.2 | pass | none | 54 min, 5.2 GB | pass |
+| `orb_etx_input_small` | 29,002 | 4,972.2 | 50.8 % | 0 | 0 | +839.9 / +1,206.6 | +54.5 / +24.1 | pass | none | 41 min, 9.9 GB | pass |
+| `orb_etx_pack_small` | 7,619 | 1,112.1 | 54.4 % | 0 | 0 | +806.8 / +1,179.5 | +19.3 / +21.8 | pass | none | 21 min, 2.9 GB | pass |
+| `orb_irx_strip_small` | 8,284 | 1,072.1 | 48.9 % | 0 | 0 | +1,027.2 / +1,306.2 | +28.2 / +24.8 | pass | none | 20 min, 2.9 GB | pass |
+| `orb_aes_farm_ctrl_small` | 20,290 | 2,757.6 | 51.4 % | 0 | 0 | +1,093.7 / +1,508.3 | +37.2 / +25.4 | pass | none | 41 min, 5.8 GB | pass |
 
 Misses and notes:
 
 | Block | Status |
 |---|---|
 | `orb_regs_small` | Passes in its third attempt, with `PLACE_DENSITY=0.40` and cell padding, the setting named after the two attempts of release 1.0. |
+| `orb_etx_input_small` | Passes in its third attempt, the first on this RTL, with the machine's memory planned for it as named after the two attempts of release 1.0: it started alone at 10 GB free and ran beside layouts of at most 6 GB and simulations, and its detailed routing peaked at 9.9 GB. |
 | `orb_key_store_ctrl_small` | Two attempts on this RTL, a miss. With its macro halo widened to 8 um (`ORB_MACRO_HALO`) and `CORE_UTILIZATION=30`, placement and clock tree synthesis now pass (1,438 hold buffers for 2,287 endpoints), where both attempts of release 1.0 stopped in detailed placement. Global routing then ends with congestion (`GRT-0116`): 32,119 overflow, of which 31,468 on M6, at 18 % use of the routing resources. The second attempt set `ROUTING_LAYER_ADJUSTMENT=0.10`, which did not reach the router, because the platform's `fastroute.tcl` fixes the adjustment at 0.25, and ended the same way (85 and 92 min, 2.9 GB). A global-routing script of the project with a lower M6 adjustment, or macros placed with channels for M6, is the next thing to try. |
 | `orb_install_engine_large` | Layout passes every check but the netlist test, which does not build: the key store checker that the `install` test binds reads the engine's internal `done_chan`, which the routed netlist does not keep. A per-channel done port on the engine would let it run. The block was synthesized with one channel (above). |
 | `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
 
-Not laid out again on this RTL, for lack of machine time: `orb_etx_input_small`,
-`orb_etx_classifier_small`, `orb_etx_pack_small`, `orb_etx_tail_small`,
-`orb_irx_parser_small`, `orb_irx_precheck_small`, `orb_irx_strip_small`,
-`orb_install_engine_small`, `orb_aes_farm_ctrl_small`, `orb_etx_expand_large`,
+Not laid out again on this RTL, for lack of machine time:
+`orb_etx_classifier_small`, `orb_etx_tail_small`,
+`orb_irx_parser_small`, `orb_irx_precheck_small`,
+`orb_install_engine_small`, `orb_etx_expand_large`,
 `orb_regs_large`, `orb_etx_scan_large`, `orb_irx_input_large` and
 `orb_irx_outbuf_large`. With four channels the large ingress input stage
 (67,712 cells) and output buffer (62,012 cells) are past the 40,000 of a
