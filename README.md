@@ -146,13 +146,15 @@ the same as in release 1.0, except the key install (161 to 164 cycles). The
 `long.list` entries were run on commits `31c856b` and `542296c` (which fixes
 the pair testbench only), before the ingress output buffer and input stage
 changed, and `tb_chan_random_long`, `tb_chan_pair_long`, `tb_chan_perf_1518` and
-`tb_chan_perf_mix` again on commit `a259831`, whose RTL is that of this
-version, where they pass with the same performance figures.
-`tb_chan_perf_65` and `tb_chan_perf_9216` and the base-mode `tb_perf_*`
-rows gave the same figures after the output buffer changed, and
-`tb_chan_perf_65` again after the input stage's token grant changed.
-`tb_chan_random_second` and the base-mode 20,000-event and pair runs have
-not been repeated since commit `31c856b`. `make synth` was run on commit `a259831`.
+`tb_chan_perf_mix` again on commit `a259831`, where they pass with the same
+performance figures. `tb_chan_perf_65` and `tb_chan_perf_9216` and the
+base-mode `tb_perf_*` rows gave the same figures after the output buffer
+changed, and `tb_chan_perf_65` again after the input stage's token grant
+changed. The base-mode 20,000-event and pair runs and `tb_chan_random_second`
+ran again on commit `0f8472d`. The RTL of commit `a259831` differs from that
+of this version only in the install engine's done port, which now gives one
+bit per channel that the key store ORs. `make synth` was run on commit
+`a259831`.
 The `make pnr` rows are partly of this RTL and partly of release 1.0
 (Layout).
 
@@ -166,9 +168,9 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | `s_irx_ready` low during 12 rollovers under saturated 64-byte ingress | never | 0 beats | 0 beats | `tb_rollover_400g`, `tb_rollover_long_100g` |
 | Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
-| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds) | 20,000 (two seeds) | `tb_random_long_*`, `tb_random_second_*` (`long.list`, counts per kind in `dv/tb/README.rst`) |
+| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds), installs of at most 165 cycles | 20,000 (two seeds), installs of at most 178 cycles | `tb_random_long_*`, `tb_random_second_*` (`long.list` on commit `0f8472d`, counts per kind in `dv/tb/README.rst`) |
 | The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,672 installs of at most 124 cycles for `chan_reconfig_second_seed` on commit `31c856b`, before the output buffer and input stage changed | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
-| Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs | 20,000 of 20,000, 506 installs | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
+| Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs of at most 162 cycles | 20,000 of 20,000, 506 installs of at most 163 cycles | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list` on commit `0f8472d`) |
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
@@ -465,12 +467,12 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed. M41 left the table when the ingress token grant was rewritten, because its line is gone, so the table holds 35 rows and nine of the draw. The run of `.ci/run` on commit `ce59d74` reported M41 as gone, which failed it before this change. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
-| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its rule that a channel's beat leaves within a bound while another channel is stopped has no proof: a bounded run with a bound of 16 advancing cycles had no counterexample in steps 0 to 25 and did not finish step 26 within 300 s, so it has no row (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_order`, `etx_input_once`, `etx_input_token` in `make formal`), but the order and once proofs took 125 s to 194 s under load, within a factor of about 1.5 of the 300 s that CI gives a proof. The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
+| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its rule that a channel's beat leaves within a bound while another channel is stopped has no proof: a bounded run with a bound of 16 advancing cycles had no counterexample in steps 0 to 25 and did not finish step 26 within 300 s, so it has no row (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
 | An ingress channel held for a second due token could wait without limit (fixed) | `orb_irx_input` sent the due token of the released beat's channel and otherwise that of the lowest channel, so a channel held for two due tokens waited while a lower channel had a token due in every cycle, which receive SC commits written back to back give. The formal progress rule found the wait, and `irx_input_chan_token_wait` saw 204 cycles. The stage now grants its token from registered state, a token late by two cycles first and a channel with two tokens due next, so a due token leaves within five cycles and the test passes with 4 (`doc/internals.rst`, Channelized input). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
-| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 168 cycles in every run, `tb_random_*` with each output held one cycle in ten included. The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,988 cycles in the large build and 1,987 in the small build. `doc/interface.rst` (Key install) states the condition. |
+| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 178 cycles in every run, `tb_random_*` with each output held one cycle in ten included (the 178 in `tb_random_second_100g`, `long.list`). The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,988 cycles in the large build and 1,987 in the small build. `doc/interface.rst` (Key install) states the condition. |
 | Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
