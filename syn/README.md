@@ -1090,7 +1090,7 @@ Misses and notes:
 |---|---|
 | `orb_regs_small` | Passes in its third attempt, with `PLACE_DENSITY=0.40` and cell padding, the setting named after the two attempts of release 1.0. |
 | `orb_etx_input_small` | Passes in its third attempt, the first on this RTL, with the machine's memory planned for it as named after the two attempts of release 1.0: it ran on 4 cores beside two layouts of at most 6 GB, and for its last 20 minutes beside simulations that were paused while free memory was under 3 GB, and its detailed routing peaked at 9.9 GB. |
-| `orb_etx_classifier_small` | One attempt on this RTL, ended by the kernel's out-of-memory killer in its first detailed-routing pass (8.5 GB, 2,259 violations at 70 % of the pass) beside three other layouts, one of 11 GB. It synthesized to 25,094 cells with +1,580.7 ps. Not tried again for lack of machine time. |
+| `orb_etx_classifier_small` | One attempt on this RTL, ended by the kernel's out-of-memory killer in its first detailed-routing pass (8.5 GB, 2,259 violations at 70 % of the pass) beside three other layouts and two simulations. It synthesized to 25,094 cells with +1,580.7 ps. Not tried again for lack of machine time. |
 | `orb_key_store_ctrl_small` | Two attempts on this RTL, a miss. With its macro halo widened to 8 um (`ORB_MACRO_HALO`) and `CORE_UTILIZATION=30`, placement and clock tree synthesis now pass (1,438 hold buffers for 2,287 endpoints), where both attempts of release 1.0 stopped in detailed placement. Global routing then ends with congestion (`GRT-0116`): 32,119 overflow, of which 31,468 on M6, at 18 % use of the routing resources. The second attempt set `ROUTING_LAYER_ADJUSTMENT=0.10`, which did not reach the router, because the platform's `fastroute.tcl` fixes the adjustment at 0.25, and ended the same way (85 and 92 min, 2.9 GB). A global-routing script of the project with a lower M6 adjustment, or macros placed with channels for M6, is the next thing to try. |
 | `orb_install_engine_large` | Layout passes every check but the netlist test, which does not build: the key store checker that the `install` test binds reads the engine's internal `done_chan`, which the routed netlist does not keep. A per-channel done port on the engine would let it run. The block was synthesized with one channel (above). |
 | `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
