@@ -169,7 +169,7 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds), installs of at most 165 cycles | 20,000 (two seeds), installs of at most 178 cycles | `tb_random_long_*`, `tb_random_second_*` (`long.list` on commit `0f8472d`, counts per kind in `dv/tb/README.rst`) |
-| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,672 installs of at most 124 cycles for `chan_reconfig_second_seed` on commit `31c856b`, before the output buffer and input stage changed | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
+| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,788 installs of at most 166 cycles for `chan_reconfig_second_seed` on commit `0f8472d` | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs of at most 162 cycles | 20,000 of 20,000, 506 installs of at most 163 cycles | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list` on commit `0f8472d`) |
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
