@@ -1083,6 +1083,7 @@ cores). Their peak memory is that of the largest process of the run
 | `orb_irx_strip_small` | 8,284 | 1,072.1 | 48.9 % | 0 | 0 | +1,027.2 / +1,306.2 | +28.2 / +24.8 | pass | none | 20 min, 2.9 GB | pass |
 | `orb_aes_farm_ctrl_small` | 20,290 | 2,757.6 | 51.4 % | 0 | 0 | +1,093.7 / +1,508.3 | +37.2 / +25.4 | pass | none | 41 min, 5.8 GB | pass |
 | `orb_etx_tail_small` | 13,434 | 1,664.4 | 48.4 % | 0 | 0 | +1,012.0 / +1,327.5 | +21.7 / +19.8 | pass | none | 38 min, 4.3 GB | pass |
+| `orb_irx_input_large_chan1` | 35,714 | 5,075.8 | 54.5 % | 0 | 0 | +200.7 / +1,221.4 | +102.0 / +48.4 | pass | none | 53 min, 11.2 GB | pass |
 
 Misses and notes:
 
@@ -1090,6 +1091,7 @@ Misses and notes:
 |---|---|
 | `orb_regs_small` | Passes in its third attempt, with `PLACE_DENSITY=0.40` and cell padding, the setting named after the two attempts of release 1.0. |
 | `orb_etx_input_small` | Passes in its third attempt, the first on this RTL, with the machine's memory planned for it as named after the two attempts of release 1.0: it ran on 4 cores beside two layouts of at most 6 GB, and for its last 20 minutes beside simulations that were paused while free memory was under 3 GB, and its detailed routing peaked at 9.9 GB. |
+| `orb_irx_input_large_chan1` | The large ingress input stage, a miss of release 1.0, at a reduced size: with its four channels it synthesizes to 67,712 cells, past the 40,000 of a block, so the row lays it out with `NUM_CHAN` 1 and the large build's eight segments and two frame starts. It passes every check in its first attempt on this RTL, +200.7 ps at WC. The ICV select of release 1.0's miss is no longer the worst path: the pool's window gather replaced that select when the input stage was rewritten for the mode, and the worst path now runs from `chan_count[2]` to `used_reg[2]`. The select was not registered earlier. The four-channel size has not been laid out. |
 | `orb_etx_classifier_small` | One attempt on this RTL, ended by the kernel's out-of-memory killer in its first detailed-routing pass (8.5 GB, 2,259 violations at 70 % of the pass) beside three other layouts and two simulations. It synthesized to 25,094 cells with +1,580.7 ps. Not tried again for lack of machine time. |
 | `orb_key_store_ctrl_small` | Two attempts on this RTL, a miss. With its macro halo widened to 8 um (`ORB_MACRO_HALO`) and `CORE_UTILIZATION=30`, placement and clock tree synthesis now pass (1,438 hold buffers for 2,287 endpoints), where both attempts of release 1.0 stopped in detailed placement. Global routing then ends with congestion (`GRT-0116`): 32,119 overflow, of which 31,468 on M6, at 18 % use of the routing resources. The second attempt set `ROUTING_LAYER_ADJUSTMENT=0.10`, which did not reach the router, because the platform's `fastroute.tcl` fixes the adjustment at 0.25, and ended the same way (85 and 92 min, 2.9 GB). A global-routing script of the project with a lower M6 adjustment, or macros placed with channels for M6, is the next thing to try. |
 | `orb_install_engine_large` | Layout passes every check but the netlist test, which does not build: the key store checker that the `install` test binds reads the engine's internal `done_chan`, which the routed netlist does not keep. A per-channel done port on the engine would let it run. The block was synthesized with one channel (above). |
@@ -1101,7 +1103,8 @@ Not laid out again on this RTL, for lack of machine time:
 `orb_regs_large`, `orb_etx_scan_large`, `orb_irx_input_large` and
 `orb_irx_outbuf_large`. With four channels the large ingress input stage
 (67,712 cells) and output buffer (62,012 cells) are past the 40,000 of a
-block, so they need reduced sizes or parts. The register files, statistics,
+block, so they need reduced sizes or parts, such as the one-channel row of
+the input stage above. The register files, statistics,
 FIFO, AES round parts, S-box, GF(2^128) multiplier and delay line have not
 changed since release 1.0, and their rows above stand.
 
