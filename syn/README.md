@@ -1094,7 +1094,7 @@ Misses and notes:
 | `orb_irx_input_large_chan1` | The large ingress input stage, a miss of release 1.0, at a reduced size: with its four channels it synthesizes to 67,712 cells, past the 40,000 of a block, so the row lays it out with `NUM_CHAN` 1 and the large build's eight segments and two frame starts. It passes every check in its first attempt on this RTL, +200.7 ps at WC. The ICV select of release 1.0's miss is no longer the worst path: the pool's window gather replaced that select when the input stage was rewritten for the mode, and the worst path now runs from `chan_count[2]` to `used_reg[2]`. The select was not registered earlier. The four-channel size has not been laid out. |
 | `orb_etx_classifier_small` | One attempt on this RTL, ended by the kernel's out-of-memory killer in its first detailed-routing pass (8.5 GB, 2,259 violations at 70 % of the pass) beside three other layouts and two simulations. It synthesized to 25,094 cells with +1,580.7 ps. Not tried again for lack of machine time. |
 | `orb_key_store_ctrl_small` | Two attempts on this RTL, a miss. With its macro halo widened to 8 um (`ORB_MACRO_HALO`) and `CORE_UTILIZATION=30`, placement and clock tree synthesis now pass (1,438 hold buffers for 2,287 endpoints), where both attempts of release 1.0 stopped in detailed placement. Global routing then ends with congestion (`GRT-0116`): 32,119 overflow, of which 31,468 on M6, at 18 % use of the routing resources. The second attempt set `ROUTING_LAYER_ADJUSTMENT=0.10`, which did not reach the router, because the platform's `fastroute.tcl` fixes the adjustment at 0.25, and ended the same way (85 and 92 min, 2.9 GB). A global-routing script of the project with a lower M6 adjustment, or macros placed with channels for M6, is the next thing to try. |
-| `orb_install_engine_large` | Layout passes every check but the netlist test, which does not build: the key store checker that the `install` test binds reads the engine's internal `done_chan`, which the routed netlist does not keep. A per-channel done port on the engine would let it run. The block was synthesized with one channel (above). |
+| `orb_install_engine_large` | Two attempts, a miss. The first, synthesized with one channel (above), passes every check but the netlist test, which did not build: the key store checker that the `install` test binds read the engine's internal `done_chan`, which the routed netlist does not keep. The engine now gives that pulse per channel at its `inst_done` port (commit `f0b8877`) and the checkers read it there. The second attempt, on that RTL with the build's four channels, synthesized to 68,285 cells, past the 40,000 of a block, and the kernel's out-of-memory killer ended it at 40 % of its first detailed-routing pass (14.6 GB) beside three paused layouts. A one-channel row of the engine, as for the ingress input stage, is the next thing to try, so that its netlist test can run. |
 | `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
 
 Not laid out again on this RTL, for lack of machine time:
