@@ -48,6 +48,11 @@ counted() {
   fi
   pass=$((pass + $(echo "$line" | cut -d' ' -f1)))
   fail=$((fail + $(echo "$line" | cut -d' ' -f3)))
+  # Show the tails of the failed tests' logs, which the filter above hides
+  if [ "$(echo "$line" | cut -d' ' -f3)" -gt 0 ]; then
+    sed -n '/^--- tail of /,/^run_coverage: [0-9]* tests passed/p' "build/logs/ci-$name.log" | head -n 400
+    df -Pk . | awk 'NR == 2 {print "ci: " int($4 / 1048576) " GB of disk free now"}'
+  fi
   skip=$((skip + $(echo "$line" | sed -n 's/.*failed, \([0-9]*\) skipped.*/\1/p' | grep . || echo 0)))
 }
 
