@@ -1084,6 +1084,7 @@ cores). Their peak memory is that of the largest process of the run
 | `orb_aes_farm_ctrl_small` | 20,290 | 2,757.6 | 51.4 % | 0 | 0 | +1,093.7 / +1,508.3 | +37.2 / +25.4 | pass | none | 41 min, 5.8 GB | pass |
 | `orb_etx_tail_small` | 13,434 | 1,664.4 | 48.4 % | 0 | 0 | +1,012.0 / +1,327.5 | +21.7 / +19.8 | pass | none | 38 min, 4.3 GB | pass |
 | `orb_irx_input_large_chan1` | 35,714 | 5,075.8 | 54.5 % | 0 | 0 | +200.7 / +1,221.4 | +102.0 / +48.4 | pass | none | 53 min, 11.2 GB | pass |
+| `orb_irx_parser_small` | 39,381 | 5,989.1 | 50.5 % | 0 | 0 | +814.8 / +1,425.2 | +91.9 / +42.1 | pass | pass | 82 min, 11.6 GB | pass |
 
 Misses and notes:
 
@@ -1098,7 +1099,7 @@ Misses and notes:
 | `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
 
 Not laid out again on this RTL, for lack of machine time:
-`orb_irx_parser_small`, `orb_irx_precheck_small`,
+`orb_irx_precheck_small`,
 `orb_install_engine_small`, `orb_etx_expand_large`,
 `orb_regs_large`, `orb_etx_scan_large`, `orb_irx_input_large` and
 `orb_irx_outbuf_large`. With four channels the large ingress input stage
