@@ -1061,7 +1061,9 @@ later, whose RTL differs from that of the rows above only in the install
 engine's per-channel done port, with `NUM_CORES` 2 to 4, three or four
 layouts at a time beside the long simulations (a load of about 11 on 8
 cores). Their peak memory is that of the largest process of the run
-(`/usr/bin/time -v`).
+(`/usr/bin/time -v`). Layouts were paused while free memory was under 3 GB
+and resumed later, and wall times include the pauses (about 20 minutes for
+the parser).
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
