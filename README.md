@@ -11,9 +11,10 @@ under traffic. A software MKA agent programs it through AXI4-Lite.
 | Large (400GbE) | `orb_macsec_400g` | 8 x 128 bits | 2 | 64 | 128 | 64 |
 | Small (100GbE) | `orb_macsec_100g` | 2 x 128 bits | 1 | 16 | 32 | 16 |
 
-Both builds target one 400 MHz clock on ASAP7. This is release 1.0 with
-the channelized mode of the large build added, which is not yet complete
-(Known issues).
+Both builds target one 400 MHz clock on ASAP7. This is release 1.1: release
+1.0 with the channelized mode of the large build added. Its targets, proofs,
+mutants, coverage, synthesis and layouts were measured on the RTL of this
+version, and what it misses is in Known issues.
 
 ## Features
 
@@ -176,7 +177,7 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
-| Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 12 blocks pass every check, the large install engine passes all but its netlist test, and the key store control and the large strip are misses. 14 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
+| Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 19 blocks pass every check, among them the small egress input stage and register block (misses of release 1.0) and the large ingress input stage at one channel. The key store control, the large strip, the large install engine and the small classifier are misses, and 6 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `ce59d74` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 17 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `ce59d74`, among them the egress input stage's order, once and token rules by induction and the bounded release and token-wait rules. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) passed on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
@@ -244,20 +245,23 @@ the transmit SA state table and the replay tables are laid out at reduced
 sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 
 41 of the 45 blocks passed every check on the RTL of release 1.0. On the RTL
-of the channelized mode, 12 blocks have been laid out again and pass every
-check: the small register block (a miss of release 1.0, now passing at a
-lower placement density), the small validator control, walk, verdict,
-replay control, front buffer, expander, scan, transmit SA control, GHASH
-alignment, ingress input stage and output buffer. The large install engine
-passes every check but its netlist test, which does not build because its
-testbench's checker reads a signal inside the engine, and it was laid out
-with one channel. The small key store control now gets through placement and
-clock tree synthesis but fails global routing in two attempts, and the large
-strip, past 40,000 cells with four channels, was killed for memory in
-detailed routing. 14 blocks whose RTL changed have not been laid out again,
-among them the large ingress input stage and output buffer, which are past
-40,000 cells with four channels. The blocks whose RTL did not change keep
-their rows of release 1.0 (Known issues).
+of the channelized mode, 19 blocks have been laid out again and pass every
+check: the small register block and egress input stage (the two misses of
+release 1.0 named for the small build, now passing at a lower placement
+density and with the machine's memory planned for the layout), the small
+validator control, walk, verdict, replay control, front buffer, expander,
+scan, transmit SA control, GHASH alignment, ingress input stage, output
+buffer, packer, tail, strip, farm control and parser, and the large ingress
+input stage at one channel (+200.7 ps; with four channels it is past 40,000
+cells). The misses: the small key store control fails global routing in two
+attempts; the large strip (51,724 cells with four channels) and the large
+install engine (68,285 cells with four channels, its second attempt) were
+ended for memory in detailed routing (the engine on the RTL whose
+per-channel done port its netlist test needs); and the small classifier's only attempt on
+this RTL was ended by the out-of-memory killer beside other layouts.
+6 blocks whose RTL changed have not been laid out again for lack of
+machine time: the small pre-check and install engine, and the large expander, register block, scan and output buffer (the pre-check, the small install engine and a one-channel row of the output buffer were started, but were paused while memory was short and reached their time limits in placement or detailed routing). The blocks whose RTL did not change keep their
+rows of release 1.0 (Known issues).
 `syn/README.md` gives each block's cells, area, utilization, slack, checks
 and wall time.
 
@@ -459,7 +463,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | The large validator and replay have no block run of their own | `make synth` times the large build through its units, and in release 1.0 the large `orb_irx_validator` with `orb_irx_replay` met 2,500 ps from its module netlists of that `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` is not closed on the channelized RTL | On the RTL of release 1.0, 41 of 45 blocks passed. On this RTL, 12 blocks pass every check (`syn/README.md`, Layouts of the channelized RTL), among them the small register block, a miss of release 1.0. The misses: the small key store control fails global routing in both attempts (32,119 overflow, nearly all on M6, at 18 % use, after placement and clock tree synthesis now pass with a macro halo of 8 um), and the second attempt's lower layer adjustment did not reach the router, which the platform's `fastroute.tcl` fixes at 0.25. The large strip (51,724 cells with four channels, past the 40,000 of a block) was killed for memory in its first detailed-routing pass (16.8 GB) beside other runs. The large install engine passes every check but its netlist test, which does not build because the key store checker reads the engine's internal `done_chan`, and it was laid out with one channel. Not laid out again, for lack of machine time: the small egress input stage (a miss of release 1.0, about 10 GB), classifier, packer, tail, parser, pre-check, strip, install engine and farm control, and the large expander, register block, scan, ingress input stage and output buffer. The large ingress input stage (67,724 cells) and output buffer (62,012 cells) are past 40,000 cells with four channels and need reduced sizes or parts, so the select of release 1.0's large input-stage miss has not been registered earlier. |
+| `make pnr` is not closed on the channelized RTL | On the RTL of release 1.0, 41 of 45 blocks passed. On this RTL, 19 blocks pass every check (`syn/README.md`, Layouts of the channelized RTL), among them the small register block and the small egress input stage, misses of release 1.0, and the large ingress input stage at one channel, the third miss of release 1.0 (+200.7 ps, 35,714 cells; its ICV select, the worst path of release 1.0, was replaced by the pool's window gather and was not registered earlier). The misses: the small key store control fails global routing in both attempts (32,119 overflow, nearly all on M6, at 18 % use, after placement and clock tree synthesis pass with a macro halo of 8 um), and the second attempt's lower layer adjustment did not reach the router, which the platform's `fastroute.tcl` fixes at 0.25; a project global-routing script with a lower M6 adjustment is the next step. The large strip (51,724 cells with four channels) and the large install engine (68,285 cells with four channels) are past the 40,000 cells of a block and were ended for memory in detailed routing (16.8 and 14.6 GB); the engine's first attempt, at one channel, passed every check but its netlist test, whose checker read an internal signal; the engine now gives its done pulse per channel at a port for the checker, which has not yet run on a routed netlist, and one-channel rows of both blocks are the next step. The small classifier's only attempt on this RTL was ended by the out-of-memory killer in detailed routing beside other layouts. Not laid out on this RTL, for lack of machine time: the small pre-check and install engine, and the large expander, register block, scan and output buffer (the pre-check, the small install engine and a one-channel row of the output buffer were started, but were paused while memory was short and reached their time limits in placement or detailed routing). The four-channel large ingress input stage and output buffer (67,712 and 62,012 cells) need reduced sizes or parts. |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
@@ -480,7 +484,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI time | The CI run of commit `ce59d74` took 40 min 41 s and 195 processor-minutes on 8 cores, past the aims of 40 minutes and about 180 processor-minutes, partly because a layout ran beside it for 15 minutes. The egress input-stage proofs and bounded rules added to `make formal` and the new top-level tests added about 45 processor-minutes since commit `1dde522` (149). On 2 cores it would take about 100 minutes, inside CI's 120 minutes. A 2-core run has not been made, and moving the two slowest proofs (`etx_input_order`, `etx_input_once`) or some top-level tests to `long.list` is the remedy left. |
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
-| Channelized mode not closed | `make pnr` has been run again on 15 of the 29 changed blocks only (row above), and `make synth` misses 2,500 ps on the ingress enable in the large build (below). Its long runs, mutants, cover points, area and most of its proofs are done (Measured results, Input-stage proofs incomplete). The release is not yet marked 1.1. |
+| Channelized mode closed with misses | Release 1.1 is marked with these misses of the mode's closure listed in this table: the ingress latency in channelized runs of several beats, the `make synth` miss on the ingress enable of the large build, the layouts not passed or not made (`make pnr` row above), the ingress input stage's stall-liveness rule with no proof and the egress release bound with bounded runs only (Input-stage proofs incomplete), and the CI time, each in its own row. |
 | `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |

@@ -1101,15 +1101,18 @@ Misses and notes:
 | `orb_irx_strip_large` | One attempt, a miss. With four channels it synthesizes to 51,724 cells, past the 40,000 of a block laid out as it is, and the kernel killed its first detailed-routing pass at 16.8 GB (16,812 violations at 20 % of the pass) beside two other layouts and a synthesis run. |
 
 Not laid out again on this RTL, for lack of machine time:
-`orb_irx_precheck_small`,
-`orb_install_engine_small`, `orb_etx_expand_large`,
-`orb_regs_large`, `orb_etx_scan_large`, `orb_irx_input_large` and
-`orb_irx_outbuf_large`. With four channels the large ingress input stage
-(67,712 cells) and output buffer (62,012 cells) are past the 40,000 of a
-block, so they need reduced sizes or parts, such as the one-channel row of
-the input stage above. The register files, statistics,
-FIFO, AES round parts, S-box, GF(2^128) multiplier and delay line have not
-changed since release 1.0, and their rows above stand.
+`orb_irx_precheck_small`, `orb_install_engine_small`,
+`orb_irx_outbuf_large_chan1`, `orb_etx_expand_large`, `orb_regs_large`,
+`orb_etx_scan_large`, and the four-channel `orb_irx_input_large` and
+`orb_irx_outbuf_large`. The first three were started and synthesized
+(38,282, 27,644 and 35,254 cells, +1,240.5, +1,384.0 and +1,287.3 ps), were
+paused while memory was short, and reached the time limits of their runs
+in global placement, detailed routing and detailed routing. With four
+channels the large ingress input stage (67,712 cells) and output buffer
+(62,012 cells) are past the 40,000 of a block, so they need reduced sizes or
+parts, such as the one-channel row of the input stage above. The register
+files, statistics, FIFO, AES round parts, S-box, GF(2^128) multiplier and
+delay line have not changed since release 1.0, and their rows above stand.
 
 ### Reset from X with advancing inputs
 
