@@ -113,21 +113,17 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `ce59d74`, from a fresh clone with an empty HOME
-on a machine with 8 cores and 24 GB, took 2,441 s (40 min 41 s) of wall time
-and 195 minutes of processor time, as measured by `/usr/bin/time -v
-.ci/run`, with a peak of 6.2 GB in one process. A block layout ran beside it
-for its first 15 minutes. The tests in their coverage build and the coverage
-checks took 1,996 s and 136 processor-minutes, and the mutants and proofs
-the remaining 445 s. It ended with 443 passed, 1 failed and 4 skipped. The
-failure was mutant M41, whose line the ingress token grant had replaced, and
-the next commit takes M41 out of the table (`scripts/mutants.py check`: 35
-found, 0 gone). The four skipped tests are the known failures of
-`dv/lists/known_failures.tsv`. Both the wall time and the processor time are
-past the aims of 40 minutes and 180 processor-minutes (Known issues). The
-run of commit `1dde522`, before the egress input-stage proofs moved into CI,
-took 1,949 s and 149 processor-minutes with nothing else running. A 2-core
-run was not measured.
+A full `.ci/run` of commit `a58af47`, from a fresh clone with an empty HOME
+on a machine with 8 cores and 24 GB and nothing else running, took 2,082 s
+(34 min 42 s) of wall time and 165 minutes of processor time, as measured by
+`/usr/bin/time -v .ci/run`, with a peak of 6.1 GB in one process. The tests
+in their coverage build and the coverage checks took 1,698 s and 121
+processor-minutes, the mutants 247 s and the proofs 124 s. It ended with 441
+passed, 0 failed and 4 skipped, the four known failures of
+`dv/lists/known_failures.tsv`. The coverage trees drop each list's objects
+when the list ends, and the disk in use rose by at most 3.5 GB during the
+run. CI prints the machine's cores, free memory and free disk at its start
+and stops when under 10 GB are free. A 2-core run was not measured.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
 both build tops bottom-up and times them whole, `scripts/run_synth.sh`
@@ -140,8 +136,9 @@ synthesizes and times one block, `make pnr` lays out the blocks of
 Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it. The RTL of
 every unit changed with the channelized mode. The figures of `make test`
-entries, the mutants, the proofs and the coverage below were read from the
-logs of the CI run of commit `1dde522` (Running), and those of `make model`
+entries below were read from the logs of the CI run of commit `1dde522`, and
+those of the mutants, the proofs and the coverage from the CI run of commit
+`a58af47`, the RTL of this version (Running). Those of `make model`
 from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
 the same as in release 1.0, except the key install (161 to 164 cycles). The
 `long.list` entries were run on commits `31c856b` and `542296c` (which fixes
@@ -178,11 +175,11 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 19 blocks pass every check, among them the small egress input stage and register block (misses of release 1.0) and the large ingress input stage at one channel. The key store control, the large strip, the large install engine and the small classifier are misses, and 6 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `ce59d74` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 17 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `ce59d74`, among them the egress input stage's order, once and token rules by induction and the bounded release and token-wait rules. Of the `long` rows, `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) passed on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI runs of commits `ce59d74` and `a58af47`, the same counts (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 15 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `a58af47`, among them the egress input stage's token rule by induction and the bounded release and token-wait rules. Of the `long` rows, `etx_input_order` and `etx_input_once` passed by induction in the CI run of commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI runs of commits `1dde522` (tables in Code coverage) and `ce59d74` (50 of 50 units at or above 90% in each build) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | 398 of 408 hit, 10 ruled out | 303 of 408 hit, 105 ruled out (the 75 bins of the channelized mode among them) | the CI runs of commits `1dde522` and `ce59d74`, the same counts (`dv/tb/README.rst`, Functional coverage) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI runs of commits `1dde522` (tables in Code coverage), `ce59d74` and `a58af47` (50 of 50 units at or above 90% in each build) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | 398 of 408 hit, 10 ruled out | 303 of 408 hit, 105 ruled out (the 75 bins of the channelized mode among them) | the CI runs of commits `1dde522`, `ce59d74` and `a58af47`, the same counts (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
@@ -482,9 +479,9 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
 | Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The egress enable of the large `u_etx` (+183.8 ps from `m_etx_ready` into 340 enable copies of the egress farm) and the ingress enable that misses (above) are such nets, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
-| CI time | The CI run of commit `ce59d74` took 40 min 41 s and 195 processor-minutes on 8 cores, past the aims of 40 minutes and about 180 processor-minutes, partly because a layout ran beside it for 15 minutes. The egress input-stage proofs and bounded rules added to `make formal` and the new top-level tests added about 45 processor-minutes since commit `1dde522` (149). On 2 cores it would take about 100 minutes, inside CI's 120 minutes. A 2-core run has not been made, and moving the two slowest proofs (`etx_input_order`, `etx_input_once`) or some top-level tests to `long.list` is the remedy left. |
+| CI time on 2 cores | The CI run of commit `a58af47` took 34 min 42 s and 165 processor-minutes on 8 cores, inside the aims of 40 minutes and about 180 processor-minutes, after the egress input-stage order and once proofs (125 s to 194 s each) moved to the `long` class. The run of commit `ce59d74` had taken 40 min 41 s and 195 processor-minutes with a layout beside it. A 2-core run has not been made; from the processor time it would take at least 83 minutes, inside CI's 120 minutes. |
 | Ingress latency in runs of the channelized mode | An ingress frame F whose output ends in beat A of its channel, but whose input ends in the channel's next beat B, takes its verdict from B, so the strip stage holds A until B's head has passed the GCM core. When B also ends inside a frame, the input stage holds B for the channel's following beat, and lets B's head leave alone only in a cycle that no whole beat takes, or after seven cycles while the beat pool has room, so that `s_irx_ready` never falls for it. With all four channels saturated in runs of up to eight beats no such cycle comes, and frames of 65 bytes on a channel reach up to 146 cycles against the 96 of `doc/interface.rst` (Latency of the mode): 146 in the longer `tb_chan_perf_65` of `long.list`, 120 in `tb_chan_perf_by_chan`, 124 and 107 in `tb_chan_latency`, and a head that waits 42 cycles against its 16 in `irx_input_chan_late_next`. All other sizes and orders stay at 57 to 86 cycles, and `s_irx_ready` never falls. The first design of the mode, without the attached next segment, reached 140 cycles in runs and 97 in random order. The three tests of `make test` are listed in `dv/lists/known_failures.tsv` (design review C6), and `tb_chan_perf_65` fails in `long.list` on that check only. Finishing such a frame's tag with A, from the attached next segment, would remove the hold, but GHASH would then have to fold a last block that lies partly in the next beat, which this version does not do. `tb_chan_random`, which holds the outputs, reports ingress latency without comparing it. |
-| Channelized mode closed with misses | Release 1.1 is marked with these misses of the mode's closure listed in this table: the ingress latency in channelized runs of several beats, the `make synth` miss on the ingress enable of the large build, the layouts not passed or not made (`make pnr` row above), the ingress input stage's stall-liveness rule with no proof and the egress release bound with bounded runs only (Input-stage proofs incomplete), and the CI time, each in its own row. |
+| Channelized mode closed with misses | Release 1.1 is marked with these misses of the mode's closure listed in this table: the ingress latency in channelized runs of several beats, the `make synth` miss on the ingress enable of the large build, the layouts not passed or not made (`make pnr` row above), the ingress input stage's stall-liveness rule with no proof and the egress release bound with bounded runs only (Input-stage proofs incomplete), and the 2-core CI run that was not made, each in its own row. |
 | `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A frame whose first beat ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), and in the small build a beat that holds a start also waits for up to three beats of SL lookahead, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency, which the base mode counts from the first segment. `tb_release_gap_100g` leaves `s_irx` idle for 40 cycles between the second and third beat of a frame, and its frames leave 99 to 101 cycles after the second beat (101 to 102 after the first) in 36 of its 60 cases, as with release 1.0. It is listed in `dv/lists/known_failures.tsv`. `tb_release_gap_400g` checks only the frame F open at the end of its first beat, which leaves 59 to 60 cycles after its first segment, but the frame that starts in the second beat and is open at its end leaves 100 cycles after its first segment there. |
