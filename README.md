@@ -175,7 +175,7 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 19 blocks pass every check, among them the small egress input stage and register block (misses of release 1.0) and the large ingress input stage at one channel. The key store control, the large strip, the large install engine and the small classifier are misses, and 6 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI runs of commits `ce59d74` and `a58af47`, the same counts (`dv/mutants/README.md`) |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `a58af47` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `a58af47`, among them the egress input stage's token rule by induction and the bounded release and token-wait rules. Of the `long` rows, `etx_input_order` and `etx_input_once` passed by induction in the CI run of commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI runs of commits `1dde522` (tables in Code coverage), `ce59d74` and `a58af47` (50 of 50 units at or above 90% in each build) |
