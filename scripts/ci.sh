@@ -7,14 +7,20 @@ fail=0
 skip=0
 begin=$(date +%s)
 
+# Print the free disk of the work tree in GB
+free_disk_gb() {
+  df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}'
+}
+
 # The coverage trees take several GB at their peak, and a run that fills the
 # disk fails test by test, so say what the machine has and stop early when
 # the disk is short
-free_gb=$(df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}')
+free_gb=$(free_disk_gb)
+min_free_gb=${CI_MIN_FREE_GB:-10}
 memory_gb=$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
 echo "ci: $(nproc) cores, $memory_gb GB of memory available, $free_gb GB of disk free"
-if [ "${free_gb:-0}" -lt "${CI_MIN_FREE_GB:-10}" ]; then
-  echo "FAIL disk: $free_gb GB free, the run needs ${CI_MIN_FREE_GB:-10} GB"
+if [ "${free_gb:-0}" -lt "$min_free_gb" ]; then
+  echo "FAIL disk: $free_gb GB free, the run needs $min_free_gb GB"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -39,19 +45,20 @@ counted() {
   shift
   echo "ci: $name"
   "$@" 2>&1 | tee "build/logs/ci-$name.log" | grep --line-buffered -E "^(PASS|FAIL|SKIP|run_tests:|run_coverage:)|: FAIL"
-  local line
+  local line failed
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "build/logs/ci-$name.log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "FAIL $name: no summary line"
     fail=$((fail + 1))
     return
   fi
+  failed=$(echo "$line" | cut -d' ' -f3)
   pass=$((pass + $(echo "$line" | cut -d' ' -f1)))
-  fail=$((fail + $(echo "$line" | cut -d' ' -f3)))
+  fail=$((fail + failed))
   # Show the tails of the failed tests' logs, which the filter above hides
-  if [ "$(echo "$line" | cut -d' ' -f3)" -gt 0 ]; then
+  if [ "$failed" -gt 0 ]; then
     sed -n '/^--- tail of /,/^run_coverage: [0-9]* tests passed/p' "build/logs/ci-$name.log" | head -n 400
-    df -Pk . | awk 'NR == 2 {print "ci: " int($4 / 1048576) " GB of disk free now"}'
+    echo "ci: $(free_disk_gb) GB of disk free now"
   fi
   skip=$((skip + $(echo "$line" | sed -n 's/.*failed, \([0-9]*\) skipped.*/\1/p' | grep . || echo 0)))
 }
@@ -83,7 +90,7 @@ echo "ci: tests and static checks done after $(($(date +%s) - begin)) s"
 counted mutants python3 scripts/mutants.py run
 counted formal make --no-print-directory formal
 
-echo "ci: $(df -Pk . | awk 'NR == 2 {print int($4 / 1048576)}') GB of disk free at the end"
+echo "ci: $(free_disk_gb) GB of disk free at the end"
 times >build/logs/ci-times.txt
 echo "ci: done after $(($(date +%s) - begin)) s, processor time $(tail -n 1 build/logs/ci-times.txt)"
 echo "$pass passed, $fail failed, $skip skipped"
