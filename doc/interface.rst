@@ -173,21 +173,24 @@ specified.
 The inputs take any number of frame starts and ends per beat. Internally at
 most ``MAX_SOF`` starts and ``MAX_SOF`` ends are handled per beat, so the input
 stage spreads a beat with more than ``MAX_SOF`` of either over extra cycles,
-with ``ready`` low. Only frames under 49 bytes can cause this.
+with ``ready`` low. A stripped frame whose output ends in a beat counts as an
+end in that beat, also when its input ends in the next beat. Only a beat that
+holds a frame of less than 49 bytes on ``s_irx``, or of at most 48 bytes
+(large build) or 16 bytes (small build) on ``m_irx``, can cause the extra
+cycle.
 
 ``m_etx`` never has more than ``MAX_SOF`` starts or ``MAX_SOF`` ends in one
 beat, and packs frames into consecutive segments where it can. On ``m_irx``
 each frame starts at the same segment index at which it arrived on
 ``s_irx``. The segments freed by removing the SecTAG and ICV are idle.
 
-An ``m_irx`` beat normally holds the segments of one ``s_irx`` beat. A beat
-that ends inside a frame can leave in two ``m_irx`` beats, with the other
-beat's segments idle in each. The first holds the segments before the start
-of the frame that is open at the beat's end, and the second the rest. This
-happens when the previous beat of the channel ended inside a frame whose
-secure data ends in the first segment of this beat, and the next beat of the
-channel has not yet arrived. It lets that earlier frame leave without waiting
-for the next beat, and it never lowers ``ready``.
+Every ``m_irx`` beat holds the segments of one ``s_irx`` beat, and the
+beats of a channel leave in the order in which they arrived. When a stripped
+frame's output ends in one beat and its input continues into the next beat
+of its channel (its ICV or the MAC's padding, or the bytes that the SecTAG
+removal moves into the earlier beat), those segments are idle on ``m_irx``.
+An ``s_irx`` beat in which every segment is idle or such a segment gives no
+``m_irx`` beat.
 
 While ``m_irx_valid`` is low, ``m_irx_sop``, ``m_irx_eop``, ``m_irx_err`` and
 ``m_irx_empty`` are 0, and while ``m_etx_valid`` is low, ``m_etx_sop``,
@@ -349,6 +352,12 @@ made in this order, and the first that decides the frame gives its outcome.
    to hold its SecTAG and ICV also has an invalid SecTAG. The cipher suite
    used for the PN rule is the default SecY's for a frame whose SCI is
    unknown, and the SC's SecY's otherwise.
+   The engine can find a length that disagrees with SL only at the frame's
+   last segment (in the small build, for a frame whose end lies beyond the
+   beat after its first beat). The frame is then discarded there with
+   ``InPktsBadTag`` on the default SecY in force at its first segment, exactly
+   as above: it changes no ``nextPN`` or ``lowestPN`` and counts no SC or SA
+   counter, whatever the later steps would have given.
 3. The SCI is taken from the tag when SC is 1. Otherwise it is the source
    address followed by port 0x0001 when ES is 1, and ``PORT_IMPLICIT_SCI``
    when ES is 0. It is looked up among the valid receive SCs. With no match
@@ -676,12 +685,9 @@ start, so that a frame that continues into the channel's next beat ends the
 beat.
 
 An ingress beat that ends inside a frame waits only for the channel's next
-beat, whose first segment completes its last segment. When that frame's
-output ends in the beat, its verdict comes with the next beat. That beat then
-leaves ahead of the beat after it, up to the start of the frame left open at
-its end (see `Segmented bus`_), as soon as a cycle is free. Under saturated
-traffic on all four channels no cycle may be free before the beat after it
-arrives.
+beat, whose first two segments complete its last segment and hold the ICV of
+a frame whose output ends in the beat. That frame's verdict therefore comes
+with the beat, and no beat waits for a later beat of its channel.
 
 The first-segment latency of the mode is counted from the cycle in which the
 beat that makes the frame's first beat ready to proceed is accepted. That is
@@ -1391,7 +1397,9 @@ Figure                       Target
 Latency                      At most 96 cycles from the cycle a frame's first
                              segment is accepted to the first cycle that segment
                              is valid at the output, in each direction, for any
-                             length and suite, with the output ``ready`` high.
+                             length and suite, with the output ``ready`` high
+                             and the input's beats back to back. See below for
+                             an input idle inside a frame.
 Ingress throughput           ``s_irx_ready`` stays high while ``m_irx_ready`` is
                              high, after initialisation, for beats with at most
                              ``MAX_SOF`` starts and ends, with the SA changing
@@ -1408,3 +1416,14 @@ Key install                  ``INSTALL_DONE`` is set within 600 cycles of the
 
 A frame occupies every segment from its ``sop`` segment to its ``eop``
 segment, including a partly used last segment.
+
+An ingress beat that ends inside a frame waits for the next beat of its
+stream (of its channel in the channelized mode), because that beat completes
+its last segment. When the MAC leaves ``s_irx`` idle before that next beat,
+the latency of every frame whose first segment is in the waiting beat is
+counted from the cycle the next beat is accepted, and it is at most 96 cycles
+from there. The one further wait is in the small build: a frame with a
+nonzero SL, open at the end of its first beat, whose output ends in that beat
+and whose end, padded by the MAC to 60 bytes, lies beyond the next beat. Its
+first beat waits for the beat after the next one, and its latency is counted
+from that beat. Such a frame is shorter than 64 bytes on ``m_irx``.

@@ -899,45 +899,102 @@ otherwise from the end in the next beat's second segment, so the window of the
 stage covers two segments past the beat (in the small build the lookahead
 beats already do).
 
-Head of a held beat
-~~~~~~~~~~~~~~~~~~~
+Frames finished with the beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame F is checked at its last input segment, so its verdict comes with
-the beat B that holds its end. When F is open at the end of the beat A before
-B and its output ends in A, the strip stage holds A until B's verdict arrives.
-That is the case when F's last secure-data byte lies in A, and when it lies in
-B's first segment and F has an SCI or the byte lies below byte 8. B itself may
-wait in the input stage for the beat after it.
+A frame F that is open at the end of beat A, and whose output when stripped
+ends in A's output, is finished with A. Its output ends in A when its last
+secure-data byte lies in A, or in the first segment of the channel's next
+beat B below byte 8 (no SCI) or anywhere in it (SCI), because removing the
+SecTAG moves those bytes into A's last segment. A's pass then does all of
+F's work: GHASH folds F's last bytes from ``in_next`` and the length block,
+the walk compares the tag with the ICV, and the replay update, the record
+and the retirement of F go with A. No beat waits at the strip stage for the
+verdict of a later beat, and every ``m_irx`` beat holds segments of one
+``s_irx`` beat.
 
-The stage therefore notes for each channel that the beat it released last
-ended inside a frame whose last secure-data byte lies in that beat or in
-``i_next``. While that is noted and the channel's oldest
-beat B may not leave yet, B's head may leave as a beat of its own: the
-segments before the start of the frame that is open at B's end, or all of B
-when no frame is open at its end (the small build's lookahead can hold such a
-beat). The head holds the end of F and needs nothing from a later beat. It
-leaves like a split part, with the limits of ``MAX_SOF`` starts, ends and
-``dlast`` segments, and the rest of B leaves later as the last part. ``i_tok``
-can ride the head as it rides any part.
+The input stage has all of B when it releases A, so it decides from F's
+actual end, never from SL alone. It takes F's ICV from B's first two
+segments, which always hold it, checks F's SL against F's length and marks
+the segments of F in B (and in later beats, see below) as consumed.
 
-A head takes a cycle that no whole beat takes. After it has waited seven
-cycles, it takes its turn among the whole beats by age, but only while the
-pool holds at least two beats fewer than its fill limit. That cycle adds one
-beat to the pool, which then still has a free entry below its limit, and a
-whole beat can always leave from it, so ``s_irx_ready`` never falls for a
-head. A head therefore costs no throughput.
+===================== ============ ============================================
+Signal                Width        Meaning
+===================== ============ ============================================
+``i_next_end``        1            The frame open at the end of this beat (of
+                                   its last part, for a split beat) may be
+                                   finished with this beat. Implies
+                                   ``i_next_valid``.
+``i_next_bad``        1            With ``i_next_end``: that frame's length
+                                   disagrees with its SL (interface
+                                   specification, Ingress step 2).
+``i_next_err``        1            With ``i_next_end``: ``err`` of that frame's
+                                   last input segment.
+``i_skip``            ``NUM_SEG``  Segments of a frame for which the channel's
+                                   earlier beat had ``i_next_end``. Their
+                                   ``dlast`` is clear, and ``sop``, ``eop``,
+                                   ``empty`` and ``err`` are as received.
+``i_end_bad``         ``NUM_SEG``  On an ``eop`` segment: the frame was taken
+                                   as good at its start, and its length
+                                   disagrees with its SL.
+===================== ============ ============================================
 
-Under saturated traffic with four channels the pool holds one beat below its
-limit in most cycles, and every cycle is taken by a whole beat, so a head can
-wait until the channel's next beat arrives, as the whole beat did before.
-The frame's first segment then waits for that beat too. With the channel's
-next beat 40 cycles away (``irx_input_chan_late_next``) a frame end waits 42
-cycles, and the channelized latency runs of 65-byte frames in runs of 1 to 8
-beats reach 124 cycles. Sending the head in any cycle would meet the latency
-there but lower ``s_irx_ready`` under the saturated loads of the mode.
+``i_next_end`` is set for a tagged frame that was not found bad at its start
+(``i_len_bad``) when its output ends in this beat and one of these holds:
 
-In the base mode no other channel competes, so a head leaves in the cycle
-after the beat before it whenever the next beat is late.
+* its ``eop`` lies in B, so its length is known (``i_next_bad`` gives the
+  check), or
+* it has a nonzero SL and its end, padded by the MAC to 60 bytes where the
+  SL gives less, lies in B without an ``eop`` there, so the frame is too long
+  and ``i_next_bad`` is set. Its later segments, up to its ``eop`` in a later
+  beat, are all marked in ``i_skip``.
+
+With ``i_next_end`` set, the frame's ICV is on ``i_icv`` at the rank of its
+``dlast`` among the part's ``dlast`` marks, counting ``i_next_dlast`` last.
+Every tagged frame not found bad at its start has exactly one ``dlast``,
+either in a beat (``i_dlast``) or in the segment after it (``i_next_dlast``),
+and that mark is in the beat that gives its verdict. A frame that ends before
+the byte its SL gives has its ``dlast`` moved to its ``eop`` segment.
+
+The parser passes the five signals on with the beat (``p_*``), and the front
+buffer stores them. The pre-check decides: it finishes F with A only when F
+is stripped (``q_strip`` of its slot). It then gives the GCM core
+``in_next_end`` and the walk the same flag, and in the channel's following
+beats it turns every segment marked in ``i_skip`` into an idle segment (no
+``sop``, ``eop``, ``err``, ``dlast`` or frame), until the first segment that
+is not marked. A frame that is not stripped (an unknown SCI passed
+unchanged, or a frame found bad at its start) is not finished early. Its
+skip marks are ignored and it ends at its ``eop`` as any other frame, which
+needs no early verdict because its output continues into B.
+
+A segment's ``i_end_bad`` decides the frame at its ``eop`` in the same way
+as ``i_next_bad`` does for a frame finished early. Such a frame is discarded
+with ``InPktsBadTag`` on the default SecY (``ORB_D_DEF_SECY`` of its
+descriptor), makes no replay update and counts no SC or SA counter, and its
+SA is retired as usual.
+
+Limits of a pass
+~~~~~~~~~~~~~~~~
+
+A released part holds at most ``MAX_SOF`` starts, at most ``MAX_SOF``
+completions (``eop`` segments, plus one for ``i_next_end``) and at most
+``MAX_SOF`` ``dlast`` marks (``i_next_dlast`` counted when ``i_next_end`` is
+set). The input stage counts a frame finished early whether or not the
+pre-check later finishes it, and spreads a beat over more cycles when a limit
+would be passed, as it does for starts and ends. Only frames shorter than the
+bound that the interface specification gives (Segmented bus) can cause this.
+
+Lookahead
+~~~~~~~~~
+
+Both builds hold one beat behind the head, and a beat that ends inside a
+frame waits for the next beat of its channel and for nothing else, with one
+exception. In the small build a frame with a nonzero SL that is open at the
+end of its beat A, whose output ends in A and whose padded end lies beyond B
+without an ``eop`` in B, holds A until the beat after B arrives, so that its
+end is seen. A frame whose length is not known when its first beat leaves is
+taken as good, and its SL check rides ``i_end_bad`` on its ``eop`` segment
+(or ``i_next_bad`` when it is finished early).
 
 Channels at the ingress front
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

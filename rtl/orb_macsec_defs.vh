@@ -121,7 +121,8 @@
 `define ORB_D_IN_ERR 206
 `define ORB_D_EAPOL 207
 `define ORB_D_CHANGED 208
-`define ORB_DESC_W 209
+`define ORB_D_DEF_SECY 214:209
+`define ORB_DESC_W 215
 
 // Key memory entry
 `define ORB_K_KEY 255:0
