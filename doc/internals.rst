@@ -488,21 +488,45 @@ GCM core
 --------
 
 ``orb_gcm_core`` has parameters ``NUM_SEG``, ``MAX_SOF``, ``ENCRYPT``,
-``USER_W``, ``NUM_CHAN`` and ``NEXT_SEG`` (see `Next segment`_), and runs under one hold enable (every stage holds while it is
-low). The core takes ``adv_next``, the value that the enable has in the next
-cycle, and registers its own copies of it, one for each group of stages, so
-that no enable drives more than a few thousand flops. The unit that owns a
-hold domain (the validator on ingress, the framer and the tail on egress)
-drives ``adv_next`` from registers through a few gates and keeps its own
-``adv`` register, and every other unit of the domain that needs a large
-fanout takes ``adv_next`` in the same way.
+``USER_W``, ``NUM_CHAN`` and ``NEXT_SEG`` (see `Next segment`_), and runs
+under one hold enable (every stage holds while it is low). The unit that owns
+the hold domain (the output buffer on ingress, the tail on egress) decides
+the enable two cycles ahead and gives the decision to the core as
+``adv_next_early``, from registers through a few gates. The enable of cycle
+``t`` is therefore the ``adv_next_early`` of cycle ``t - 2``.
 
-The copies have no reset and load ``adv_next`` in every cycle, reset
-included, so the enable of a cycle is always the ``adv_next`` of the cycle
-before. An owner that resets its own ``adv`` register must hold ``adv_next``
-at that register's reset value while ``rst`` is high. Inside the core, the
-keystream farm, GHASH, the multipliers, every delay stage and every AES round
-register their own copies in the same way.
+The enable reaches the stages through two levels of copies, each an
+``orb_copy_reg`` instance whose bits are kept apart in synthesis. The core,
+the keystream farm and GHASH each register a first level from
+``adv_next_early``. A first-level copy holds the value that the enable has in
+the next cycle (``adv_next``), and drives the ``adv_next`` input of a group of
+delay lines, AES pipelines and multipliers, which register the second level,
+one copy for each stage. No net of the enable drives more than 64 copies
+before placement. Beside the owner's own register, ``adv_next_early`` drives
+the 11 first-level copies of the large ingress core and the 9 of the large
+egress core.
+
+========== ==================================================== ====== ======
+Unit       Group of a first-level copy                          Copies Copies
+                                                                small  large
+========== ==================================================== ====== ======
+Core       Data delays to the keystream and to the tags         43     43
+Core       Sideband, channel and user delays                    44     44
+Core       Next-channel delay                                   32     32
+Core       Next-segment delays (``NEXT_SEG`` 1 only)            43     43
+Farm       Stage registers and key pipelines                    34     49
+Farm       Sideband and channel delays                          58     58
+Farm       Four data pipelines (one group per four segments)    30     60
+Farm       Extra lane and its sideband (``NEXT_SEG`` 1 only)    44     44
+GHASH      Alignment, lane multipliers, sums and accumulator    23     29
+GHASH      Delays and multipliers of the final units            28     30
+========== ==================================================== ====== ======
+
+The large ingress core holds 492 second-level copies, as before. Every copy of
+both levels has no reset and loads in every cycle, reset included, so the
+relation of the enable to ``adv_next_early`` holds across a reset. An owner
+that resets its own ``adv`` register must hold ``adv_next_early`` at that
+register's reset value while ``rst`` is high.
 
 Reset clears every control bit in flight in the core: the valid bits, the
 ``sop``, ``dlast`` and tag marks, the descriptor fields and ``in_user``. No
@@ -511,30 +535,30 @@ can enter in the first cycle after reset ends. Data, keys, H powers, tags as
 computed and the AES lanes are not reset, because the reset control bits mask
 them.
 
-================= ======================== ====================================
-Signal            Width                    Meaning
-================= ======================== ====================================
-``adv_next``      1                        Hold enable of the next cycle.
-``chan_en``       1                        Channelized mode, static after reset.
-``in_valid``      1                        Beat present.
-``in_chan``       ``ORB_CHAN_W``           Channel of the beat.
-``in_data``       ``128*NUM_SEG``          Secured layout, bus byte order.
-``in_sop``        ``NUM_SEG``              Frame start.
-``in_dlast``      ``NUM_SEG``              Last secure-data byte.
-``in_dlast_pos``  ``4*NUM_SEG``            Its byte index.
-``in_desc``       ``MAX_SOF*ORB_DESC_W``   Descriptor per start slot.
-``in_user``       ``USER_W``               Carried unchanged to ``out_user``.
-``key_rd_*``      see above                Key memory read at the farm.
-``hpw_rd_*``      see above                H-power read at GHASH.
-``out_valid``     1                        Beat present.
-``out_data``      ``128*NUM_SEG``          C bytes XORed with keystream.
-``out_user``      ``USER_W``               As given.
-``out_chan``      ``ORB_CHAN_W``           ``in_chan`` of the beat, 0 with
-                                           ``chan_en`` low.
-``out_tag_valid`` ``NUM_SEG``              Tag of the frame whose ``dlast`` is
-                                           in this segment.
-``out_tag``       ``MAX_SOF*128``          Tags by end slot, block order.
-================= ======================== ====================================
+=================== ======================== ====================================
+Signal              Width                    Meaning
+=================== ======================== ====================================
+``adv_next_early``  1                        Hold enable of two cycles later.
+``chan_en``         1                        Channelized mode, static after reset.
+``in_valid``        1                        Beat present.
+``in_chan``         ``ORB_CHAN_W``           Channel of the beat.
+``in_data``         ``128*NUM_SEG``          Secured layout, bus byte order.
+``in_sop``          ``NUM_SEG``              Frame start.
+``in_dlast``        ``NUM_SEG``              Last secure-data byte.
+``in_dlast_pos``    ``4*NUM_SEG``            Its byte index.
+``in_desc``         ``MAX_SOF*ORB_DESC_W``   Descriptor per start slot.
+``in_user``         ``USER_W``               Carried unchanged to ``out_user``.
+``key_rd_*``        see above                Key memory read at the farm.
+``hpw_rd_*``        see above                H-power read at GHASH.
+``out_valid``       1                        Beat present.
+``out_data``        ``128*NUM_SEG``          C bytes XORed with keystream.
+``out_user``        ``USER_W``               As given.
+``out_chan``        ``ORB_CHAN_W``           ``in_chan`` of the beat, 0 with
+                                             ``chan_en`` low.
+``out_tag_valid``   ``NUM_SEG``              Tag of the frame whose ``dlast`` is
+                                             in this segment.
+``out_tag``         ``MAX_SOF*128``          Tags by end slot, block order.
+=================== ======================== ====================================
 
 ``in_user`` is carried on every advancing cycle, bubbles included, because
 tokens ride bubbles. The latency from ``in_*`` to ``out_*`` is
@@ -801,10 +825,12 @@ Hold domains
 Every stage holds under an enable that is a register. Each unit that needs the
 enable with a large fanout registers its own copies from the next-cycle value.
 The copies are the bits of an ``orb_copy_reg`` instance, one instance for
-each next-cycle value, which keeps every copy apart through synthesis.
+each next-cycle value, which keeps every copy apart through synthesis. The
+back domain holds the GCM core, whose copies take two levels, so its owner
+decides two cycles ahead.
 
 =========== ================== ====================== ========================================
-Domain      Enable             Next-cycle value       Rule
+Domain      Enable             Decision               Rule
 =========== ================== ====================== ========================================
 Front       ``front_adv``      ``front_adv_next``     Buffer count plus this cycle's write is
                                                       below the depth. This cycle's read is
@@ -813,8 +839,9 @@ Front       ``front_adv``      ``front_adv_next``     Buffer count plus this cyc
 Middle      internal           ``mid_adv_next``       Ring level after this cycle's write and
                                                       read, plus the segments that the next
                                                       cycle writes, fits in the ring.
-Back        ``back_adv``       ``adv_next`` of the    Skid count after this cycle's push and
-                               tail                   pop is below four.
+Back        ``back_adv``       ``adv_next_early`` of  Registered skid count is at most five,
+                               the tail, two cycles   of eight entries.
+                               ahead
 =========== ================== ====================== ========================================
 
 The front domain runs from ``orb_etx_input`` to the framer's buffer. The
@@ -823,6 +850,17 @@ pointer moves only for a beat with a live segment. The middle domain covers
 the scan register, the expand register and the ring write, which all advance
 together and carry bubbles as beats without ``valid``. The back domain runs
 from the packer read through ``orb_gcm_core`` to the tail.
+
+The tail gives its decision to the GCM core and registers it into its own
+next-cycle value, from which its copies (one for each lane and one for
+``back_adv``) load. A push into the skid needs ``back_adv``, so the decision
+of cycle ``t`` governs the push of cycle ``t + 2``, and the pushes of cycles
+``t`` and ``t + 1`` are not in the count of cycle ``t``. At most one beat
+leaves in a cycle, so the limit is two above that of a rule on the next
+cycle's count (three, the rule of a skid of four with the enable one cycle
+ahead), and the skid holds the limit and three beats. The back domain
+therefore never stops in a state in which that rule would let it advance,
+and ``m_etx_ready`` reaches no enable copy.
 
 Egress and ingress parser outputs
 ---------------------------------
@@ -1192,38 +1230,40 @@ three beats and gives at most one beat a cycle.
 Output buffer and advance
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``orb_irx_outbuf`` owns the validator's hold domain. It drives ``adv_next``
-from two registers only, its count of held beats and a limit loaded from
-``chan_en`` in every cycle. ``adv_next`` is high while the count is at most
-the limit, and low while ``rst`` is high. Neither ``m_irx_ready`` nor the
-strip's valid reaches the enable copies of the GCM core, because that net
-drives about 350 copies and is not buffered before placement.
+``orb_irx_outbuf`` owns the validator's hold domain. In every cycle it
+decides the enable of two cycles later and gives it to the GCM core as
+``adv_next_early``. The decision comes from two registers only, its count of
+held beats and a limit loaded from ``chan_en`` in every cycle, so neither
+``m_irx_ready`` nor the strip's valid reaches the enable copies of the core.
+``adv_next_early`` is high while the count is at most the limit, and low while
+``rst`` is high. The buffer registers it twice, into its own next-cycle value
+and then into ``adv``, which the other units of the validator take.
 
-The strip pushes beats only in a cycle in which ``adv`` is high. The count of
-a cycle sets ``adv`` of the next cycle, and the beats pushed in this cycle
-are not in it yet, so the buffer holds the limit plus two cycles of the most
-pushes of a cycle. At most one beat leaves in a cycle, so the count of a
-cycle is at most one above that of the next cycle. The limit is therefore one
-above that of a rule on the next cycle's count (2 and 6), and the pipeline
-never stops in a state in which such a rule would let it advance. With
-``m_irx_ready`` high, a cycle pushes two beats only after a cycle that pushed
-none for the same channel, so the count stays below the limit and the
-pipeline does not stop.
+The strip pushes beats only in a cycle in which ``adv`` is high. The decision
+of cycle ``t`` governs the pushes of cycle ``t + 2``, and the pushes of cycles
+``t`` and ``t + 1`` are not in the count of cycle ``t``, so the buffer holds
+the limit plus three cycles of the most pushes of a cycle. At most one beat
+leaves in a cycle, so the count of a cycle is at most two above that of two
+cycles later. The limit is therefore two above that of a rule on the next
+cycle's count (2 and 6), and the pipeline never stops in a state in which
+such a rule would let it advance. With ``m_irx_ready`` high, a cycle pushes
+two beats only after a cycle that pushed none for the same channel, so the
+count stays below the limit and the pipeline does not stop.
 
 ========= =========== ================== ===== =======
 Build     Mode        Beats pushed       Limit Entries
                       in a cycle, most
 ========= =========== ================== ===== =======
-Small     Base        1                  3     5
-Large     Base        1                  3     11
-Large     Channelized 2                  7     11
+Small     Base        1                  4     7
+Large     Base        1                  4     14
+Large     Channelized 2                  8     14
 ========= =========== ================== ===== =======
 
 ``overflow`` is high when a cycle's pushes would take the buffer beyond its
 entries, which the limit rules out. The bound checker
 ``orb_irx_outbuf_checker`` counts the held beats from the handshakes, and
-checks that they never exceed the entries and that no beat is pushed while
-``adv`` is low.
+checks that they never exceed the entries, that no beat is pushed while
+``adv`` is low and that ``adv`` follows ``adv_next_early`` two cycles later.
 
 Ingress front hold domain
 -------------------------

@@ -11,7 +11,7 @@ module orb_aes_farm #(
 ) (
     input  wire                           clk,
     input  wire                           rst,
-    input  wire                           adv_next,
+    input  wire                           adv_next_early,
     input  wire                           in_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A build with fewer channels reads only the low bits
@@ -101,6 +101,28 @@ module orb_aes_farm #(
     end
   endgenerate
 
+  // Register the first level of enable copies, each for a group of at most
+  // about 64 copies below: the stage registers with the key pipelines, the
+  // sideband delays, four data pipelines each, and the extra lane
+  localparam ADV_KEY = 0;
+  localparam ADV_SIDE = 1;
+  localparam ADV_LANE = 2;
+  localparam ADV_LANE_GROUPS = (NUM_SEG + 3) / 4;
+  localparam ADV_NEXT = ADV_LANE + ADV_LANE_GROUPS;
+  localparam ADV_GROUPS = ADV_NEXT + ((NEXT_SEG != 0) ? 1 : 0);
+
+  wire [ADV_GROUPS-1:0] adv_group;
+
+  orb_copy_reg #(
+      .COPIES(ADV_GROUPS),
+      .RESET (0)
+  ) adv_groups (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next_early),
+      .q  (adv_group)
+  );
+
   // Copy the hold enable for each stage
   orb_copy_reg #(
       .COPIES(4),
@@ -108,7 +130,7 @@ module orb_aes_farm #(
   ) adv_copies (
       .clk(clk),
       .rst(1'b0),
-      .d  (adv_next),
+      .d  (adv_group[ADV_KEY]),
       .q  (adv_copy)
   );
 
@@ -548,7 +570,7 @@ module orb_aes_farm #(
     for (g = 0; g <= MAX_SOF; g = g + 1) begin : gen_key
       orb_aes_key_pipe key_pipe (
           .clk       (clk),
-          .adv_next  (adv_next),
+          .adv_next  (adv_group[ADV_KEY]),
           .in_key    (frame_key[g*256+:256]),
           .in_k256   (frame_k256[g]),
           .round_keys(round_keys[g*1792+:1792])
@@ -583,7 +605,7 @@ module orb_aes_farm #(
           .SELECT_W(FRAME_W)
       ) data_pipe (
           .clk         (clk),
-          .adv_next    (adv_next),
+          .adv_next    (adv_group[ADV_LANE+g/4]),
           .in_block    ({lane_iv, {(32 - BLOCK_W) {1'b0}}, s2_counter_reg[g*BLOCK_W+:BLOCK_W]}),
           .in_first_key(lane_first_key),
           .in_select   (lane_frame),
@@ -604,7 +626,7 @@ module orb_aes_farm #(
   ) side_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data (s2_side_reg),
       .out_data(side)
   );
@@ -620,7 +642,7 @@ module orb_aes_farm #(
   ) chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data (s2_chan_reg),
       .out_data(side_next_chan)
   );
@@ -632,7 +654,7 @@ module orb_aes_farm #(
   ) side_chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data (side_next_chan),
       .out_data(side_chan)
   );
@@ -790,7 +812,7 @@ module orb_aes_farm #(
       ) next_side_delay (
           .clk     (clk),
           .rst     (rst),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_NEXT]),
           .in_data (s2_next_side_reg),
           .out_data(next_side)
       );
@@ -815,7 +837,7 @@ module orb_aes_farm #(
           .SELECT_W(FRAME_W)
       ) next_pipe (
           .clk         (clk),
-          .adv_next    (adv_next),
+          .adv_next    (adv_group[ADV_NEXT]),
           .in_block    ({next_iv, {(32 - BLOCK_W) {1'b0}}, s2_next_counter_reg}),
           .in_first_key(next_first_key),
           .in_select   (s2_last_frame_reg),

@@ -67,7 +67,7 @@ module orb_etx #(
 
   wire                           front_adv;
   wire                           back_adv;
-  wire                           back_adv_next;
+  wire                           back_adv_next_early;
 
   // Input stage outputs
   wire                           in_valid;
@@ -298,7 +298,7 @@ module orb_etx #(
   ) u_gcm (
       .clk              (clk),
       .rst              (rst),
-      .adv_next         (back_adv_next),
+      .adv_next_early   (back_adv_next_early),
       .chan_en          (chan_en),
       .in_valid         (fr_valid),
       .in_chan          (fr_chan),
@@ -333,35 +333,35 @@ module orb_etx #(
       .MAX_SOF (MAX_SOF),
       .NUM_CHAN(NUM_CHAN)
   ) u_tail (
-      .clk         (clk),
-      .rst         (rst),
-      .chan_en     (chan_en),
-      .adv         (back_adv),
-      .adv_next    (back_adv_next),
-      .in_valid    (gcm_valid),
-      .in_chan     (gcm_chan),
-      .in_data     (gcm_data),
-      .in_sop      (gcm_user[0+:NUM_SEG]),
-      .in_eop      (gcm_user[NUM_SEG+:NUM_SEG]),
-      .in_empty    (gcm_user[2*NUM_SEG+:EMPTY_W]),
-      .in_err      (gcm_user[6*NUM_SEG+:NUM_SEG]),
-      .in_dlast    (gcm_tag_valid),
-      .in_dlast_pos(gcm_user[7*NUM_SEG+:4*NUM_SEG]),
-      .in_rec      (gcm_user[11*NUM_SEG+MAX_SOF+:MAX_SOF*`ORB_REC_W]),
-      .in_ret      (gcm_user[11*NUM_SEG+:MAX_SOF]),
-      .in_tag      (gcm_tag),
-      .m_etx_valid (m_etx_valid),
-      .m_etx_chan  (m_etx_chan),
-      .m_etx_ready (m_etx_ready),
-      .m_etx_data  (m_etx_data),
-      .m_etx_sop   (m_etx_sop),
-      .m_etx_eop   (m_etx_eop),
-      .m_etx_empty (m_etx_empty),
-      .m_etx_err   (m_etx_err),
-      .rec_valid   (rec_valid),
-      .rec         (rec),
-      .ret_valid   (ret_valid),
-      .ret_sa      (ret_sa)
+      .clk           (clk),
+      .rst           (rst),
+      .chan_en       (chan_en),
+      .adv           (back_adv),
+      .adv_next_early(back_adv_next_early),
+      .in_valid      (gcm_valid),
+      .in_chan       (gcm_chan),
+      .in_data       (gcm_data),
+      .in_sop        (gcm_user[0+:NUM_SEG]),
+      .in_eop        (gcm_user[NUM_SEG+:NUM_SEG]),
+      .in_empty      (gcm_user[2*NUM_SEG+:EMPTY_W]),
+      .in_err        (gcm_user[6*NUM_SEG+:NUM_SEG]),
+      .in_dlast      (gcm_tag_valid),
+      .in_dlast_pos  (gcm_user[7*NUM_SEG+:4*NUM_SEG]),
+      .in_rec        (gcm_user[11*NUM_SEG+MAX_SOF+:MAX_SOF*`ORB_REC_W]),
+      .in_ret        (gcm_user[11*NUM_SEG+:MAX_SOF]),
+      .in_tag        (gcm_tag),
+      .m_etx_valid   (m_etx_valid),
+      .m_etx_chan    (m_etx_chan),
+      .m_etx_ready   (m_etx_ready),
+      .m_etx_data    (m_etx_data),
+      .m_etx_sop     (m_etx_sop),
+      .m_etx_eop     (m_etx_eop),
+      .m_etx_empty   (m_etx_empty),
+      .m_etx_err     (m_etx_err),
+      .rec_valid     (rec_valid),
+      .rec           (rec),
+      .ret_valid     (ret_valid),
+      .ret_sa        (ret_sa)
   );
 
 endmodule

@@ -11,7 +11,7 @@ module orb_etx_tail #(
     input  wire                            rst,
     input  wire                            chan_en,
     output wire                            adv,
-    output wire                            adv_next,
+    output wire                            adv_next_early,
     input  wire                            in_valid,
     input  wire [         `ORB_CHAN_W-1:0] in_chan,
     input  wire [  `ORB_SEG_W*NUM_SEG-1:0] in_data,
@@ -38,10 +38,15 @@ module orb_etx_tail #(
     output reg  [   MAX_SOF*`ORB_SA_W-1:0] ret_sa
 );
 
-  localparam integer SKID = 4;
-  localparam integer SKID_W = 2;
+  // The decision of a cycle sets adv two cycles later, and one beat leaves a
+  // cycle at most, so a limit two above that of a rule on the next count (3)
+  // never stops the pipeline where that rule would advance. The skid holds
+  // the limit and three cycles of one push.
+  localparam integer SKID_LIMIT = 5;
+  localparam integer SKID = SKID_LIMIT + 3;
+  localparam integer SKID_W = 3;
   localparam integer CNT_W = $clog2(NUM_SEG + 1);
-  localparam [SKID_W:0] SKID_SIZE = SKID[SKID_W:0];
+  localparam [SKID_W:0] SKID_MOST = SKID_LIMIT[SKID_W:0];
   localparam integer BEAT_W = `ORB_CHAN_W + `ORB_SEG_W * NUM_SEG + NUM_SEG * (3 + `ORB_EMPTY_W);
   localparam integer COPIES = NUM_SEG + 1;
 
@@ -213,19 +218,24 @@ module orb_etx_tail #(
     end
   end
 
-  // Skid buffer and the back advance. The GCM core's enable copies load
-  // adv_next in reset too, so it must match the reset value of adv there.
-  assign adv_next = !rst && (skid_next < SKID_SIZE);
+  // Decide the back advance of two cycles later from the registered skid
+  // count alone, so that m_etx_ready never reaches the enable copies of the
+  // GCM core. The copies load the decision in reset too, so it is held at
+  // the reset value of adv there.
+  reg adv_next_reg;
+  assign adv_next_early = !rst && (skid_count_reg <= SKID_MOST);
 
   always @(posedge clk) begin
     if (rst) begin
       skid_wr_reg    <= {SKID_W{1'b0}};
       skid_rd_reg    <= {SKID_W{1'b0}};
       skid_count_reg <= {(SKID_W + 1) {1'b0}};
+      adv_next_reg   <= 1'b0;
     end else begin
       if (push) skid_wr_reg <= skid_wr_reg + 1'b1;
       if (pop) skid_rd_reg <= skid_rd_reg + 1'b1;
       skid_count_reg <= skid_next;
+      adv_next_reg   <= adv_next_early;
     end
   end
 
@@ -236,7 +246,7 @@ module orb_etx_tail #(
   ) adv_copies (
       .clk(clk),
       .rst(rst),
-      .d  (adv_next),
+      .d  (adv_next_reg),
       .q  (adv_copy)
   );
 

@@ -13,7 +13,7 @@ module orb_gcm_core #(
 ) (
     input clk,
     input rst,
-    input adv_next,
+    input adv_next_early,
     input chan_en,
 
     input                           in_valid,
@@ -90,6 +90,27 @@ module orb_gcm_core #(
     end
   endgenerate
 
+  // Register the first level of enable copies, each for a group of delay
+  // lines, so that no enable net drives more than about 64 copies before
+  // placement. The farm and GHASH register their own first level.
+  localparam ADV_DATA = 0;
+  localparam ADV_SIDE = 1;
+  localparam ADV_CHAN = 2;
+  localparam ADV_NEXT = 3;
+  localparam ADV_GROUPS = (NEXT_SEG != 0) ? 4 : 3;
+
+  wire [ADV_GROUPS-1:0] adv_group;
+
+  orb_copy_reg #(
+      .COPIES(ADV_GROUPS),
+      .RESET (0)
+  ) adv_groups (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next_early),
+      .q  (adv_group)
+  );
+
   // Use channel 0 for every beat in the base mode
   wire [`ORB_CHAN_W-1:0] chan = in_chan & {`ORB_CHAN_W{chan_en}};
 
@@ -110,7 +131,7 @@ module orb_gcm_core #(
   ) u_farm (
       .clk              (clk),
       .rst              (rst),
-      .adv_next         (adv_next),
+      .adv_next_early   (adv_next_early),
       .in_valid         (in_valid),
       .in_chan          (chan),
       .in_sop           (in_sop),
@@ -144,7 +165,7 @@ module orb_gcm_core #(
   ) u_ks_data_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_DATA]),
       .in_data (in_data),
       .out_data(ks_data)
   );
@@ -157,7 +178,7 @@ module orb_gcm_core #(
   ) u_ks_side_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data ({in_sop, in_dlast, in_dlast_pos, in_user, in_field}),
       .out_data({ks_sop, ks_dlast, ks_dlast_pos, ks_user, ks_field})
   );
@@ -170,7 +191,7 @@ module orb_gcm_core #(
   ) u_ks_next_chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_CHAN]),
       .in_data (chan),
       .out_data(ks_next_chan)
   );
@@ -182,7 +203,7 @@ module orb_gcm_core #(
   ) u_ks_chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data (ks_next_chan),
       .out_data(ks_chan)
   );
@@ -197,24 +218,24 @@ module orb_gcm_core #(
       .MAX_SOF (MAX_SOF),
       .NUM_CHAN(NUM_CHAN)
   ) u_ghash (
-      .clk          (clk),
-      .rst          (rst),
-      .adv_next     (adv_next),
-      .in_valid     (farm_valid),
-      .in_chan      (ks_chan),
-      .in_next_chan (ks_next_chan),
-      .in_data      (cipher_data),
-      .in_sop       (ks_sop),
-      .in_dlast     (ks_dlast),
-      .in_dlast_pos (ks_dlast_pos),
-      .in_desc      (ks_desc),
-      .in_ej0       (farm_ej0),
-      .hpw_rd_en    (hpw_rd_en),
-      .hpw_rd_addr  (hpw_rd_addr),
-      .hpw_rd_data  (hpw_rd_data),
-      .out_valid    (out_valid),
-      .out_tag_valid(out_tag_valid),
-      .out_tag      (out_tag)
+      .clk           (clk),
+      .rst           (rst),
+      .adv_next_early(adv_next_early),
+      .in_valid      (farm_valid),
+      .in_chan       (ks_chan),
+      .in_next_chan  (ks_next_chan),
+      .in_data       (cipher_data),
+      .in_sop        (ks_sop),
+      .in_dlast      (ks_dlast),
+      .in_dlast_pos  (ks_dlast_pos),
+      .in_desc       (ks_desc),
+      .in_ej0        (farm_ej0),
+      .hpw_rd_en     (hpw_rd_en),
+      .hpw_rd_addr   (hpw_rd_addr),
+      .hpw_rd_data   (hpw_rd_data),
+      .out_valid     (out_valid),
+      .out_tag_valid (out_tag_valid),
+      .out_tag       (out_tag)
   );
 
   // Hold data until its tags are ready
@@ -225,7 +246,7 @@ module orb_gcm_core #(
   ) u_out_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_DATA]),
       .in_data (xor_data),
       .out_data(out_data)
   );
@@ -237,7 +258,7 @@ module orb_gcm_core #(
   ) u_user_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_SIDE]),
       .in_data ({ks_chan, ks_user}),
       .out_data({out_chan, out_user})
   );
@@ -254,7 +275,7 @@ module orb_gcm_core #(
       ) u_ks_next_delay (
           .clk     (clk),
           .rst     (rst),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_NEXT]),
           .in_data (in_next),
           .out_data(ks_next)
       );
@@ -266,7 +287,7 @@ module orb_gcm_core #(
       ) u_out_next_delay (
           .clk     (clk),
           .rst     (rst),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_NEXT]),
           .in_data (ks_next ^ farm_next_ks),
           .out_data(out_next)
       );

@@ -9,7 +9,7 @@ module orb_ghash #(
 ) (
     input clk,
     input rst,
-    input adv_next,
+    input adv_next_early,
 
     input                           in_valid,
     input [        `ORB_CHAN_W-1:0] in_chan,
@@ -61,6 +61,23 @@ module orb_ghash #(
   wire [    MAX_SOF*128-1:0] blk_end_h;
   wire [    MAX_SOF*128-1:0] blk_end_ej0;
 
+  // Register the first level of enable copies, one for the stages up to the
+  // accumulator and one for the final units
+  localparam ADV_FOLD = 0;
+  localparam ADV_FINAL = 1;
+
+  wire [1:0] adv_group;
+
+  orb_copy_reg #(
+      .COPIES(2),
+      .RESET (0)
+  ) adv_groups (
+      .clk(clk),
+      .rst(1'b0),
+      .d  (adv_next_early),
+      .q  (adv_group)
+  );
+
   // Align blocks and fetch powers
   orb_ghash_align #(
       .NUM_SEG (NUM_SEG),
@@ -69,7 +86,7 @@ module orb_ghash #(
   ) u_align (
       .clk           (clk),
       .rst           (rst),
-      .adv_next      (adv_next),
+      .adv_next      (adv_group[ADV_FOLD]),
       .in_valid      (in_valid),
       .in_chan       (in_chan),
       .in_next_chan  (in_next_chan),
@@ -109,7 +126,7 @@ module orb_ghash #(
           .REDUCE(0)
       ) u_mul (
           .clk(clk),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_FOLD]),
           .a(blk_lane_x[128*lane+:128]),
           .b(blk_lane_h[128*lane+:128]),
           .p(lane_product[255*lane+:255])
@@ -128,7 +145,7 @@ module orb_ghash #(
   ) u_lane_delay (
       .clk(clk),
       .rst(rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data({blk_lane_valid, blk_lane_frame}),
       .out_data({m_lane_valid, m_lane_frame})
   );
@@ -172,7 +189,7 @@ module orb_ghash #(
   ) adv_copies (
       .clk(clk),
       .rst(1'b0),
-      .d  (adv_next),
+      .d  (adv_group[ADV_FOLD]),
       .q  (adv_copy)
   );
 
@@ -194,7 +211,7 @@ module orb_ghash #(
   ) u_valid_delay (
       .clk(clk),
       .rst(rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data(blk_valid),
       .out_data(f_valid)
   );
@@ -206,7 +223,7 @@ module orb_ghash #(
   ) u_open_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data (blk_open_frame),
       .out_data(f_open_frame)
   );
@@ -218,7 +235,7 @@ module orb_ghash #(
   ) u_acc_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data (blk_acc_h),
       .out_data(f_acc_h)
   );
@@ -237,7 +254,7 @@ module orb_ghash #(
   ) u_next_chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data (blk_chan),
       .out_data(m_chan)
   );
@@ -249,7 +266,7 @@ module orb_ghash #(
   ) u_chan_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FOLD]),
       .in_data (m_chan),
       .out_data(f_chan)
   );
@@ -321,7 +338,7 @@ module orb_ghash #(
   ) u_owner_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FINAL]),
       .in_data (blk_end_frame),
       .out_data(y_end_frame)
   );
@@ -333,7 +350,7 @@ module orb_ghash #(
   ) u_end_delay (
       .clk     (clk),
       .rst     (rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FINAL]),
       .in_data ({blk_end_x, blk_end_h, blk_end_len}),
       .out_data({y_end_x, y_end_h, y_end_len})
   );
@@ -345,7 +362,7 @@ module orb_ghash #(
   ) u_second_delay (
       .clk(clk),
       .rst(rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FINAL]),
       .in_data({y_end_h, y_end_len}),
       .out_data({u_end_h, u_end_len})
   );
@@ -357,7 +374,7 @@ module orb_ghash #(
   ) u_ej0_delay (
       .clk(clk),
       .rst(rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FINAL]),
       .in_data(blk_end_ej0),
       .out_data(s_end_ej0)
   );
@@ -369,7 +386,7 @@ module orb_ghash #(
   ) u_tag_delay (
       .clk(clk),
       .rst(rst),
-      .adv_next(adv_next),
+      .adv_next(adv_group[ADV_FINAL]),
       .in_data({blk_valid, blk_tag_valid, blk_end_valid}),
       .out_data({s_valid, s_tag_valid, s_end_valid})
   );
@@ -390,7 +407,7 @@ module orb_ghash #(
           .REDUCE(1)
       ) u_first (
           .clk(clk),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_FINAL]),
           .a(first_in),
           .b(y_end_h[128*slot+:128]),
           .p(first_product)
@@ -400,7 +417,7 @@ module orb_ghash #(
           .REDUCE(1)
       ) u_second (
           .clk(clk),
-          .adv_next(adv_next),
+          .adv_next(adv_group[ADV_FINAL]),
           .a(first_product[127:0] ^ u_end_len[128*slot+:128]),
           .b(u_end_h[128*slot+:128]),
           .p(second_product)

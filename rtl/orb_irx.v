@@ -62,7 +62,7 @@ module orb_irx #(
   localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 7;
 
   wire adv;
-  wire adv_next;
+  wire adv_next_early;
   wire front_adv_next;
 
   // Input stage
@@ -303,7 +303,7 @@ module orb_irx #(
       .rst                (rst),
       .chan_en            (chan_en),
       .adv                (adv),
-      .adv_next           (adv_next),
+      .adv_next_early     (adv_next_early),
       .p_valid            (p_valid),
       .p_chan             (p_chan),
       .p_data             (p_data),
@@ -366,7 +366,7 @@ module orb_irx #(
   ) u_gcm (
       .clk              (clk),
       .rst              (rst),
-      .adv_next         (adv_next),
+      .adv_next_early   (adv_next_early),
       .chan_en          (chan_en),
       .in_valid         (g_in_valid),
       .in_chan          (g_in_chan),

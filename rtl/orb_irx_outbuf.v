@@ -10,7 +10,7 @@ module orb_irx_outbuf #(
     input  wire                            rst,
     input  wire                            chan_en,
     output reg                             adv,
-    output wire                            adv_next,
+    output wire                            adv_next_early,
     input  wire                            in_valid,
     input  wire [         `ORB_CHAN_W-1:0] in_chan,
     input  wire [         128*NUM_SEG-1:0] in_data,
@@ -35,19 +35,20 @@ module orb_irx_outbuf #(
     output wire                            overflow
 );
 
-  // Limits on the registered count. One beat leaves a cycle at most, so a
-  // limit one above that of a rule on the next count (2 and 6) never stops
-  // the pipeline in a state where that rule would advance.
-  localparam integer BASE_LIMIT = 3;
-  localparam integer CHAN_LIMIT = 7;
+  // Limits on the registered count. The decision of a cycle sets adv two
+  // cycles later, and one beat leaves a cycle at most, so a limit two above
+  // that of a rule on the next count (2 and 6) never stops the pipeline in a
+  // state where that rule would advance.
+  localparam integer BASE_LIMIT = 4;
+  localparam integer CHAN_LIMIT = 8;
 
-  // The decision of a cycle governs the pushes of the next cycle, and the
-  // pushes of this cycle are not in the count yet, so the buffer holds the
-  // limit and two cycles of the most pushes of a cycle
+  // The pushes of the cycle of a decision, of the cycle after it and of the
+  // cycle it governs are not in the count, so the buffer holds the limit and
+  // three cycles of the most pushes of a cycle
   localparam integer BASE_PUSH = 1;
   localparam integer CHAN_PUSH = 2;
-  localparam integer BASE_DEPTH = BASE_LIMIT + 2 * BASE_PUSH;
-  localparam integer CHAN_DEPTH = CHAN_LIMIT + 2 * CHAN_PUSH;
+  localparam integer BASE_DEPTH = BASE_LIMIT + 3 * BASE_PUSH;
+  localparam integer CHAN_DEPTH = CHAN_LIMIT + 3 * CHAN_PUSH;
   localparam integer DEPTH = (NUM_CHAN > 1) ? CHAN_DEPTH : BASE_DEPTH;
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = PTR_W + 1;
@@ -77,24 +78,27 @@ module orb_irx_outbuf #(
     limit_reg <= chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
   end
 
-  // Decide the advance from the registered count alone, so that neither
-  // m_ready nor the strip's valid reaches the enable copies of the GCM core.
-  // Hold adv_next at the reset value of adv, because the copies load it in
-  // reset too.
-  assign adv_next = !rst && (count <= limit_reg);
+  // Decide the advance of two cycles later from the registered count alone,
+  // so that neither m_ready nor the strip's valid reaches the enable copies
+  // of the GCM core. Hold the decision at the reset value of adv, because
+  // the copies load it in reset too.
+  reg adv_next_reg;
+  assign adv_next_early = !rst && (count <= limit_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_ptr <= {PTR_W{1'b0}};
-      wr_ptr <= {PTR_W{1'b0}};
-      count  <= {CNT_W{1'b0}};
-      adv    <= 1'b0;
+      rd_ptr       <= {PTR_W{1'b0}};
+      wr_ptr       <= {PTR_W{1'b0}};
+      count        <= {CNT_W{1'b0}};
+      adv_next_reg <= 1'b0;
+      adv          <= 1'b0;
     end else begin
       if (push2) wr_ptr <= wr_ptr3;
       else if (push) wr_ptr <= wr_ptr2;
       if (pop) rd_ptr <= rd_ptr_inc;
-      count <= count_next;
-      adv   <= adv_next;
+      count        <= count_next;
+      adv_next_reg <= adv_next_early;
+      adv          <= adv_next_reg;
     end
   end
 

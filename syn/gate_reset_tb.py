@@ -7,7 +7,7 @@ import re
 import sys
 
 CONTROL_PATTERN = r"(valid|ready|sop|eop|err|irq|resp|_en)$"
-ADVANCE_PATTERN = r"((^|_)adv(_next)?|ready|_idle|_pop)$"
+ADVANCE_PATTERN = r"((^|_)adv(_next(_early)?)?|ready|_idle|_pop)$"
 VALID_PATTERN = r"valid$"
 RESET_CYCLES = 16
 CHECK_CYCLES = 8

@@ -9,7 +9,7 @@ module orb_aes_farm_checker #(
 ) (
     input logic                    clk,
     input logic                    rst,
-    input logic                    adv_next,
+    input logic                    adv_next_early,
     input logic [     MAX_SOF-1:0] key_rd_en,
     input logic [MAX_SOF*SA_W-1:0] key_rd_addr,
     input logic                    out_valid,
@@ -22,10 +22,14 @@ module orb_aes_farm_checker #(
     input logic [     MAX_SOF-1:0] key_fresh
 );
 
-  // Rebuild the farm's enable from its next-cycle value
+  // Rebuild the farm's enable from the decision two cycles before
+  logic adv_next;
   logic adv;
 
-  always_ff @(posedge clk) adv <= adv_next;
+  always_ff @(posedge clk) begin
+    adv_next <= adv_next_early;
+    adv <= adv_next;
+  end
 
   // Read the key memory only on an advancing cycle
   assert property (@(posedge clk) disable iff (rst) key_rd_en != 0 |-> adv)
@@ -92,7 +96,7 @@ bind orb_aes_farm orb_aes_farm_checker #(
 ) farm_checker (
     .clk        (clk),
     .rst        (rst),
-    .adv_next   (adv_next),
+    .adv_next_early(adv_next_early),
     .key_rd_en  (key_rd_en),
     .key_rd_addr(key_rd_addr),
     .out_valid  (out_valid),

@@ -10,7 +10,7 @@ module orb_gcm_core_checker #(
 ) (
     input                           clk,
     input                           rst,
-    input                           adv_next,
+    input                           adv_next_early,
     input                           chan_en,
     input                           in_valid,
     input [        `ORB_CHAN_W-1:0] in_chan,
@@ -25,10 +25,14 @@ module orb_gcm_core_checker #(
 
   localparam LATENCY = `ORB_GCM_CORE_LATENCY;
 
-  // Rebuild the core's enable from its next-cycle value
+  // Rebuild the core's enable from the decision two cycles before
+  logic adv_next;
   logic adv;
 
-  always_ff @(posedge clk) adv <= adv_next;
+  always_ff @(posedge clk) begin
+    adv_next <= adv_next_early;
+    adv <= adv_next;
+  end
 
   // Mark the dlast segments of GCM frames at the input, tracking the open
   // frame of each channel
@@ -132,17 +136,17 @@ bind orb_gcm_core orb_gcm_core_checker #(
     .MAX_SOF (MAX_SOF),
     .NUM_CHAN(NUM_CHAN)
 ) u_gcm_core_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .adv_next     (adv_next),
-    .chan_en      (chan_en),
-    .in_valid     (in_valid),
-    .in_chan      (in_chan),
-    .in_sop       (in_sop),
-    .in_dlast     (in_dlast),
-    .in_desc      (in_desc),
-    .hpw_rd_en    (hpw_rd_en),
-    .out_valid    (out_valid),
-    .out_chan     (out_chan),
-    .out_tag_valid(out_tag_valid)
+    .clk           (clk),
+    .rst           (rst),
+    .adv_next_early(adv_next_early),
+    .chan_en       (chan_en),
+    .in_valid      (in_valid),
+    .in_chan       (in_chan),
+    .in_sop        (in_sop),
+    .in_dlast      (in_dlast),
+    .in_desc       (in_desc),
+    .hpw_rd_en     (hpw_rd_en),
+    .out_valid     (out_valid),
+    .out_chan      (out_chan),
+    .out_tag_valid (out_tag_valid)
 );

@@ -6,6 +6,7 @@ module orb_irx_outbuf_checker #(
     input logic clk,
     input logic rst,
     input logic adv,
+    input logic adv_next_early,
     input logic in_valid,
     input logic in2_valid,
     input logic m_valid,
@@ -28,6 +29,16 @@ module orb_irx_outbuf_checker #(
       if (!adv) stopped <= stopped + 1;
     end
   end
+
+  // The enable follows the decision two cycles later, and the decision is
+  // low while rst is high
+  a_adv_early :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !$past(rst, 2) |->
+      adv == $past(adv_next_early, 2))
+  else $error("%m: adv differs from the decision two cycles before");
+  a_early_reset :
+  assert property (@(posedge clk) rst |-> !adv_next_early)
+  else $error("%m: decision high in reset");
 
   // Pushes only while the pipeline advances
   a_push_adv :
@@ -60,6 +71,7 @@ bind orb_irx_outbuf orb_irx_outbuf_checker #(
     .clk      (clk),
     .rst      (rst),
     .adv      (adv),
+    .adv_next_early(adv_next_early),
     .in_valid (in_valid),
     .in2_valid(in2_valid),
     .m_valid  (m_valid),

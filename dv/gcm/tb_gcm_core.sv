@@ -18,6 +18,7 @@ module automatic tb_gcm_core;
 
   bit                            clk;
   bit                            rst = 1'b1;
+  bit                            adv_next_early;
   bit                            adv_next;
   bit                            adv;
 
@@ -57,7 +58,7 @@ module automatic tb_gcm_core;
   ) dut (
       .clk              (clk),
       .rst              (rst),
-      .adv_next         (adv_next),
+      .adv_next_early   (adv_next_early),
       .chan_en          (chan_en),
       .in_valid         (in_valid),
       .in_chan          (in_chan),
@@ -87,8 +88,11 @@ module automatic tb_gcm_core;
 
   always #5 clk = ~clk;
 
-  // Follow the core's hold enable, one cycle behind adv_next
-  always @(posedge clk) adv <= adv_next;
+  // Follow the core's hold enable, two cycles behind adv_next_early
+  always @(posedge clk) begin
+    adv_next <= adv_next_early;
+    adv <= adv_next;
+  end
 
   // Secure association contexts
   class orb_gcm_sa;
@@ -567,12 +571,12 @@ module automatic tb_gcm_core;
   endfunction
 
   // Drive scheduled beats first to last, the first lead ones without a stall or
-  // bubble. The enable is chosen a cycle ahead, and adv tells whether this cycle moves.
+  // bubble. The enable is chosen two cycles ahead, and adv tells whether this cycle moves.
   task automatic drive(int first, int last, int lead);
     int index = first;
     while (index < last) begin
       bit moves = adv;
-      adv_next = !rng.chance(stall_percent) || index < lead;
+      adv_next_early = !rng.chance(stall_percent) || index < lead;
       if (rng.chance(bubble_percent) && index >= lead) begin
         in_valid = 1'b0;
         in_chan = chan_en ? `ORB_CHAN_W'(rng.next()) : '0;
@@ -605,14 +609,14 @@ module automatic tb_gcm_core;
       @(negedge clk);
       while (!moves) begin
         moves = adv;
-        adv_next = !rng.chance(stall_percent);
+        adv_next_early = !rng.chance(stall_percent);
         @(negedge clk);
       end
       if (index % 1000 == 0 && in_valid)
         $display("beat %0d of %0d in, %0d tags checked", index, sched_chan.size(), tags_seen);
     end
     in_valid = 1'b0;
-    adv_next = 1'b1;
+    adv_next_early = 1'b1;
   endtask
 
   // Pick the channel of every input beat. Order 0 is round robin, 1 random,
@@ -744,11 +748,11 @@ module automatic tb_gcm_core;
     $display("reset for %0d cycles with %0d beats out", cycles, out_beat);
     rst = 1'b1;
     for (int i = 0; i < cycles; i++) begin
-      adv_next = rng.chance(50) || i == cycles - 1;
+      adv_next_early = rng.chance(50) || i >= cycles - 2;
       in_valid = rng.chance(50);
-      in_sop   = NUM_SEG'(rng.next());
+      in_sop = NUM_SEG'(rng.next());
       in_dlast = NUM_SEG'(rng.next());
-      in_user  = USER_W'(rng.next());
+      in_user = USER_W'(rng.next());
       @(negedge clk);
     end
     rst = 1'b0;

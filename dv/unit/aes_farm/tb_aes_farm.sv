@@ -19,7 +19,8 @@ module tb_aes_farm #(
 
   bit clk;
   logic rst;
-  logic adv_next;
+  logic adv_next_early;
+  logic adv_next = 1'b0;
   logic adv = 1'b0;
   logic in_valid;
   logic [`ORB_CHAN_W-1:0] in_chan;
@@ -45,7 +46,7 @@ module tb_aes_farm #(
   ) dut (
       .clk         (clk),
       .rst         (rst),
-      .adv_next    (adv_next),
+      .adv_next_early(adv_next_early),
       .in_valid    (in_valid),
       .in_chan     (in_chan),
       .in_sop      (in_sop),
@@ -65,8 +66,11 @@ module tb_aes_farm #(
 
   always #5 clk = ~clk;
 
-  // Follow the farm's hold enable, one cycle behind adv_next
-  always @(posedge clk) adv <= adv_next;
+  // Follow the farm's hold enable, two cycles behind adv_next_early
+  always @(posedge clk) begin
+    adv_next <= adv_next_early;
+    adv <= adv_next;
+  end
 
   aes_rng rng;
   farm_key_mem mem;
@@ -255,7 +259,7 @@ module tb_aes_farm #(
 
     // Reset
     rst = 1;
-    adv_next = 0;
+    adv_next_early = 0;
     in_valid = 0;
     in_chan = '0;
     in_sop = '0;
@@ -286,8 +290,8 @@ module tb_aes_farm #(
         if (read_pending[s]) key_rd_data[s*`ORB_KEY_W+:`ORB_KEY_W] = mem.entry[read_addr[s*`ORB_SA_W+:`ORB_SA_W]];
       end
 
-      // Offer a beat, a bubble or noise, choosing the enable a cycle ahead
-      adv_next = !rng.chance(stall_percent);
+      // Offer a beat, a bubble or noise, choosing the enable two cycles ahead
+      adv_next_early = !rng.chance(stall_percent);
       if (adv && next_beat < total_beats && !rng.chance(bubble_percent)) begin
         beat = order[next_beat++];
       end else begin

@@ -13,6 +13,7 @@ module automatic tb_ghash;
 
   bit clk;
   bit rst = 1'b1;
+  bit adv_next_early;
   bit adv_next;
   bit adv;
 
@@ -39,7 +40,7 @@ module automatic tb_ghash;
   ) dut (
       .clk          (clk),
       .rst          (rst),
-      .adv_next     (adv_next),
+      .adv_next_early(adv_next_early),
       .in_valid     (in_valid),
       .in_chan      (in_chan),
       .in_next_chan (in_next_chan),
@@ -233,8 +234,11 @@ module automatic tb_ghash;
     end
   end
 
-  // Follow the unit's hold enable, one cycle behind adv_next
-  always @(posedge clk) adv <= adv_next;
+  // Follow the unit's hold enable, two cycles behind adv_next_early
+  always @(posedge clk) begin
+    adv_next <= adv_next_early;
+    adv <= adv_next;
+  end
 
   // Pick the channel of every input beat: round robin, random or runs of 1 to
   // 8 beats, changing among them every 50 to 400 beats
@@ -294,7 +298,7 @@ module automatic tb_ghash;
     return sched_chan[slots[position]];
   endfunction
 
-  // Drive the slots with random stalls, choosing the enable a cycle ahead. Each
+  // Drive the slots with random stalls, choosing the enable two cycles ahead. Each
   // slot also gives the channel of the slot after it.
   task automatic drive();
     int position = 0;
@@ -303,7 +307,7 @@ module automatic tb_ghash;
     @(negedge clk);
     while (position < slots.size()) begin
       bit moves = adv;
-      adv_next = !rng.chance(stall_percent);
+      adv_next_early = !rng.chance(stall_percent);
       in_chan = `ORB_CHAN_W'(after);
       after = slot_chan(position + 1);
       in_next_chan = `ORB_CHAN_W'(after);
@@ -332,14 +336,14 @@ module automatic tb_ghash;
       @(negedge clk);
       while (!moves) begin
         moves = adv;
-        adv_next = !rng.chance(stall_percent);
+        adv_next_early = !rng.chance(stall_percent);
         @(negedge clk);
       end
       if (index % 500 == 0 && in_valid) $display("beat %0d of %0d, %0d tags checked", index,
                                                    sched_chan.size(), tags_seen);
     end
     in_valid = 1'b0;
-    adv_next = 1'b1;
+    adv_next_early = 1'b1;
   endtask
 
   function int expected_total();
