@@ -25,6 +25,7 @@ module orb_aes_farm #(
     // Read only with NEXT_SEG set
     input  wire                           in_next_dlast,
     input  wire [                    3:0] in_next_dlast_pos,
+    input  wire                           in_next_end,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [            MAX_SOF-1:0] key_rd_en,
     output wire [  MAX_SOF*`ORB_SA_W-1:0] key_rd_addr,
@@ -197,8 +198,12 @@ module orb_aes_farm #(
     end
   end
 
+  // Keep the last frame open unless the beat finishes it
+  wire s0_next_end;
+  wire s0_open_end = s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1] && !s0_next_end;
+
   // Load the next beat's open flag, forwarded when it is of the same channel
-  wire open_live_next = s0_valid_reg ? s0_live[NUM_SEG-1] && !s0_dlast[NUM_SEG-1] : open_live_reg;
+  wire open_live_next = s0_valid_reg ? s0_open_end : open_live_reg;
   wire open_live_forward = s0_valid_reg && (NUM_CHAN == 1 || s0_chan_reg == in_index);
   reg  open_live_stored;
 
@@ -741,17 +746,21 @@ module orb_aes_farm #(
       reg  [      127:0] next_ks;
       reg  [      127:0] out_next_ks_reg;
 
+      reg                s0_next_end_reg;
+
       // Carry the next segment's dlast with the beat
       always @(posedge clk) begin
         if (rst) begin
           s0_next_dlast_reg <= 1'b0;
           s0_next_pos_reg   <= 4'd0;
+          s0_next_end_reg   <= 1'b0;
           s1_next_dlast_reg <= 1'b0;
           s1_next_pos_reg   <= 4'd0;
         end else begin
           if (s0_adv) begin
             s0_next_dlast_reg <= in_next_dlast;
             s0_next_pos_reg   <= in_next_dlast_pos;
+            s0_next_end_reg   <= in_next_end;
           end
           if (s1_adv) begin
             s1_next_dlast_reg <= s0_next_dlast_reg;
@@ -759,6 +768,8 @@ module orb_aes_farm #(
           end
         end
       end
+
+      assign s0_next_end = s0_next_end_reg;
 
       // Place C of the open frame in the next segment
       always @* begin : place_next
@@ -841,6 +852,7 @@ module orb_aes_farm #(
 
       assign out_next_ks = out_next_ks_reg;
     end else begin : gen_no_next
+      assign s0_next_end = 1'b0;
       assign out_next_ks = 128'd0;
     end
   endgenerate

@@ -29,6 +29,7 @@ module orb_gcm_core #(
     input [                  127:0] in_next,
     input                           in_next_dlast,
     input [                    3:0] in_next_dlast_pos,
+    input                           in_next_end,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output [           MAX_SOF-1:0] key_rd_en,
@@ -45,7 +46,8 @@ module orb_gcm_core #(
     output [`ORB_CHAN_W-1:0] out_chan,
     output [    NUM_SEG-1:0] out_tag_valid,
     output [MAX_SOF*128-1:0] out_tag,
-    output [          127:0] out_next
+    output [          127:0] out_next,
+    output                   out_next_tag_valid
 );
 
   localparam FARM_LATENCY = `ORB_AES_FARM_LATENCY;
@@ -119,6 +121,7 @@ module orb_gcm_core #(
       .in_desc          (in_desc),
       .in_next_dlast    (in_next_dlast),
       .in_next_dlast_pos(in_next_dlast_pos),
+      .in_next_end      (in_next_end),
       .key_rd_en        (key_rd_en),
       .key_rd_addr      (key_rd_addr),
       .key_rd_data      (key_rd_data),
@@ -191,11 +194,18 @@ module orb_gcm_core #(
   wire [128*NUM_SEG-1:0] xor_data = ks_data ^ farm_ks;
   wire [128*NUM_SEG-1:0] cipher_data = (ENCRYPT != 0) ? xor_data : ks_data;
 
+  // Bring the next segment and its end marks to GHASH
+  wire [          127:0] hash_next;
+  wire                   hash_next_dlast;
+  wire [            3:0] hash_next_dlast_pos;
+  wire                   hash_next_end;
+
   // Authenticate the ciphertext
   orb_ghash #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(NEXT_SEG)
   ) u_ghash (
       .clk          (clk),
       .rst          (rst),
@@ -214,7 +224,12 @@ module orb_gcm_core #(
       .hpw_rd_data  (hpw_rd_data),
       .out_valid    (out_valid),
       .out_tag_valid(out_tag_valid),
-      .out_tag      (out_tag)
+      .out_tag      (out_tag),
+      .in_next      (hash_next),
+      .in_next_dlast(hash_next_dlast),
+      .in_next_pos  (hash_next_dlast_pos),
+      .in_next_end  (hash_next_end),
+      .out_next_tag (out_next_tag_valid)
   );
 
   // Hold data until its tags are ready
@@ -270,8 +285,27 @@ module orb_gcm_core #(
           .in_data (ks_next ^ farm_next_ks),
           .out_data(out_next)
       );
+
+      // Reset the end marks, which finish a frame
+      orb_delay #(
+          .WIDTH(6),
+          .DEPTH(FARM_LATENCY),
+          .RESET(1)
+      ) u_ks_next_side_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data ({in_next_end, in_next_dlast, in_next_dlast_pos}),
+          .out_data({hash_next_end, hash_next_dlast, hash_next_dlast_pos})
+      );
+
+      assign hash_next = (ENCRYPT != 0) ? ks_next ^ farm_next_ks : ks_next;
     end else begin : gen_no_next
       assign out_next = 128'd0;
+      assign hash_next = 128'd0;
+      assign hash_next_dlast = 1'b0;
+      assign hash_next_dlast_pos = 4'd0;
+      assign hash_next_end = 1'b0;
     end
   endgenerate
 

@@ -5,7 +5,8 @@
 module orb_ghash #(
     parameter NUM_SEG  = 8,
     parameter MAX_SOF  = 2,
-    parameter NUM_CHAN = 1
+    parameter NUM_CHAN = 1,
+    parameter NEXT_SEG = 0
 ) (
     input clk,
     input rst,
@@ -20,6 +21,13 @@ module orb_ghash #(
     input [          4*NUM_SEG-1:0] in_dlast_pos,
     input [MAX_SOF*`ORB_DESC_W-1:0] in_desc,
     input [        MAX_SOF*128-1:0] in_ej0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only with NEXT_SEG set
+    input [                  127:0] in_next,
+    input                           in_next_dlast,
+    input [                    3:0] in_next_pos,
+    input                           in_next_end,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output [           MAX_SOF-1:0] hpw_rd_en,
     output [ MAX_SOF*`ORB_SA_W-1:0] hpw_rd_addr,
@@ -27,7 +35,8 @@ module orb_ghash #(
 
     output                   out_valid,
     output [    NUM_SEG-1:0] out_tag_valid,
-    output [MAX_SOF*128-1:0] out_tag
+    output [MAX_SOF*128-1:0] out_tag,
+    output                   out_next_tag
 );
 
   localparam FRAME_W = $clog2(MAX_SOF + 1);
@@ -60,12 +69,21 @@ module orb_ghash #(
   wire [    MAX_SOF*128-1:0] blk_end_len;
   wire [    MAX_SOF*128-1:0] blk_end_h;
   wire [    MAX_SOF*128-1:0] blk_end_ej0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only with NEXT_SEG set
+  wire                       blk_next_tag;
+  wire [        MAX_SOF-1:0] blk_next_slot;
+  wire [              127:0] blk_next_x;
+  wire [              127:0] blk_next_h;
+  wire [              127:0] blk_next_pow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Align blocks and fetch powers
   orb_ghash_align #(
       .NUM_SEG (NUM_SEG),
       .MAX_SOF (MAX_SOF),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_CHAN(NUM_CHAN),
+      .NEXT_SEG(NEXT_SEG)
   ) u_align (
       .clk           (clk),
       .rst           (rst),
@@ -96,7 +114,16 @@ module orb_ghash #(
       .blk_end_x     (blk_end_x),
       .blk_end_len   (blk_end_len),
       .blk_end_h     (blk_end_h),
-      .blk_end_ej0   (blk_end_ej0)
+      .blk_end_ej0   (blk_end_ej0),
+      .in_next       (in_next),
+      .in_next_dlast (in_next_dlast),
+      .in_next_pos   (in_next_pos),
+      .in_next_end   (in_next_end),
+      .blk_next_tag  (blk_next_tag),
+      .blk_next_slot (blk_next_slot),
+      .blk_next_x    (blk_next_x),
+      .blk_next_h    (blk_next_h),
+      .blk_next_pow  (blk_next_pow)
   );
 
   // Multiply each lane by its power
@@ -307,6 +334,9 @@ module orb_ghash #(
   wire [    MAX_SOF*128-1:0] y_end_x;
   wire [    MAX_SOF*128-1:0] y_end_h;
   wire [    MAX_SOF*128-1:0] y_end_len;
+  wire [    MAX_SOF*128-1:0] y_end_len_own;
+  wire [    MAX_SOF*128-1:0] y_next_len;
+  wire [    MAX_SOF*128-1:0] y_first_h;
   wire [    MAX_SOF*128-1:0] u_end_h;
   wire [    MAX_SOF*128-1:0] u_end_len;
   wire [    MAX_SOF*128-1:0] s_end_ej0;
@@ -335,7 +365,7 @@ module orb_ghash #(
       .rst     (rst),
       .adv_next(adv_next),
       .in_data ({blk_end_x, blk_end_h, blk_end_len}),
-      .out_data({y_end_x, y_end_h, y_end_len})
+      .out_data({y_end_x, y_end_h, y_end_len_own})
   );
 
   orb_delay #(
@@ -374,8 +404,93 @@ module orb_ghash #(
       .out_data({s_valid, s_tag_valid, s_end_valid})
   );
 
-  // Final units
   genvar slot;
+
+  // Weight the second block of a frame finished from the next segment by H
+  // and add it to that frame's length block. The frame's first block then
+  // takes H^2 in its final unit.
+  generate
+    if (NEXT_SEG != 0) begin : gen_next
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The reducing multiplier leaves the top 127 bits zero
+      wire [254:0] next_product;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [127:0] y_next_product;
+      wire [127:0] y_next_pow;
+      wire [MAX_SOF-1:0] y_next_slot;
+
+      orb_gf128_mul_pipe #(
+          .REDUCE(1)
+      ) u_next_mul (
+          .clk(clk),
+          .adv_next(adv_next),
+          .a(blk_next_x),
+          .b(blk_next_h),
+          .p(next_product)
+      );
+
+      orb_delay #(
+          .WIDTH(128),
+          .DEPTH(2),
+          .RESET(0)
+      ) u_next_product_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (next_product[127:0]),
+          .out_data(y_next_product)
+      );
+
+      orb_delay #(
+          .WIDTH(128),
+          .DEPTH(4),
+          .RESET(0)
+      ) u_next_power_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (blk_next_pow),
+          .out_data(y_next_pow)
+      );
+
+      orb_delay #(
+          .WIDTH(MAX_SOF),
+          .DEPTH(4),
+          .RESET(1)
+      ) u_next_slot_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (blk_next_slot),
+          .out_data(y_next_slot)
+      );
+
+      orb_delay #(
+          .WIDTH(1),
+          .DEPTH(8),
+          .RESET(1)
+      ) u_next_tag_delay (
+          .clk     (clk),
+          .rst     (rst),
+          .adv_next(adv_next),
+          .in_data (blk_next_tag),
+          .out_data(out_next_tag)
+      );
+
+      for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_next_len
+        assign y_next_len[128*slot+:128] = {128{y_next_slot[slot]}} & y_next_product;
+        assign y_first_h[128*slot+:128]  = y_next_slot[slot] ? y_next_pow : y_end_h[128*slot+:128];
+      end
+    end else begin : gen_no_next
+      assign y_next_len = {MAX_SOF * 128{1'b0}};
+      assign y_first_h = y_end_h;
+      assign out_next_tag = 1'b0;
+    end
+  endgenerate
+
+  assign y_end_len = y_end_len_own ^ y_next_len;
+
+  // Final units
   generate
     for (slot = 0; slot < MAX_SOF; slot = slot + 1) begin : gen_final
       wire [FRAME_W-1:0] owner = y_end_frame[slot*FRAME_W+:FRAME_W];
@@ -392,7 +507,7 @@ module orb_ghash #(
           .clk(clk),
           .adv_next(adv_next),
           .a(first_in),
-          .b(y_end_h[128*slot+:128]),
+          .b(y_first_h[128*slot+:128]),
           .p(first_product)
       );
 

@@ -5,7 +5,8 @@
 module orb_ghash_align #(
     parameter NUM_SEG  = 8,
     parameter MAX_SOF  = 2,
-    parameter NUM_CHAN = 1
+    parameter NUM_CHAN = 1,
+    parameter NEXT_SEG = 0
 ) (
     input clk,
     input rst,
@@ -23,6 +24,13 @@ module orb_ghash_align #(
     input [          4*NUM_SEG-1:0] in_dlast_pos,
     input [MAX_SOF*`ORB_DESC_W-1:0] in_desc,
     input [        MAX_SOF*128-1:0] in_ej0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only with NEXT_SEG set
+    input [                  127:0] in_next,
+    input                           in_next_dlast,
+    input [                    3:0] in_next_pos,
+    input                           in_next_end,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output [           MAX_SOF-1:0] hpw_rd_en,
     output [ MAX_SOF*`ORB_SA_W-1:0] hpw_rd_addr,
@@ -42,7 +50,12 @@ module orb_ghash_align #(
     output [              MAX_SOF*128-1:0] blk_end_x,
     output [              MAX_SOF*128-1:0] blk_end_len,
     output [              MAX_SOF*128-1:0] blk_end_h,
-    output [              MAX_SOF*128-1:0] blk_end_ej0
+    output [              MAX_SOF*128-1:0] blk_end_ej0,
+    output                                 blk_next_tag,
+    output [                  MAX_SOF-1:0] blk_next_slot,
+    output [                        127:0] blk_next_x,
+    output [                        127:0] blk_next_h,
+    output [                        127:0] blk_next_pow
 );
 
   localparam FRAME_W = $clog2(MAX_SOF + 1);
@@ -60,6 +73,11 @@ module orb_ghash_align #(
   localparam END_A = 2'd0;
   localparam END_C_SEG = 2'd1;
   localparam END_C_FUNNEL = 2'd2;
+
+  localparam NEXT_A = 2'd0;
+  localparam NEXT_SPLIT = 2'd1;
+  localparam NEXT_FUNNEL = 2'd2;
+  localparam NEXT_FUNNEL_SPLIT = 2'd3;
 
   // Reverse a block value into polynomial order
   function automatic [127:0] poly_of_block;
@@ -160,6 +178,13 @@ module orb_ghash_align #(
   reg     [                  3:0] next_c_byte;
   reg     [                  6:0] next_a_len;
   reg     [          INDEX_W-1:0] next_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only with NEXT_SEG set
+  reg                             next_finish;
+  reg     [          MAX_SOF-1:0] next_slot;
+  reg     [                  1:0] next_kind;
+  reg     [          INDEX_W-1:0] next_seg_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Only the GCM fields of a descriptor are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,6 +225,10 @@ module orb_ghash_align #(
     next_c_byte = open_c_byte_reg;
     next_a_len = open_a_len_reg;
     next_index = open_index_reg;
+    next_finish = 1'b0;
+    next_slot = {MAX_SOF{1'b0}};
+    next_kind = NEXT_A;
+    next_seg_index = {INDEX_W{1'b0}};
 
     for (k = 0; k < NUM_SEG; k = k + 1) begin
       position = in_dlast_pos[4*k+:4];
@@ -272,6 +301,45 @@ module orb_ghash_align #(
       if (in_dlast[k]) begin
         next_data = 1'b0;
       end
+    end
+
+    // Take the end of the frame left open from the next segment, in the
+    // slot after the beat's own ends
+    if (NEXT_SEG != 0 && in_next_end && in_next_dlast && next_data && end_count < MAX_SOF) begin
+      position = in_next_pos;
+      next_seg_index = (next_index != {INDEX_W{1'b1}}) ? next_index + 1'b1 : next_index;
+      next_finish = 1'b1;
+      next_slot[end_count] = 1'b1;
+      end_valid[end_count] = 1'b1;
+      end_seg[end_count*SEG_W+:SEG_W] = NUM_SEG[SEG_W-1:0] - 1'b1;
+      end_c_byte[4*end_count+:4] = next_c_byte;
+      end_position[4*end_count+:4] = position;
+      end_frame[end_count*FRAME_W+:FRAME_W] = start_count[FRAME_W-1:0];
+      end_bytes[14*end_count+:14] = {next_seg_index, 4'd0} + {10'd0, position} + 14'd1;
+      end_a_len[7*end_count+:7] = next_a_len;
+      if (!next_conf || next_seg_index < {7'd0, next_a_seg} ||
+          (next_seg_index == {7'd0, next_a_seg} && position < next_c_byte)) begin
+        next_kind = NEXT_A;
+      end else if (next_seg_index == {7'd0, next_a_seg}) begin
+        next_kind = NEXT_SPLIT;
+        end_has_c[end_count] = 1'b1;
+      end else if (position < next_c_byte) begin
+        next_kind = NEXT_FUNNEL;
+        end_has_c[end_count] = 1'b1;
+      end else begin
+        next_kind = NEXT_FUNNEL_SPLIT;
+        end_has_c[end_count] = 1'b1;
+      end
+      if (start_count == 0) begin
+        end_ej0[128*end_count+:128] = open_ej0_now;
+      end else begin
+        end_ej0[128*end_count+:128] = in_ej0[128*(start_count-1)+:128];
+      end
+    end
+
+    // Close every context of a frame finished with the beat
+    if (NEXT_SEG != 0 && in_next_end) begin
+      next_data = 1'b0;
     end
   end
 
@@ -561,6 +629,117 @@ module orb_ghash_align #(
     end
   end
 
+  // Form the blocks of a frame finished from the next segment. Its lanes in
+  // the beat end with H, so the final unit multiplies the first block by H^2
+  // when a second block follows and by H otherwise, and the second block's
+  // product with H is added to the length block.
+  wire [MAX_SOF-1:0] next_slot_a;
+  wire [      127:0] next_first;
+
+  generate
+    if (NEXT_SEG != 0) begin : gen_next
+      reg                a_next_tag_reg;
+      reg  [MAX_SOF-1:0] a_next_slot_reg;
+      reg  [        1:0] a_next_kind_reg;
+      reg  [        3:0] a_next_c_byte_reg;
+      reg  [        3:0] a_next_position_reg;
+      reg  [      127:0] a_next_data_reg;
+      reg                b_next_tag_reg;
+      reg  [MAX_SOF-1:0] b_next_slot_reg;
+      reg  [      127:0] b_next_x_reg;
+      reg  [      127:0] b_next_h_reg;
+      reg  [      127:0] b_next_first_h_reg;
+      wire [      127:0] next_poly;
+      wire [      255:0] next_window;
+      reg  [      127:0] first;
+      reg  [      127:0] second;
+      wire               two_blocks;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          a_next_tag_reg      <= 1'b0;
+          a_next_slot_reg     <= {MAX_SOF{1'b0}};
+          a_next_kind_reg     <= NEXT_A;
+          a_next_c_byte_reg   <= 4'd0;
+          a_next_position_reg <= 4'd0;
+        end else if (a_adv) begin
+          a_next_tag_reg      <= in_valid && next_finish;
+          a_next_slot_reg     <= in_valid ? next_slot : {MAX_SOF{1'b0}};
+          a_next_kind_reg     <= next_kind;
+          a_next_c_byte_reg   <= next_c_byte;
+          a_next_position_reg <= in_next_pos;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (a_adv) begin
+          a_next_data_reg <= in_next;
+        end
+      end
+
+      for (bit_index = 0; bit_index < 128; bit_index = bit_index + 1) begin : gen_next_bit
+        assign next_poly[bit_index] = a_next_data_reg[bit_index-bit_index%8+7-bit_index%8];
+      end
+
+      // Gather from the beat's last segment and the next one
+      assign next_window = {next_poly, data_poly[128*(NUM_SEG-1)+:128]};
+      assign two_blocks  = a_next_kind_reg == NEXT_SPLIT || a_next_kind_reg == NEXT_FUNNEL_SPLIT;
+
+      always @* begin
+        case (a_next_kind_reg)
+          NEXT_SPLIT: first = gather(next_window, 5'd16, {1'b0, a_next_c_byte_reg} - 5'd1);
+          NEXT_FUNNEL:
+          first = gather(
+            next_window,
+            {
+              1'b0, a_next_c_byte_reg
+            },
+            5'd16 - {1'b0, a_next_c_byte_reg} + {1'b0, a_next_position_reg}
+          );
+          NEXT_FUNNEL_SPLIT: first = gather(next_window, {1'b0, a_next_c_byte_reg}, 5'd15);
+          default: first = gather(next_window, 5'd16, {1'b0, a_next_position_reg});
+        endcase
+        second = two_blocks ? gather(next_window, {1'b1, a_next_c_byte_reg},
+                                     {1'b0, a_next_position_reg - a_next_c_byte_reg}) : 128'd0;
+      end
+
+      assign next_slot_a = a_next_slot_reg;
+      assign next_first  = first;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          b_next_tag_reg  <= 1'b0;
+          b_next_slot_reg <= {MAX_SOF{1'b0}};
+        end else if (b_end_adv) begin
+          b_next_tag_reg  <= a_next_tag_reg;
+          b_next_slot_reg <= a_next_slot_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (b_end_adv) begin
+          b_next_x_reg <= second;
+          b_next_h_reg <= frame_powers[a_starts_reg*`ORB_HPW_W+:128];
+          b_next_first_h_reg <= frame_powers[a_starts_reg*`ORB_HPW_W+(two_blocks?128 : 0)+:128];
+        end
+      end
+
+      assign blk_next_tag = b_next_tag_reg;
+      assign blk_next_slot = b_next_slot_reg;
+      assign blk_next_x = b_next_x_reg;
+      assign blk_next_h = b_next_h_reg;
+      assign blk_next_pow = b_next_first_h_reg;
+    end else begin : gen_no_next
+      assign next_slot_a = {MAX_SOF{1'b0}};
+      assign next_first = 128'd0;
+      assign blk_next_tag = 1'b0;
+      assign blk_next_slot = {MAX_SOF{1'b0}};
+      assign blk_next_x = 128'd0;
+      assign blk_next_h = 128'd0;
+      assign blk_next_pow = 128'd0;
+    end
+  endgenerate
+
   // Form last blocks, length blocks and final powers
   reg [MAX_SOF*128-1:0] end_x;
   reg [MAX_SOF*128-1:0] end_len;
@@ -614,6 +793,8 @@ module orb_ghash_align #(
       end_len[128*s+:128] = poly_of_block({47'd0, len_a, 3'd0, 47'd0, len_c, 3'd0});
 
       end_h[128*s+:128]   = frame_powers[a_end_frame_reg[s*FRAME_W+:FRAME_W]*`ORB_HPW_W+:128];
+
+      if (next_slot_a[s]) end_x[128*s+:128] = next_first;
     end
   end
 

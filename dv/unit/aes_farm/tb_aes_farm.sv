@@ -54,6 +54,7 @@ module tb_aes_farm #(
       .in_desc     (in_desc),
       .in_next_dlast(in_next_dlast),
       .in_next_dlast_pos(in_next_dlast_pos),
+      .in_next_end(1'b0),
       .key_rd_en   (key_rd_en),
       .key_rd_addr (key_rd_addr),
       .key_rd_data (key_rd_data),

@@ -54,7 +54,12 @@ module automatic tb_ghash;
       .hpw_rd_data  (hpw_rd_data),
       .out_valid    (out_valid),
       .out_tag_valid(out_tag_valid),
-      .out_tag      (out_tag)
+      .out_tag      (out_tag),
+      .in_next           (128'd0),
+      .in_next_dlast     (1'b0),
+      .in_next_pos(4'd0),
+      .in_next_end       (1'b0),
+      .out_next_tag()
   );
 
   always #5 clk = ~clk;
