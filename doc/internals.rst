@@ -536,6 +536,10 @@ Signal            Width                    Meaning
 ``out_tag``       ``MAX_SOF*128``          Tags by end slot, block order.
 ================= ======================== ====================================
 
+With ``NEXT_SEG`` 1 the core has the ports of `Next segment`_ as well, among
+them ``in_next_end`` with the ``in_*`` bundle and ``out_next_tag_valid`` with
+the ``out_*`` bundle.
+
 ``in_user`` is carried on every advancing cycle, bubbles included, because
 tokens ride bubbles. The latency from ``in_*`` to ``out_*`` is
 ``ORB_GCM_CORE_LATENCY`` in
@@ -595,31 +599,36 @@ Next segment
 With ``NEXT_SEG`` 1 the core also decrypts the first segment of the
 channel's next beat beside each beat, so that a later stage can finish a
 beat's last output segment without waiting for the next beat. The ingress
-core has ``NEXT_SEG`` 1 and the egress core 0. With 0 the three inputs are
-not read, ``out_next`` is 0, and the core's logic and behaviour are those
-without the option. The ports have the timing of the ``in_*`` and ``out_*``
+core has ``NEXT_SEG`` 1 and the egress core 0. With 0 the four inputs are
+not read, ``out_next`` and ``out_next_tag_valid`` are 0, and the core's logic
+and behaviour are those without the option. The ports have the timing of the ``in_*`` and ``out_*``
 bundles, and the latency stays ``ORB_GCM_CORE_LATENCY``.
 
-===================== ====== ================================================
-Signal                Width  Meaning
-===================== ====== ================================================
-``in_next``           128    First segment of the channel's next beat, bus
-                             byte order. Meaningful when the beat's channel
-                             has a frame open at the beat's end.
-``in_next_dlast``     1      That frame's last secure-data byte is in
-                             ``in_next``.
-``in_next_dlast_pos`` 4      Its byte index in ``in_next``.
-``out_next``          128    ``in_next`` with the C bytes of that frame XORed
-                             with its keystream.
-===================== ====== ================================================
+====================== ====== ================================================
+Signal                 Width  Meaning
+====================== ====== ================================================
+``in_next``            128    First segment of the channel's next beat, bus
+                              byte order. Meaningful when the beat's channel
+                              has a frame open at the beat's end.
+``in_next_dlast``      1      That frame's last secure-data byte is in
+                              ``in_next``.
+``in_next_dlast_pos``  4      Its byte index in ``in_next``.
+``in_next_end``        1      That frame is finished with this beat (see
+                              `Frames finished with the beat`_).
+``out_next``           128    ``in_next`` with the C bytes of that frame XORed
+                              with its keystream.
+``out_next_tag_valid`` 1      The tag of that frame is in ``out_tag``, in the
+                              slot after the beat's other tags.
+====================== ====== ================================================
 
 The C bytes of ``out_next`` start at the frame's C start (none before it) and
 end at ``in_next_dlast_pos`` when ``in_next_dlast`` is set, or run to the end
 of the segment otherwise. ``out_next`` equals ``in_next`` when the beat ends
 with no GCM frame with ``CONF`` open, including an integrity-only frame, a
 frame whose ``dlast`` is in the beat's last segment and a beat that ends
-between frames. GHASH never sees ``in_next``, because the segment is hashed
-with its own beat, and the tags do not change.
+between frames. Unless ``in_next_end`` is set, GHASH does not read
+``in_next``, because the segment is hashed with its own beat, and the tags do
+not change.
 
 The farm computes the block that follows the beat's last segment in a lane of
 its own, an extra ``orb_aes_data_pipe`` on the shared round keys. It takes
@@ -692,6 +701,83 @@ The extra lane adds 90,206 cells (31 %) to the small farm. With ``NEXT_SEG``
 round 2 in the extra lane, through 21 logic levels. The large farm was not
 synthesized with the option. Its lanes are the same data pipeline, so it is
 expected to grow by about 90,000 cells, under a tenth of its size.
+
+Finishing from the next segment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``in_next_end`` tells the core that the frame open at the end of the beat is
+finished with the beat. When ``in_next_dlast`` is set as well and that frame
+is a GCM frame whose ``dlast`` has not been seen, GHASH completes its tag in
+the beat's own pass. The tag is placed in ``out_tag`` in the slot after the
+beat's other tags, since tags are ranked by their ``dlast`` with
+``in_next_dlast`` last, and ``out_next_tag_valid`` is set with the beat.
+``out_tag_valid`` has no bit for it. When ``in_next_end`` is set and
+``in_next_dlast`` is clear, the frame's ``dlast`` is in the beat and its tag
+comes on ``out_tag_valid`` as usual.
+
+After a beat with ``in_next_end``, the channel has no frame open. The farm
+clears its live flag and GHASH its open layout, so the first segments of the
+channel's next beat, which you deliver as idle segments, pass unchanged and
+count for no frame. The counter placement, the accumulator, the alignment
+carry, the H powers and E(J0) of the channel keep their values, because
+nothing reads them before the next start loads them again. ``in_next_end`` on
+a bubble, or with no frame open, changes nothing. With ``in_next_end`` clear,
+a frame whose ``dlast`` is in ``in_next`` is finished with the next beat, as
+without the port.
+
+The frame's lanes in the beat are folded as usual, so its sum Y after the
+beat weights the block of the last segment with H. The bytes after the last
+full block, in the last segment and in ``in_next``, give one or two blocks X1
+and X2, zero padded. The C offset below is the frame's C start within a
+segment (A length modulo 16), and P is ``in_next_dlast_pos``. A frame is A
+only at ``in_next`` when it is integrity only or its A reaches P.
+
+=============================== =============================== ==============================
+Frame at ``in_next``            X1                              X2
+=============================== =============================== ==============================
+A only                          ``in_next`` bytes 0 to P        None
+A ends in ``in_next`` before P  A tail of ``in_next``           C of ``in_next`` up to P
+C, P below the C offset         Last segment from the C offset, None
+                                then ``in_next`` bytes 0 to P
+C, P at or above the C offset   Last segment from the C offset, C of ``in_next`` up to P
+                                then ``in_next`` below it
+=============================== =============================== ==============================
+
+With the length block L and E(J0) of the frame, the tag is S xor E(J0), where
+S = ((Y xor X1) H^2 xor X2 H xor L) H for two blocks and S = ((Y xor X1) H
+xor L) H for one. This is the final units' form with X2 H added to L and with
+H^2 for the first product. The chain uses the final unit of the slot that
+the tag takes, which is free because the limits of a pass count
+``in_next_dlast`` among the beat's ``dlast`` marks. A beat that already holds
+``MAX_SOF`` ``dlast`` marks gets no tag for the frame. One
+``orb_gf128_mul_pipe`` forms X2 H from the alignment stage's output while the
+lanes are multiplied, and its product is added to the slot's length block
+where the final unit takes it. The tag therefore leaves with the beat, and
+``ORB_GHASH_LATENCY`` (10) and ``ORB_GCM_CORE_LATENCY`` (43) do not change.
+
+The chain exists only with ``NEXT_SEG`` 1. It adds one pipelined multiplier
+(three 64-bit carry-less products and a reduction) and these flip-flops.
+
+=============================== ===================== ==============================
+Stage                           Flip-flops            Contents
+=============================== ===================== ==============================
+Core, sideband delay            198                   ``in_next_end``,
+                                                      ``in_next_dlast`` and its
+                                                      position over the farm.
+Farm, stage 0                   1                     ``in_next_end``.
+GHASH alignment, stage A        139 + ``MAX_SOF``     ``in_next``, layout, slot.
+GHASH alignment, stage B        385 + ``MAX_SOF``     X2, H, first power, slot.
+Multiplier                      509                   Partial products and X2 H.
+Delays to the final unit        776 + 4 ``MAX_SOF``   X2 H, first power, slot, tag
+                                                      valid.
+Total                           2,008 + 6 ``MAX_SOF``
+=============================== ===================== ==============================
+
+The small build adds 2,014 and the large build 2,020 flip-flops. ``in_next``
+itself already rides the core for ``out_next``, and GHASH takes it from that
+delay. Each new stage has the logic of an existing one (a last-block gather
+with a 2:1 select, a Karatsuba stage, a reduction with an XOR), so the chain
+is expected to meet 2,500 ps. It was not synthesized.
 
 Egress framer
 -------------
