@@ -20,6 +20,7 @@ GAP ?= 15
 DIRECTED ?= 0
 NEXT_SEG ?= 0
 NEXTCASES ?= 0
+NEXTEND ?= 0
 SWEEP ?= 0
 MIDRESET ?= 0
 KAT ?= $(ROOT)/dv/tests/cases/gcm_kat.txt
@@ -37,7 +38,7 @@ run: build
 # A run passes only when the testbench ends on its PASS line
 	set -o pipefail; $(BUILD)/Vtb_gcm_core $(RANDOM_INIT) +SEED=$(SEED) +FRAMES=$(FRAMES) +MINLEN=$(MINLEN) +MAXLEN=$(MAXLEN) \
 	  +STALL=$(STALL) +BUBBLE=$(BUBBLE) +GAP=$(GAP) +DIRECTED=$(DIRECTED) +SWEEP=$(SWEEP) +MIDRESET=$(MIDRESET) \
-	  +CHANNELS=$(CHANNELS) +ORDER=$(ORDER) +STOP=$(STOP) +NEXTCASES=$(NEXTCASES) +KAT=$(KAT) | tee $(BUILD)/run_$(SEED).log
+	  +CHANNELS=$(CHANNELS) +ORDER=$(ORDER) +STOP=$(STOP) +NEXTCASES=$(NEXTCASES) +NEXTEND=$(NEXTEND) +KAT=$(KAT) | tee $(BUILD)/run_$(SEED).log
 	! grep -qx FAIL $(BUILD)/run_$(SEED).log && grep -qx PASS $(BUILD)/run_$(SEED).log
 
 build: $(BUILD)/Vtb_gcm_core

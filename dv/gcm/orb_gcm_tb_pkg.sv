@@ -178,6 +178,11 @@ package orb_gcm_tb_pkg;
     int last_beat;
     int start_seg;
 
+    // Finished with the beat that holds its last full segment before the
+    // ICV, with the dlast in the next segment or in that beat's last one
+    bit next_end;
+    bit next_end_dlast;
+
     function int header_len();
       return tag_long ? 28 : 20;
     endfunction
@@ -237,6 +242,12 @@ package orb_gcm_tb_pkg;
     bit next_dlast;
     bit [3:0] next_pos;
 
+    // The frame open at the end is finished with this beat
+    bit next_end;
+    bit next_end_dlast;
+    bit [3:0] next_end_pos;
+    bit [127:0] next_end_result;
+
     function new(int num_seg);
       seg = new[num_seg];
       result_seg = new[num_seg];
@@ -248,7 +259,8 @@ package orb_gcm_tb_pkg;
 
   // Place frames on the bus. A start is pushed to the next beat when the
   // beat is out of starts, or when its dlast would land in a beat that is
-  // out of dlast slots.
+  // out of dlast slots. The segments of a frame after the beat that finishes
+  // it are idle and pass unchanged.
   class orb_gcm_packer;
     int num_seg;
     int max_sof;
@@ -291,6 +303,10 @@ package orb_gcm_tb_pkg;
     function void add(orb_gcm_frame frame, bit align_end = 1'b0, int start_at = -1);
       int count = frame.segments();
       int dlast_seg = frame.dlast / 16;
+      int finish_seg = frame.next_end_dlast ? dlast_seg - 1 : dlast_seg;
+      int dlast_reach = frame.next_end_dlast ? num_seg + 1 : num_seg;
+
+      if (frame.next_end && !frame.next_end_dlast) align_end = 1'b1;
 
       // Insert idle segments
       while (rng.chance(gap_percent)) begin
@@ -300,8 +316,10 @@ package orb_gcm_tb_pkg;
       forever begin
         next_segment();
         if (starts == max_sof ||
-            (frame.has_dlast && position + dlast_seg < num_seg && ends == max_sof)) begin
+            (frame.has_dlast && position + dlast_seg < dlast_reach && ends == max_sof)) begin
           close_beat();
+        end else if (frame.next_end_dlast && (position + dlast_seg) % num_seg != 0) begin
+          position++;
         end else if (align_end && (position + dlast_seg) % num_seg != num_seg - 1) begin
           position++;
         end else if (start_at >= 0 && position != start_at) begin
@@ -326,6 +344,20 @@ package orb_gcm_tb_pkg;
         end
         current.seg[position] = value;
         current.result_seg[position] = result_value;
+        if (frame.next_end && i > finish_seg) begin
+          current.result_seg[position] = value;
+          if (i == finish_seg + 1) beats[beats.size()-2].next_end_result = result_value;
+        end
+        if (frame.next_end && i == finish_seg) begin
+          current.next_end = 1'b1;
+          if (frame.next_end_dlast) begin
+            current.next_end_dlast = 1'b1;
+            current.next_end_pos = 4'(frame.dlast % 16);
+            frame.tag_beat = beats.size() - 1;
+            frame.tag_seg = num_seg;
+            ends++;
+          end
+        end
         if (i == 0) begin
           current.sop[position] = 1'b1;
           current.start.push_back(frame);
@@ -333,7 +365,7 @@ package orb_gcm_tb_pkg;
           frame.start_seg = position;
           starts++;
         end
-        if (frame.has_dlast && i == dlast_seg) begin
+        if (frame.has_dlast && i == dlast_seg && !frame.next_end_dlast) begin
           current.dlast[position] = 1'b1;
           current.pos[position] = 4'(frame.dlast % 16);
           frame.tag_beat = beats.size() - 1;
@@ -354,7 +386,12 @@ package orb_gcm_tb_pkg;
     function void attach_next();
       foreach (beats[b]) begin
         orb_gcm_beat beat = beats[b];
-        if (beat.end_frame != null) begin
+        if (beat.next_end) begin
+          beat.next_in = beats[b+1].seg[0];
+          beat.next_result = beat.next_end_result;
+          beat.next_dlast = beat.next_end_dlast;
+          beat.next_pos = beat.next_end_pos;
+        end else if (beat.end_frame != null) begin
           orb_gcm_beat next = beats[b+1];
           beat.next_in = next.seg[0];
           beat.next_result = next.result_seg[0];

@@ -33,6 +33,7 @@ module automatic tb_gcm_core;
   bit  [                  127:0] in_next;
   bit                            in_next_dlast;
   bit  [                    3:0] in_next_dlast_pos;
+  bit                            in_next_end;
   wire [            MAX_SOF-1:0] key_rd_en;
   wire [  MAX_SOF*`ORB_SA_W-1:0] key_rd_addr;
   bit  [ MAX_SOF*`ORB_KEY_W-1:0] key_rd_data;
@@ -46,6 +47,7 @@ module automatic tb_gcm_core;
   wire [            NUM_SEG-1:0] out_tag_valid;
   wire [        MAX_SOF*128-1:0] out_tag;
   wire [                  127:0] out_next;
+  wire                           out_next_tag_valid;
 
   orb_gcm_core #(
       .NUM_SEG (NUM_SEG),
@@ -55,34 +57,36 @@ module automatic tb_gcm_core;
       .NUM_CHAN(NUM_CHAN),
       .NEXT_SEG(NEXT_SEG)
   ) dut (
-      .clk              (clk),
-      .rst              (rst),
-      .adv_next         (adv_next),
-      .chan_en          (chan_en),
-      .in_valid         (in_valid),
-      .in_chan          (in_chan),
-      .in_data          (in_data),
-      .in_sop           (in_sop),
-      .in_dlast         (in_dlast),
-      .in_dlast_pos     (in_dlast_pos),
-      .in_desc          (in_desc),
-      .in_user          (in_user),
-      .in_next          (in_next),
-      .in_next_dlast    (in_next_dlast),
-      .in_next_dlast_pos(in_next_dlast_pos),
-      .key_rd_en        (key_rd_en),
-      .key_rd_addr      (key_rd_addr),
-      .key_rd_data      (key_rd_data),
-      .hpw_rd_en        (hpw_rd_en),
-      .hpw_rd_addr      (hpw_rd_addr),
-      .hpw_rd_data      (hpw_rd_data),
-      .out_valid        (out_valid),
-      .out_data         (out_data),
-      .out_user         (out_user),
-      .out_chan         (out_chan),
-      .out_tag_valid    (out_tag_valid),
-      .out_tag          (out_tag),
-      .out_next         (out_next)
+      .clk               (clk),
+      .rst               (rst),
+      .adv_next          (adv_next),
+      .chan_en           (chan_en),
+      .in_valid          (in_valid),
+      .in_chan           (in_chan),
+      .in_data           (in_data),
+      .in_sop            (in_sop),
+      .in_dlast          (in_dlast),
+      .in_dlast_pos      (in_dlast_pos),
+      .in_desc           (in_desc),
+      .in_user           (in_user),
+      .in_next           (in_next),
+      .in_next_dlast     (in_next_dlast),
+      .in_next_dlast_pos (in_next_dlast_pos),
+      .in_next_end       (in_next_end),
+      .key_rd_en         (key_rd_en),
+      .key_rd_addr       (key_rd_addr),
+      .key_rd_data       (key_rd_data),
+      .hpw_rd_en         (hpw_rd_en),
+      .hpw_rd_addr       (hpw_rd_addr),
+      .hpw_rd_data       (hpw_rd_data),
+      .out_valid         (out_valid),
+      .out_data          (out_data),
+      .out_user          (out_user),
+      .out_chan          (out_chan),
+      .out_tag_valid     (out_tag_valid),
+      .out_tag           (out_tag),
+      .out_next          (out_next),
+      .out_next_tag_valid(out_next_tag_valid)
   );
 
   always #5 clk = ~clk;
@@ -161,6 +165,13 @@ module automatic tb_gcm_core;
   int next_offset[3];
   int next_suite[4];
   bit next_reached[8][2][3][2];
+  int next_end_cases;
+  int next_end_percent;
+  int next_end_tags;
+  int next_end_beats;
+  int next_end_followed;
+  int next_end_layout[4];
+  bit next_end_reached[17][2][4][2];
 
   // Occupancy model of the core, cleared by reset
   bit model_valid[`ORB_GCM_CORE_LATENCY];
@@ -283,8 +294,44 @@ module automatic tb_gcm_core;
     frame.conf = rng.chance(75);
     frame.offset = 2'(rng.range(0, 2));
     frame.has_dlast = frame.gcm_en || (ENCRYPT == 0 && rng.chance(50));
+    if (frame.has_dlast && rng.chance(next_end_percent)) begin
+      frame.next_end = 1'b1;
+      frame.next_end_dlast = rng.chance(70);
+    end
     seal(frame);
     return frame;
+  endfunction
+
+  // Frames finished with the beat for GCM-AES-128 and XPN-256, both SecTAG
+  // sizes, offsets 0, 30 and 50 and integrity only, with the dlast at every
+  // byte of the next segment and in the beat's last segment. Short frames
+  // put the end of A into the next segment.
+  function void next_end_frames(ref orb_gcm_frame frames[$]);
+    int id = 3000;
+    for (int pick = 0; pick < 2; pick++) begin
+      for (int tag_long = 0; tag_long < 2; tag_long++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          for (int where = 0; where <= 16; where++) begin
+            for (int copy = 0; copy < 2; copy++) begin
+              orb_gcm_sa sa = sa_list[pick*3];
+              int header = tag_long ? 28 : 20;
+              int dlast_seg = rng.chance(60) ? rng.range(1, 6) : rng.range(7, 3 * NUM_SEG + 8);
+              int dlast = 16 * dlast_seg + ((where < 16) ? where : rng.range(0, 15));
+              orb_gcm_frame frame;
+              while (dlast < header + 1) dlast += 16;
+              frame = base_frame(id++, sa, dlast + 17);
+              frame.tag_long = 1'(tag_long);
+              frame.conf = variant != 3;
+              frame.offset = (variant == 3) ? 2'(rng.range(0, 2)) : 2'(variant);
+              frame.next_end = 1'b1;
+              frame.next_end_dlast = where < 16;
+              seal(frame);
+              frames.push_back(frame);
+            end
+          end
+        end
+      end
+    end
   endfunction
 
   // Frames whose ICV starts in the last segment of a beat, right after
@@ -428,6 +475,10 @@ module automatic tb_gcm_core;
              ));
       if (!tail_valid && out_tag_valid !== '0)
         fail($sformatf("cycle %0d: tag marks %b on an empty slot", cycle, out_tag_valid));
+      if (!tail_valid && out_next_tag_valid !== 1'b0)
+        fail($sformatf("cycle %0d: next-segment tag on an empty slot", cycle));
+      if (NEXT_SEG == 0 && out_next_tag_valid !== 1'b0)
+        fail($sformatf("cycle %0d: next-segment tag without NEXT_SEG", cycle));
       model_checks++;
     end
     if (rst) begin
@@ -509,6 +560,10 @@ module automatic tb_gcm_core;
           slot++;
         end
       end
+      if (out_next_tag_valid) begin
+        check_next_tag(beat, chan, index, slot);
+        slot++;
+      end
       check_next(beat, chan, index);
       if (out_user != USER_W'(out_beat + user_base))
         fail($sformatf("beat %0d: user %h", out_beat, out_user));
@@ -522,6 +577,83 @@ module automatic tb_gcm_core;
     string text = "";
     foreach (values[i]) text = {text, (i == 0) ? "" : "/", $sformatf("%0d", values[i])};
     return text;
+  endfunction
+
+  // Check the tag of the frame finished from the next segment, in the slot
+  // after the beat's other tags
+  function void check_next_tag(orb_gcm_beat beat, int chan, int index, int slot);
+    orb_gcm_frame frame;
+    bit [127:0] tag = out_tag[128*slot+:128];
+    if (slot >= MAX_SOF) begin
+      fail($sformatf("channel %0d beat %0d: next-segment tag past slot %0d", chan, index, slot));
+      return;
+    end
+    if (expected[chan].size() == 0) begin
+      fail($sformatf("channel %0d beat %0d: next-segment tag with no frame", chan, index));
+      return;
+    end
+    frame = expected[chan].pop_front();
+    if (frame.tag_beat != index || frame.tag_seg != NUM_SEG)
+      fail($sformatf(
+           "frame %0d: tag from the next segment of channel %0d beat %0d, expected %0d/%0d",
+           frame.id,
+           chan,
+           index,
+           frame.tag_beat,
+           frame.tag_seg
+           ));
+    if (tag != frame.tag)
+      fail($sformatf(
+           "frame %0d (%0d bytes, dlast %0d, suite %0d, conf %0d, offset %0d, long %0d) finished from the next segment: tag %h, expected %h",
+           frame.id,
+           frame.data.size(),
+           frame.dlast,
+           frame.suite,
+           frame.conf,
+           frame.offset,
+           frame.tag_long,
+           tag,
+           frame.tag
+           ));
+    tags_seen++;
+    next_end_tags++;
+  endfunction
+
+  // Count the layouts of frames finished with a beat: the next segment all A,
+  // A then C, C only in one block and C over two blocks
+  function void count_next_end(orb_gcm_frame frame);
+    int a_len;
+    int c_start;
+    int c_len;
+    int first = 16 * (frame.dlast / 16);
+    int kind;
+    int where = frame.next_end_dlast ? frame.dlast % 16 : 16;
+    int variant = frame.conf ? int'(frame.offset) : 3;
+    frame.layout(a_len, c_start, c_len);
+    if (!frame.gcm_en) return;
+    if (frame.next_end_dlast) begin
+      if (c_len == 0) kind = 0;
+      else if (c_start >= first) kind = 1;
+      else if (frame.dlast % 16 < a_len % 16) kind = 2;
+      else kind = 3;
+      next_end_layout[kind]++;
+    end
+    if (frame.suite == `ORB_SUITE_AES128 || frame.suite == `ORB_SUITE_XPN256)
+      next_end_reached[where][frame.tag_long][variant][frame.suite[1]] = 1'b1;
+  endfunction
+
+  // Count beats that finish a frame, and those whose channel's next beat
+  // starts a frame after the idle head
+  function void count_next_end_beats();
+    for (int c = 0; c < chan_count; c++) begin
+      foreach (packers[c].beats[b]) begin
+        if (packers[c].beats[b].next_end) begin
+          next_end_beats++;
+          if (b + 1 < packers[c].beats.size() && packers[c].beats[b+1].start.size() != 0)
+            next_end_followed++;
+        end
+      end
+    end
   endfunction
 
   // Check the next segment beside each output beat, and count its cases
@@ -582,6 +714,7 @@ module automatic tb_gcm_core;
         in_next = rng.block();
         in_next_dlast = rng.chance(50);
         in_next_dlast_pos = 4'(rng.next());
+        in_next_end = rng.chance(50);
       end else begin
         orb_gcm_beat beat = packers[sched_chan[index]].beats[sched_index[index]];
         in_valid = 1'b1;
@@ -597,6 +730,11 @@ module automatic tb_gcm_core;
         in_next = beat.next_in;
         in_next_dlast = beat.next_dlast;
         in_next_dlast_pos = beat.next_pos;
+
+        // Mark a beat without a frame open at its end now and then, which
+        // must change nothing
+        in_next_end = beat.next_end ||
+            (beat.end_frame == null && next_end_percent != 0 && rng.chance(30));
         in_user = USER_W'(index + user_base);
         index++;
       end
@@ -771,6 +909,13 @@ module automatic tb_gcm_core;
     if (!$value$plusargs("ORDER=%d", order_mode)) order_mode = 3;
     if (!$value$plusargs("STOP=%d", stop_percent)) stop_percent = 0;
     if (!$value$plusargs("NEXTCASES=%d", next_cases)) next_cases = 0;
+    if (!$value$plusargs("NEXTEND=%d", next_end_percent)) next_end_percent = 0;
+    if (next_end_percent != 0 && NEXT_SEG == 0) begin
+      $display("ERROR: frames finished with the beat need NEXT_SEG");
+      $display("FAIL");
+      $finish;
+    end
+    next_end_cases = next_end_percent;
     rng = new(seed_name);
     $display(
         "orb_gcm_core NUM_SEG=%0d MAX_SOF=%0d ENCRYPT=%0d NUM_CHAN=%0d NEXT_SEG=%0d latency %0d seed %s",
@@ -808,6 +953,14 @@ module automatic tb_gcm_core;
       frames = {frames, runs};
       $display("%0d frames into the next beat from every start segment", runs.size());
     end
+    if (next_end_cases != 0) begin
+      orb_gcm_frame finished[$];
+      next_end_frames(finished);
+      foreach (finished[i]) place(finished[i]);
+      frames = {frames, finished};
+      $display("%0d frames finished with the beat, dlast in the next or the last segment",
+               finished.size());
+    end
     if (sweep != 0) begin
       $display("every length from %0d to %0d bytes", min_len, max_len);
       for (int length = min_len; length <= max_len; length++) begin
@@ -832,6 +985,8 @@ module automatic tb_gcm_core;
       end
     end
     foreach (frames[i]) if (frames[i].gcm_en) expected[frames[i].chan].push_back(frames[i]);
+    foreach (frames[i]) if (frames[i].next_end) count_next_end(frames[i]);
+    count_next_end_beats();
     $display("%0d frames, %0d with a tag, %0d beats, suites %0d/%0d/%0d/%0d", frames.size(),
              expected_total(), sched_chan.size(), suite_count[0], suite_count[1], suite_count[2],
              suite_count[3]);
@@ -867,6 +1022,8 @@ module automatic tb_gcm_core;
         late.push_back(frame);
       end
       foreach (late[i]) if (late[i].gcm_en) expected[late[i].chan].push_back(late[i]);
+      foreach (late[i]) if (late[i].next_end) count_next_end(late[i]);
+      count_next_end_beats();
       build_schedule();
       cycle_limit = cycle + 64'(sched_chan.size()) * 20 + 1000;
       out_beat = 0;
@@ -919,6 +1076,35 @@ module automatic tb_gcm_core;
         foreach (next_offset[i]) if (next_offset[i] == 0) missing = 1'b1;
         if (missing) fail("a case of the next segment was not reached");
       end
+    end
+    if (next_end_percent != 0) begin
+      bit missing = 1'b0;
+      $display(
+          "%0d tags from the next segment, %0d beats finishing a frame, %0d with a start in the next beat",
+          next_end_tags, next_end_beats, next_end_followed);
+      $display("next-segment layouts all A/A and C/C in one block/C in two blocks %s", counts(
+               next_end_layout));
+      foreach (next_end_layout[i]) if (next_end_layout[i] == 0) missing = 1'b1;
+      if (next_end_tags == 0 || next_end_followed == 0) missing = 1'b1;
+      if (next_end_cases != 0 && mid_reset == 0) begin
+        for (int where = 0; where <= 16; where++) begin
+          for (int tag_long = 0; tag_long < 2; tag_long++) begin
+            for (int variant = 0; variant < 4; variant++) begin
+              for (int xpn = 0; xpn < 2; xpn++) begin
+                if (!next_end_reached[where][tag_long][variant][xpn]) begin
+                  $display("ERROR: no frame finished with dlast %s, long %0d, %s, %s",
+                           where < 16 ? $sformatf("at byte %0d of the next segment", where)
+                           : "in the last segment", tag_long,
+                           variant == 3 ? "integrity only" : $sformatf("offset %0d", variant),
+                           xpn ? "XPN-256" : "AES-128");
+                  missing = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+      if (missing) fail("a case of frames finished with the beat was not reached");
     end
     $display("%0d beats and %0d tags checked, %0d cycles of control outputs checked, %0d errors",
              out_beat, tags_seen, model_checks, errors);
