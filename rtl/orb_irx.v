@@ -59,7 +59,7 @@ module orb_irx #(
 
   localparam NUM_RXSA = 4 * NUM_RXSC;
   localparam SA_IDX_W = $clog2(NUM_RXSA);
-  localparam USER_W = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 7;
+  localparam USER_W = 13 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 10;
 
   wire adv;
   wire adv_next;
@@ -80,6 +80,11 @@ module orb_irx #(
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] i_dlast_pos;
   wire [`ORB_SEG_W*MAX_SOF-1:0] i_icv;
   wire [NUM_SEG-1:0] i_len_bad;
+  wire i_next_end;
+  wire i_next_bad;
+  wire i_next_err;
+  wire [NUM_SEG-1:0] i_skip;
+  wire [NUM_SEG-1:0] i_end_bad;
   wire [`ORB_TOK_W-1:0] i_tok;
   wire [`ORB_CHAN_W-1:0] i_chan;
 
@@ -120,6 +125,11 @@ module orb_irx #(
       .i_dlast_pos     (i_dlast_pos),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_tok           (i_tok)
   );
 
@@ -140,6 +150,11 @@ module orb_irx #(
   wire f_next_valid;
   wire f_next_dlast;
   wire [`ORB_EMPTY_W-1:0] f_next_dlast_pos;
+  wire f_next_end;
+  wire f_next_bad;
+  wire f_next_err;
+  wire [NUM_SEG-1:0] f_skip;
+  wire [NUM_SEG-1:0] f_end_bad;
 
   orb_irx_parser #(
       .NUM_SEG (NUM_SEG),
@@ -166,6 +181,11 @@ module orb_irx #(
       .i_dlast_pos     (i_dlast_pos),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_tok           (i_tok),
       .i_chan          (i_chan),
       .p_valid         (f_valid),
@@ -184,6 +204,11 @@ module orb_irx #(
       .p_next_valid    (f_next_valid),
       .p_next_dlast    (f_next_dlast),
       .p_next_dlast_pos(f_next_dlast_pos),
+      .p_next_end      (f_next_end),
+      .p_next_bad      (f_next_bad),
+      .p_next_err      (f_next_err),
+      .p_skip          (f_skip),
+      .p_end_bad       (f_end_bad),
       .tok_ack_valid   (tok_ack_valid),
       .tok_ack_src     (tok_ack_src),
       .tok_ack_chan    (tok_ack_chan),
@@ -208,6 +233,11 @@ module orb_irx #(
   wire p_next_valid;
   wire p_next_dlast;
   wire [`ORB_EMPTY_W-1:0] p_next_dlast_pos;
+  wire p_next_end;
+  wire p_next_bad;
+  wire p_next_err;
+  wire [NUM_SEG-1:0] p_skip;
+  wire [NUM_SEG-1:0] p_end_bad;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
@@ -233,6 +263,11 @@ module orb_irx #(
       .f_next_valid    (f_next_valid),
       .f_next_dlast    (f_next_dlast),
       .f_next_dlast_pos(f_next_dlast_pos),
+      .f_next_end      (f_next_end),
+      .f_next_bad      (f_next_bad),
+      .f_next_err      (f_next_err),
+      .f_skip          (f_skip),
+      .f_end_bad       (f_end_bad),
       .p_valid         (p_valid),
       .p_data          (p_data),
       .p_sop           (p_sop),
@@ -248,7 +283,12 @@ module orb_irx #(
       .p_next          (p_next),
       .p_next_valid    (p_next_valid),
       .p_next_dlast    (p_next_dlast),
-      .p_next_dlast_pos(p_next_dlast_pos)
+      .p_next_dlast_pos(p_next_dlast_pos),
+      .p_next_end      (p_next_end),
+      .p_next_bad      (p_next_bad),
+      .p_next_err      (p_next_err),
+      .p_skip          (p_skip),
+      .p_end_bad       (p_end_bad)
   );
 
   // SA in use, kept from the parser's own tokens for the register read
@@ -290,6 +330,8 @@ module orb_irx #(
   wire g_in_next_dlast;
   wire [`ORB_EMPTY_W-1:0] g_in_next_dlast_pos;
   wire [`ORB_SEG_W-1:0] g_out_next;
+  wire g_in_next_end;
+  wire g_out_next_tag_valid;
 
   orb_irx_validator #(
       .NUM_SEG  (NUM_SEG),
@@ -320,6 +362,11 @@ module orb_irx #(
       .p_next_valid       (p_next_valid),
       .p_next_dlast       (p_next_dlast),
       .p_next_dlast_pos   (p_next_dlast_pos),
+      .p_next_end         (p_next_end),
+      .p_next_bad         (p_next_bad),
+      .p_next_err         (p_next_err),
+      .p_skip             (p_skip),
+      .p_end_bad          (p_end_bad),
       .g_in_valid         (g_in_valid),
       .g_in_chan          (g_in_chan),
       .g_in_data          (g_in_data),
@@ -331,12 +378,14 @@ module orb_irx #(
       .g_in_next          (g_in_next),
       .g_in_next_dlast    (g_in_next_dlast),
       .g_in_next_dlast_pos(g_in_next_dlast_pos),
+      .g_in_next_end      (g_in_next_end),
       .g_out_valid        (g_out_valid),
       .g_out_chan         (g_out_chan),
       .g_out_data         (g_out_data),
       .g_out_user         (g_out_user),
       .g_out_tag_valid    (g_out_tag_valid),
       .g_out_tag          (g_out_tag),
+      .g_out_next_tag_valid(g_out_next_tag_valid),
       .g_out_next         (g_out_next),
       .m_irx_valid        (m_irx_valid),
       .m_irx_ready        (m_irx_ready),
@@ -379,6 +428,7 @@ module orb_irx #(
       .in_next          (g_in_next),
       .in_next_dlast    (g_in_next_dlast),
       .in_next_dlast_pos(g_in_next_dlast_pos),
+      .in_next_end      (g_in_next_end),
       .key_rd_en        (key_rd_en),
       .key_rd_addr      (key_rd_addr),
       .key_rd_data      (key_rd_data),
@@ -391,6 +441,7 @@ module orb_irx #(
       .out_chan         (g_out_chan),
       .out_tag_valid    (g_out_tag_valid),
       .out_tag          (g_out_tag),
+      .out_next_tag_valid(g_out_next_tag_valid),
       .out_next         (g_out_next)
   );
 

@@ -28,6 +28,11 @@ module orb_irx_front_buf #(
     input wire                            f_next_valid,
     input wire                            f_next_dlast,
     input wire [        `ORB_EMPTY_W-1:0] f_next_dlast_pos,
+    input wire                            f_next_end,
+    input wire                            f_next_bad,
+    input wire                            f_next_err,
+    input wire [             NUM_SEG-1:0] f_skip,
+    input wire [             NUM_SEG-1:0] f_end_bad,
 
     output wire                            p_valid,
     output wire [  `ORB_SEG_W*NUM_SEG-1:0] p_data,
@@ -44,7 +49,12 @@ module orb_irx_front_buf #(
     output wire [          `ORB_SEG_W-1:0] p_next,
     output wire                            p_next_valid,
     output wire                            p_next_dlast,
-    output wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos
+    output wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
+    output wire                            p_next_end,
+    output wire                            p_next_bad,
+    output wire                            p_next_err,
+    output wire [             NUM_SEG-1:0] p_skip,
+    output wire [             NUM_SEG-1:0] p_end_bad
 );
 
   localparam SEG_W = `ORB_SEG_W;
@@ -68,7 +78,12 @@ module orb_irx_front_buf #(
   localparam E_NVALID = E_NEXT + SEG_W;
   localparam E_NDLAST = E_NVALID + 1;
   localparam E_NPOS = E_NDLAST + 1;
-  localparam ENTRY_W = E_NPOS + EMPTY_W;
+  localparam E_NEND = E_NPOS + EMPTY_W;
+  localparam E_NBAD = E_NEND + 1;
+  localparam E_NERR = E_NBAD + 1;
+  localparam E_SKIP = E_NERR + 1;
+  localparam E_EBAD = E_SKIP + NUM_SEG;
+  localparam ENTRY_W = E_EBAD + NUM_SEG;
 
   // Front enable copy and the parser output it produced
   reg front_adv_reg;
@@ -82,6 +97,11 @@ module orb_irx_front_buf #(
   reg [1:0] count_reg;
 
   wire [ENTRY_W-1:0] incoming = {
+    f_end_bad,
+    f_skip,
+    f_next_err,
+    f_next_bad,
+    f_next_end,
     f_next_dlast_pos,
     f_next_dlast,
     f_next_valid,
@@ -154,5 +174,10 @@ module orb_irx_front_buf #(
   assign p_next_valid = shown_live && shown[E_NVALID];
   assign p_next_dlast = shown_live && shown[E_NDLAST];
   assign p_next_dlast_pos = shown[E_NPOS+:EMPTY_W];
+  assign p_next_end = shown_live && shown[E_NEND];
+  assign p_next_bad = shown_live && shown[E_NBAD];
+  assign p_next_err = shown_live && shown[E_NERR];
+  assign p_skip = shown_live ? shown[E_SKIP+:NUM_SEG] : {NUM_SEG{1'b0}};
+  assign p_end_bad = shown_live ? shown[E_EBAD+:NUM_SEG] : {NUM_SEG{1'b0}};
 
 endmodule

@@ -28,6 +28,11 @@ module orb_irx_parser #(
     input wire [`ORB_EMPTY_W*NUM_SEG-1:0] i_dlast_pos,
     input wire [  `ORB_SEG_W*MAX_SOF-1:0] i_icv,
     input wire [             NUM_SEG-1:0] i_len_bad,
+    input wire                            i_next_end,
+    input wire                            i_next_bad,
+    input wire                            i_next_err,
+    input wire [             NUM_SEG-1:0] i_skip,
+    input wire [             NUM_SEG-1:0] i_end_bad,
     input wire [          `ORB_TOK_W-1:0] i_tok,
     input wire [         `ORB_CHAN_W-1:0] i_chan,
 
@@ -47,6 +52,11 @@ module orb_irx_parser #(
     output wire                            p_next_valid,
     output wire                            p_next_dlast,
     output wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
+    output wire                            p_next_end,
+    output wire                            p_next_bad,
+    output wire                            p_next_err,
+    output wire [             NUM_SEG-1:0] p_skip,
+    output wire [             NUM_SEG-1:0] p_end_bad,
 
     output wire                         tok_ack_valid,
     output wire                         tok_ack_src,
@@ -84,7 +94,12 @@ module orb_irx_parser #(
   localparam B_NVALID = B_NEXT + SEG_W;
   localparam B_NDLAST = B_NVALID + 1;
   localparam B_NPOS = B_NDLAST + 1;
-  localparam BUNDLE_W = B_NPOS + 4;
+  localparam B_NEND = B_NPOS + 4;
+  localparam B_NBAD = B_NEND + 1;
+  localparam B_NERR = B_NBAD + 1;
+  localparam B_SKIP = B_NERR + 1;
+  localparam B_EBAD = B_SKIP + NUM_SEG;
+  localparam BUNDLE_W = B_EBAD + NUM_SEG;
 
   // Per-start fields carried beside the lookup
   localparam F_VALID = 0;
@@ -169,6 +184,11 @@ module orb_irx_parser #(
   reg out_next_valid_reg;
   reg out_next_dlast_reg;
   reg [3:0] out_next_dlast_pos_reg;
+  reg out_next_end_reg;
+  reg out_next_bad_reg;
+  reg out_next_err_reg;
+  reg [NUM_SEG-1:0] out_skip_reg;
+  reg [NUM_SEG-1:0] out_end_bad_reg;
   reg ack_valid_reg;
   reg ack_src_reg;
   reg [`ORB_CHAN_W-1:0] ack_chan_reg;
@@ -295,6 +315,11 @@ module orb_irx_parser #(
   end
 
   wire [BUNDLE_W-1:0] beat0 = {
+    i_end_bad,
+    i_skip,
+    i_next_err,
+    i_next_bad,
+    i_next_end,
     i_next_dlast_pos,
     i_next_dlast,
     i_next_valid,
@@ -494,6 +519,7 @@ module orb_irx_parser #(
       desc[`ORB_D_WINDOW] = pol[P_WINDOW+:32];
       desc[`ORB_D_SL] = f[F_SL+:6];
       desc[`ORB_D_EAPOL] = outcome == `ORB_IRX_EAPOL;
+      desc[`ORB_D_DEF_SECY] = def_secy4_reg;
 
       if (f[F_VALID]) begin
         desc_next[`ORB_DESC_W*s+:`ORB_DESC_W] = desc;
@@ -540,6 +566,16 @@ module orb_irx_parser #(
         in_rank = in_rank + 1'b1;
       end
     end
+
+    // Rank the ICV of a frame whose dlast is in the next segment last
+    if (beat4_reg[B_NDLAST] && own_keep) begin
+      for (s = 0; s < MAX_SOF; s = s + 1) begin
+        for (x = 0; x < MAX_SOF; x = x + 1) begin
+          if (in_rank == s[RANK_W-1:0] && out_rank == x[RANK_W-1:0])
+            icv_next[SEG_W*x+:SEG_W] = beat4_reg[B_ICV+SEG_W*s+:SEG_W];
+        end
+      end
+    end
     open_keep_next = own_keep;
   end
 
@@ -571,6 +607,11 @@ module orb_irx_parser #(
       out_chan_reg <= {CHAN_W{1'b0}};
       out_next_valid_reg <= 1'b0;
       out_next_dlast_reg <= 1'b0;
+      out_next_end_reg <= 1'b0;
+      out_next_bad_reg <= 1'b0;
+      out_next_err_reg <= 1'b0;
+      out_skip_reg <= {NUM_SEG{1'b0}};
+      out_end_bad_reg <= {NUM_SEG{1'b0}};
       ack_src_reg <= 1'b0;
       ack_chan_reg <= {`ORB_CHAN_W{1'b0}};
       open_keep_reg <= {NUM_CHAN{1'b0}};
@@ -590,6 +631,11 @@ module orb_irx_parser #(
         out_chan_reg <= chan4;
         out_next_valid_reg <= valid4 && beat4_reg[B_NVALID];
         out_next_dlast_reg <= valid4 && beat4_reg[B_NDLAST] && open_keep_next;
+        out_next_end_reg <= valid4 && beat4_reg[B_NEND];
+        out_next_bad_reg <= valid4 && beat4_reg[B_NEND] && beat4_reg[B_NBAD];
+        out_next_err_reg <= valid4 && beat4_reg[B_NEND] && beat4_reg[B_NERR];
+        out_skip_reg <= beat4_reg[B_SKIP+:NUM_SEG] & mask4;
+        out_end_bad_reg <= beat4_reg[B_EBAD+:NUM_SEG] & beat4_reg[B_EOP+:NUM_SEG] & mask4;
         ack_src_reg <= tok4[`ORB_T_VALID] && tok4[`ORB_T_ACK] && tok4[`ORB_T_SRC];
         ack_chan_reg <= tok4[`ORB_T_CHAN];
         open_keep_now_reg <= open_keep_ahead;
@@ -629,6 +675,11 @@ module orb_irx_parser #(
   assign p_next_valid = out_next_valid_reg;
   assign p_next_dlast = out_next_dlast_reg;
   assign p_next_dlast_pos = out_next_dlast_pos_reg;
+  assign p_next_end = out_next_end_reg;
+  assign p_next_bad = out_next_bad_reg;
+  assign p_next_err = out_next_err_reg;
+  assign p_skip = out_skip_reg;
+  assign p_end_bad = out_end_bad_reg;
   assign tok_ack_valid = ack_valid_reg;
   assign tok_ack_src = ack_src_reg;
   assign tok_ack_chan = ack_chan_reg;

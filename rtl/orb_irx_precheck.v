@@ -27,6 +27,11 @@ module orb_irx_precheck #(
     input  wire                            p_next_valid,
     input  wire                            p_next_dlast,
     input  wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
+    input  wire                            p_next_end,
+    input  wire                            p_next_bad,
+    input  wire                            p_next_err,
+    input  wire [             NUM_SEG-1:0] p_skip,
+    input  wire [             NUM_SEG-1:0] p_end_bad,
     /* verilator lint_off UNUSEDSIGNAL */
     // The acknowledgement fields of a token are for the selection stage
     input  wire [          `ORB_TOK_W-1:0] p_tok,
@@ -72,7 +77,12 @@ module orb_irx_precheck #(
     output reg                             q_next_valid,
     output reg                             q_next_dlast,
     output reg                             q_gcm_next_dlast,
-    output reg  [        `ORB_EMPTY_W-1:0] q_next_dlast_pos
+    output reg  [        `ORB_EMPTY_W-1:0] q_next_dlast_pos,
+    output reg                             q_next_end,
+    output reg                             q_gcm_next_end,
+    output reg                             q_next_bad,
+    output reg                             q_next_err,
+    output reg  [             NUM_SEG-1:0] q_end_bad
 );
 
   localparam CNT_W = $clog2(TOK_DEPTH + 1);
@@ -227,6 +237,11 @@ module orb_irx_precheck #(
   reg                            look_next_valid;
   reg                            look_next_dlast;
   reg [        `ORB_EMPTY_W-1:0] look_next_dlast_pos;
+  reg                            look_next_end;
+  reg                            look_next_bad;
+  reg                            look_next_err;
+  reg [             NUM_SEG-1:0] look_skip;
+  reg [             NUM_SEG-1:0] look_end_bad;
 
   // The validator holds adv low in reset, so the frame marks of this stage
   // are reset too, or they would reach the output at the first advance
@@ -239,6 +254,11 @@ module orb_irx_precheck #(
       look_err <= {NUM_SEG{1'b0}};
       look_next_valid <= 1'b0;
       look_next_dlast <= 1'b0;
+      look_next_end <= 1'b0;
+      look_next_bad <= 1'b0;
+      look_next_err <= 1'b0;
+      look_skip <= {NUM_SEG{1'b0}};
+      look_end_bad <= {NUM_SEG{1'b0}};
     end else if (adv) begin
       look_valid <= p_valid;
       look_tok <= tok_in;
@@ -247,6 +267,11 @@ module orb_irx_precheck #(
       look_err <= p_err;
       look_next_valid <= p_valid && p_next_valid;
       look_next_dlast <= p_valid && p_next_dlast;
+      look_next_end <= p_valid && p_next_end;
+      look_next_bad <= p_next_bad;
+      look_next_err <= p_next_err;
+      look_skip <= p_valid ? p_skip : {NUM_SEG{1'b0}};
+      look_end_bad <= p_valid ? p_end_bad : {NUM_SEG{1'b0}};
     end
   end
 
@@ -301,10 +326,12 @@ module orb_irx_precheck #(
     end
   end
 
-  // Keep dlast only for frames that take the GCM path
-  reg [NUM_SEG-1:0] gcm_dlast;
+  // Channel contexts: the open frame's GCM path and strip, the segments
+  // still to consume and a declined frame found too long
   reg [NUM_CHAN-1:0] open_gcm_reg;
-  reg open_gcm;
+  reg [NUM_CHAN-1:0] open_strip_reg;
+  reg [NUM_CHAN-1:0] skip_reg;
+  reg [NUM_CHAN-1:0] decline_bad_reg;
   wire [CHAN_IDX_W-1:0] look_index;
   generate
     if (NUM_CHAN > 1) begin : gen_look_index
@@ -313,25 +340,66 @@ module orb_irx_precheck #(
       assign look_index = 1'b0;
     end
   endgenerate
+
+  // Turn the segments of a frame finished with the channel's earlier beat
+  // into idle segments, up to the first segment not marked
+  reg [NUM_SEG-1:0] consumed;
+  reg skip_on;
   integer seg;
+  always @(*) begin
+    skip_on = skip_reg[look_index];
+    for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
+      if (!look_skip[seg]) skip_on = 1'b0;
+      consumed[seg] = skip_on;
+    end
+  end
+
+  wire [NUM_SEG-1:0] kept_sop = look_sop & ~consumed;
+  wire [NUM_SEG-1:0] kept_eop = look_eop & ~consumed;
+  wire [NUM_SEG-1:0] kept_err = look_err & ~consumed;
+  wire [NUM_SEG-1:0] kept_dlast = look_dlast & ~consumed;
+
+  // Follow the open frame through the beat. Keep dlast only for frames that
+  // take the GCM path, and mark the end of a declined frame found too long.
+  reg [NUM_SEG-1:0] gcm_dlast;
+  reg [NUM_SEG-1:0] decline_mark;
+  reg open_gcm;
+  reg open_strip;
+  reg decline_bad;
   integer starts;
   always @(*) begin
     open_gcm = open_gcm_reg[look_index];
-    starts   = 0;
+    open_strip = open_strip_reg[look_index];
+    decline_bad = decline_bad_reg[look_index];
+    starts = 0;
     for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin
-      if (look_sop[seg]) begin
+      if (kept_sop[seg]) begin
         open_gcm = look_desc[starts*`ORB_DESC_W+`ORB_D_GCM_EN];
-        starts   = starts + 1;
+        open_strip = strip_next[starts];
+        starts = starts + 1;
       end
-      gcm_dlast[seg] = look_dlast[seg] && open_gcm;
+      gcm_dlast[seg] = kept_dlast[seg] && open_gcm;
+      decline_mark[seg] = kept_eop[seg] && decline_bad;
+      if (kept_eop[seg]) decline_bad = 1'b0;
     end
   end
+
+  // Finish the frame open at the beat's end with this beat only when it is
+  // stripped
+  wire finish = look_next_end && open_strip;
+  wire decline_bad_next = decline_bad || (look_next_end && !open_strip && look_next_bad);
 
   always @(posedge clk) begin
     if (rst) begin
       open_gcm_reg <= {NUM_CHAN{1'b0}};
+      open_strip_reg <= {NUM_CHAN{1'b0}};
+      skip_reg <= {NUM_CHAN{1'b0}};
+      decline_bad_reg <= {NUM_CHAN{1'b0}};
     end else if (adv && look_valid) begin
       open_gcm_reg[look_index] <= open_gcm;
+      open_strip_reg[look_index] <= open_strip;
+      skip_reg[look_index] <= skip_on || finish;
+      decline_bad_reg[look_index] <= decline_bad_next;
     end
   end
 
@@ -347,17 +415,27 @@ module orb_irx_precheck #(
       q_next_valid <= 1'b0;
       q_next_dlast <= 1'b0;
       q_gcm_next_dlast <= 1'b0;
+      q_next_end <= 1'b0;
+      q_gcm_next_end <= 1'b0;
+      q_next_bad <= 1'b0;
+      q_next_err <= 1'b0;
+      q_end_bad <= {NUM_SEG{1'b0}};
     end else if (adv) begin
       q_valid  <= look_valid;
       q_tok    <= look_tok;
-      q_sop    <= look_sop;
-      q_eop    <= look_eop;
-      q_err    <= look_err;
+      q_sop    <= kept_sop;
+      q_eop    <= kept_eop;
+      q_err    <= kept_err;
       q_strip  <= look_valid ? strip_next : {MAX_SOF{1'b0}};
       q_replay <= look_valid ? replay_next : {MAX_SOF{1'b0}};
       q_next_valid <= look_next_valid;
       q_next_dlast <= look_next_dlast;
       q_gcm_next_dlast <= look_next_dlast && open_gcm;
+      q_next_end <= finish;
+      q_gcm_next_end <= finish && open_gcm;
+      q_next_bad <= finish && look_next_bad;
+      q_next_err <= finish && look_next_err;
+      q_end_bad <= (look_end_bad | decline_mark) & kept_eop;
     end
   end
 
@@ -366,7 +444,7 @@ module orb_irx_precheck #(
       q_chan           <= look_chan;
       q_data           <= look_data;
       q_empty          <= look_empty;
-      q_dlast          <= look_dlast;
+      q_dlast          <= kept_dlast;
       q_gcm_dlast      <= gcm_dlast;
       q_dlast_pos      <= look_dlast_pos;
       q_desc           <= desc_next;

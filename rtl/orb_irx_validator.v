@@ -8,7 +8,7 @@ module orb_irx_validator #(
     parameter NUM_RXSC  = 128,
     parameter NUM_RXSA  = 4 * NUM_RXSC,
     parameter TOK_DEPTH = 64,
-    parameter USER_W    = 12 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 7,
+    parameter USER_W    = 13 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 10,
     parameter NUM_CHAN  = 1
 ) (
     input  wire                            clk,
@@ -32,6 +32,11 @@ module orb_irx_validator #(
     input  wire                            p_next_valid,
     input  wire                            p_next_dlast,
     input  wire [        `ORB_EMPTY_W-1:0] p_next_dlast_pos,
+    input  wire                            p_next_end,
+    input  wire                            p_next_bad,
+    input  wire                            p_next_err,
+    input  wire [             NUM_SEG-1:0] p_skip,
+    input  wire [             NUM_SEG-1:0] p_end_bad,
     output wire                            g_in_valid,
     output wire [         `ORB_CHAN_W-1:0] g_in_chan,
     output wire [         128*NUM_SEG-1:0] g_in_data,
@@ -43,12 +48,14 @@ module orb_irx_validator #(
     output wire [                   127:0] g_in_next,
     output wire                            g_in_next_dlast,
     output wire [        `ORB_EMPTY_W-1:0] g_in_next_dlast_pos,
+    output wire                            g_in_next_end,
     input  wire                            g_out_valid,
     input  wire [         `ORB_CHAN_W-1:0] g_out_chan,
     input  wire [         128*NUM_SEG-1:0] g_out_data,
     input  wire [              USER_W-1:0] g_out_user,
     input  wire [             NUM_SEG-1:0] g_out_tag_valid,
     input  wire [         MAX_SOF*128-1:0] g_out_tag,
+    input  wire                            g_out_next_tag_valid,
     input  wire [                   127:0] g_out_next,
     output wire                            m_irx_valid,
     input  wire                            m_irx_ready,
@@ -83,6 +90,10 @@ module orb_irx_validator #(
   localparam U_NVALID = U_TOK + 1;
   localparam U_NDLAST = U_NVALID + 1;
   localparam U_NPOS = U_NDLAST + 1;
+  localparam U_NEND = U_NPOS + `ORB_EMPTY_W;
+  localparam U_NBAD = U_NEND + 1;
+  localparam U_NERR = U_NBAD + 1;
+  localparam U_EBAD = U_NERR + 1;
   localparam SLOTS = MAX_SOF + 1;
   localparam SLOT_W = (SLOTS > 2) ? 2 : 1;
   localparam DW = `ORB_DESC_W;
@@ -124,6 +135,10 @@ module orb_irx_validator #(
   wire q_tok;
   wire q_next_valid;
   wire q_next_dlast;
+  wire q_next_end;
+  wire q_next_bad;
+  wire q_next_err;
+  wire [NUM_SEG-1:0] q_end_bad;
 
   orb_irx_precheck #(
       .NUM_SEG  (NUM_SEG),
@@ -151,6 +166,11 @@ module orb_irx_validator #(
       .p_next_valid     (p_next_valid),
       .p_next_dlast     (p_next_dlast),
       .p_next_dlast_pos (p_next_dlast_pos),
+      .p_next_end       (p_next_end),
+      .p_next_bad       (p_next_bad),
+      .p_next_err       (p_next_err),
+      .p_skip           (p_skip),
+      .p_end_bad        (p_end_bad),
       .low_rd_sa        (low_rd_sa),
       .low_rd_data      (low_rd_data),
       .park_valid       (park_valid),
@@ -192,11 +212,20 @@ module orb_irx_validator #(
       .q_next_valid     (q_next_valid),
       .q_next_dlast     (q_next_dlast),
       .q_gcm_next_dlast (g_in_next_dlast),
-      .q_next_dlast_pos (g_in_next_dlast_pos)
+      .q_next_dlast_pos (g_in_next_dlast_pos),
+      .q_next_end       (q_next_end),
+      .q_gcm_next_end   (g_in_next_end),
+      .q_next_bad       (q_next_bad),
+      .q_next_err       (q_next_err),
+      .q_end_bad        (q_end_bad)
   );
 
   assign g_in_sop = q_sop;
   assign g_in_user = {
+    q_end_bad,
+    q_next_err,
+    q_next_bad,
+    q_next_end,
     g_in_next_dlast_pos,
     q_next_dlast,
     q_next_valid,
@@ -225,6 +254,8 @@ module orb_irx_validator #(
   wire [MAX_SOF-1:0] b_lane_replay;
   wire [MAX_SOF-1:0] b_lane_icv_ok;
   wire [MAX_SOF-1:0] b_lane_in_err;
+  wire [MAX_SOF-1:0] b_lane_bad;
+  wire b_live;
   wire [MAX_SOF*SLOT_W-1:0] b_lane_slot;
   wire [MAX_SOF*DW-1:0] b_lane_desc;
   wire [MAX_SOF*`ORB_OCTETS_W-1:0] b_lane_octets;
@@ -237,9 +268,7 @@ module orb_irx_validator #(
   wire [NUM_SEG*SLOT_W-1:0] b_seg_slot;
   wire [SLOTS-1:0] b_slot_strip;
   wire [SLOTS-1:0] b_slot_long;
-  wire [SLOTS-1:0] b_slot_ends;
   wire b_open_strip;
-  wire b_closes_open;
   wire [127:0] b_next;
   wire b_next_valid;
   wire b_next_dlast;
@@ -272,7 +301,12 @@ module orb_irx_validator #(
       .in_next_valid(g_out_user[U_NVALID]),
       .in_next_dlast(g_out_user[U_NDLAST]),
       .in_next_pos  (g_out_user[U_NPOS+:`ORB_EMPTY_W]),
+      .in_next_end  (g_out_user[U_NEND]),
+      .in_next_bad  (g_out_user[U_NBAD]),
+      .in_next_err  (g_out_user[U_NERR]),
+      .in_end_bad   (g_out_user[U_EBAD+:NUM_SEG]),
       .in_tag_valid (g_out_tag_valid),
+      .in_next_tag_valid(g_out_next_tag_valid),
       .in_tag       (g_out_tag),
       .b_valid      (b_valid),
       .b_chan       (b_chan),
@@ -284,6 +318,8 @@ module orb_irx_validator #(
       .b_lane_replay(b_lane_replay),
       .b_lane_icv_ok(b_lane_icv_ok),
       .b_lane_in_err(b_lane_in_err),
+      .b_lane_bad   (b_lane_bad),
+      .b_live       (b_live),
       .b_lane_slot  (b_lane_slot),
       .b_lane_desc  (b_lane_desc),
       .b_lane_octets(b_lane_octets),
@@ -296,9 +332,7 @@ module orb_irx_validator #(
       .b_seg_slot   (b_seg_slot),
       .b_slot_strip (b_slot_strip),
       .b_slot_long  (b_slot_long),
-      .b_slot_ends  (b_slot_ends),
       .b_open_strip (b_open_strip),
-      .b_closes_open(b_closes_open),
       .b_next       (b_next),
       .b_next_valid (b_next_valid),
       .b_next_dlast (b_next_dlast),
@@ -366,7 +400,7 @@ module orb_irx_validator #(
       .lane_check     (r_check),
       .lane_strict    (r_strict),
       .lane_icv_ok    (b_lane_icv_ok),
-      .lane_in_err    (b_lane_in_err),
+      .lane_in_err    (b_lane_in_err | b_lane_bad),
       .lane_sa        (r_sa),
       .lane_pn        (r_pn),
       .lane_window    (r_window),
@@ -404,13 +438,14 @@ module orb_irx_validator #(
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] c_pos;
   wire [NUM_SEG-1:0] c_strip;
   wire [NUM_SEG-1:0] c_long;
-  wire [NUM_SEG-1:0] c_ends;
   wire [NUM_SEG-1:0] c_err;
   wire c_open_strip;
-  wire c_res_valid;
-  wire c_res_err;
+  wire c_live;
   wire [127:0] c_next;
+  // Observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire c_next_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire c_next_dlast;
   wire [`ORB_EMPTY_W-1:0] c_next_pos;
 
@@ -427,6 +462,8 @@ module orb_irx_validator #(
       .b_lane_valid  (b_lane_valid),
       .b_lane_replay (b_lane_replay),
       .b_lane_in_err (b_lane_in_err),
+      .b_lane_bad    (b_lane_bad),
+      .b_live        (b_live),
       .b_lane_slot   (b_lane_slot),
       .b_lane_desc   (b_lane_desc),
       .b_lane_octets (b_lane_octets),
@@ -439,9 +476,7 @@ module orb_irx_validator #(
       .b_seg_slot    (b_seg_slot),
       .b_slot_strip  (b_slot_strip),
       .b_slot_long   (b_slot_long),
-      .b_slot_ends   (b_slot_ends),
       .b_open_strip  (b_open_strip),
-      .b_closes_open (b_closes_open),
       .b_next        (b_next),
       .b_next_valid  (b_next_valid),
       .b_next_dlast  (b_next_dlast),
@@ -462,11 +497,9 @@ module orb_irx_validator #(
       .c_pos         (c_pos),
       .c_strip       (c_strip),
       .c_long        (c_long),
-      .c_ends        (c_ends),
       .c_err         (c_err),
       .c_open_strip  (c_open_strip),
-      .c_res_valid   (c_res_valid),
-      .c_res_err     (c_res_err),
+      .c_live        (c_live),
       .c_next        (c_next),
       .c_next_valid  (c_next_valid),
       .c_next_dlast  (c_next_dlast),
@@ -480,28 +513,17 @@ module orb_irx_validator #(
   wire [NUM_SEG-1:0] strip_eop;
   wire [`ORB_EMPTY_W*NUM_SEG-1:0] strip_empty;
   wire [NUM_SEG-1:0] strip_err;
-  wire strip2_valid;
-  wire [128*NUM_SEG-1:0] strip2_data;
-  wire [NUM_SEG-1:0] strip2_sop;
-  wire [NUM_SEG-1:0] strip2_eop;
-  wire [`ORB_EMPTY_W*NUM_SEG-1:0] strip2_empty;
-  wire [NUM_SEG-1:0] strip2_err;
   // Observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire strip_overflow;
-  wire strip_res_late;
   wire outbuf_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   orb_irx_strip #(
-      .NUM_SEG (NUM_SEG),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_SEG(NUM_SEG)
   ) u_strip (
-      .clk              (clk),
-      .rst              (rst),
       .adv              (adv),
-      .chan_en          (chan_en),
       .in_valid         (c_valid),
+      .in_live          (c_live),
       .in_chan          (c_chan),
       .in_data          (c_data),
       .in_sop           (c_sop),
@@ -511,13 +533,9 @@ module orb_irx_validator #(
       .in_dlast_pos     (c_pos),
       .in_strip         (c_strip),
       .in_long          (c_long),
-      .in_ends          (c_ends),
       .in_frame_err     (c_err),
       .in_open_strip    (c_open_strip),
-      .in_res_valid     (c_res_valid),
-      .in_res_err       (c_res_err),
       .in_next          (c_next),
-      .in_next_valid    (c_next_valid),
       .in_next_dlast    (c_next_dlast),
       .in_next_dlast_pos(c_next_pos),
       .out_valid        (strip_valid),
@@ -526,17 +544,10 @@ module orb_irx_validator #(
       .out_sop          (strip_sop),
       .out_eop          (strip_eop),
       .out_empty        (strip_empty),
-      .out_err          (strip_err),
-      .out2_valid       (strip2_valid),
-      .out2_data        (strip2_data),
-      .out2_sop         (strip2_sop),
-      .out2_eop         (strip2_eop),
-      .out2_empty       (strip2_empty),
-      .out2_err         (strip2_err),
-      .overflow         (strip_overflow),
-      .res_late         (strip_res_late)
+      .out_err          (strip_err)
   );
 
+  // The strip gives at most one beat a cycle, so the second push port is idle
   orb_irx_outbuf #(
       .NUM_SEG (NUM_SEG),
       .NUM_CHAN(NUM_CHAN)
@@ -553,12 +564,12 @@ module orb_irx_validator #(
       .in_eop   (strip_eop),
       .in_empty (strip_empty),
       .in_err   (strip_err),
-      .in2_valid(strip2_valid),
-      .in2_data (strip2_data),
-      .in2_sop  (strip2_sop),
-      .in2_eop  (strip2_eop),
-      .in2_empty(strip2_empty),
-      .in2_err  (strip2_err),
+      .in2_valid(1'b0),
+      .in2_data ({128 * NUM_SEG{1'b0}}),
+      .in2_sop  ({NUM_SEG{1'b0}}),
+      .in2_eop  ({NUM_SEG{1'b0}}),
+      .in2_empty({`ORB_EMPTY_W * NUM_SEG{1'b0}}),
+      .in2_err  ({NUM_SEG{1'b0}}),
       .m_valid  (m_irx_valid),
       .m_ready  (m_irx_ready),
       .m_chan   (m_irx_chan),

@@ -15,6 +15,8 @@ module orb_irx_verdict #(
     input  wire [               MAX_SOF-1:0] b_lane_valid,
     input  wire [               MAX_SOF-1:0] b_lane_replay,
     input  wire [               MAX_SOF-1:0] b_lane_in_err,
+    input  wire [               MAX_SOF-1:0] b_lane_bad,
+    input  wire                              b_live,
     input  wire [        MAX_SOF*SLOT_W-1:0] b_lane_slot,
     input  wire [   MAX_SOF*`ORB_DESC_W-1:0] b_lane_desc,
     input  wire [ MAX_SOF*`ORB_OCTETS_W-1:0] b_lane_octets,
@@ -27,9 +29,7 @@ module orb_irx_verdict #(
     input  wire [        NUM_SEG*SLOT_W-1:0] b_seg_slot,
     input  wire [                 MAX_SOF:0] b_slot_strip,
     input  wire [                 MAX_SOF:0] b_slot_long,
-    input  wire [                 MAX_SOF:0] b_slot_ends,
     input  wire                              b_open_strip,
-    input  wire                              b_closes_open,
     input  wire [                     127:0] b_next,
     input  wire                              b_next_valid,
     input  wire                              b_next_dlast,
@@ -50,11 +50,9 @@ module orb_irx_verdict #(
     output reg  [  `ORB_EMPTY_W*NUM_SEG-1:0] c_pos,
     output reg  [               NUM_SEG-1:0] c_strip,
     output reg  [               NUM_SEG-1:0] c_long,
-    output reg  [               NUM_SEG-1:0] c_ends,
     output reg  [               NUM_SEG-1:0] c_err,
     output reg                               c_open_strip,
-    output reg                               c_res_valid,
-    output reg                               c_res_err,
+    output reg                               c_live,
     output reg  [                     127:0] c_next,
     output reg                               c_next_valid,
     output reg                               c_next_dlast,
@@ -70,6 +68,8 @@ module orb_irx_verdict #(
   reg [              MAX_SOF-1:0] e_lane_valid;
   reg [              MAX_SOF-1:0] e_lane_replay;
   reg [              MAX_SOF-1:0] e_lane_in_err;
+  reg [              MAX_SOF-1:0] e_lane_bad;
+  reg                             e_live;
   reg [       MAX_SOF*SLOT_W-1:0] e_lane_slot;
   reg [           MAX_SOF*DW-1:0] e_lane_desc;
   reg [MAX_SOF*`ORB_OCTETS_W-1:0] e_lane_octets;
@@ -82,9 +82,7 @@ module orb_irx_verdict #(
   reg [       NUM_SEG*SLOT_W-1:0] e_seg_slot;
   reg [                SLOTS-1:0] e_slot_strip;
   reg [                SLOTS-1:0] e_slot_long;
-  reg [                SLOTS-1:0] e_slot_ends;
   reg                             e_open_strip;
-  reg                             e_closes_open;
   reg [                    127:0] e_next;
   reg                             e_next_valid;
   reg                             e_next_dlast;
@@ -101,6 +99,7 @@ module orb_irx_verdict #(
       e_open_strip <= 1'b0;
       e_next_valid <= 1'b0;
       e_next_dlast <= 1'b0;
+      e_live       <= 1'b0;
     end else if (adv) begin
       e_valid      <= b_valid;
       e_next_valid <= b_next_valid;
@@ -109,6 +108,7 @@ module orb_irx_verdict #(
       e_sop        <= b_sop;
       e_eop        <= b_eop;
       e_open_strip <= b_open_strip;
+      e_live       <= b_live;
     end
   end
 
@@ -117,6 +117,7 @@ module orb_irx_verdict #(
       e_chan        <= b_chan;
       e_lane_replay <= b_lane_replay;
       e_lane_in_err <= b_lane_in_err;
+      e_lane_bad    <= b_lane_bad;
       e_lane_slot   <= b_lane_slot;
       e_lane_desc   <= b_lane_desc;
       e_lane_octets <= b_lane_octets;
@@ -127,8 +128,6 @@ module orb_irx_verdict #(
       e_seg_slot    <= b_seg_slot;
       e_slot_strip  <= b_slot_strip;
       e_slot_long   <= b_slot_long;
-      e_slot_ends   <= b_slot_ends;
-      e_closes_open <= b_closes_open;
       e_next        <= b_next;
       e_next_pos    <= b_next_pos;
     end
@@ -143,9 +142,12 @@ module orb_irx_verdict #(
   always @(*) begin
     slot_err = {SLOTS{1'b0}};
     for (v_lane = 0; v_lane < MAX_SOF; v_lane = v_lane + 1) begin
+      // A length found against SL at the frame's end decides ahead of the
+      // replay and ICV checks
       outcome = e_lane_replay[v_lane] ?
           replay_outcome[v_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W] :
           e_lane_desc[v_lane*DW+`ORB_OUTCOME_W-1-:`ORB_OUTCOME_W];
+      if (e_lane_bad[v_lane]) outcome = `ORB_IRX_BAD_TAG;
       lane_err[v_lane] = e_lane_in_err[v_lane] ||
           (outcome == `ORB_IRX_LATE) || (outcome == `ORB_IRX_NOT_VALID) ||
           (outcome == `ORB_IRX_NO_TAG) || (outcome == `ORB_IRX_BAD_TAG) ||
@@ -161,7 +163,6 @@ module orb_irx_verdict #(
   integer seg;
   reg [NUM_SEG-1:0] seg_strip;
   reg [NUM_SEG-1:0] seg_long;
-  reg [NUM_SEG-1:0] seg_ends;
   reg [NUM_SEG-1:0] seg_err;
   reg [SLOT_W-1:0] seg_frame;
   always @(*) begin
@@ -169,7 +170,6 @@ module orb_irx_verdict #(
       seg_frame      = e_seg_slot[seg*SLOT_W+:SLOT_W];
       seg_strip[seg] = e_slot_strip[seg_frame];
       seg_long[seg]  = e_slot_long[seg_frame];
-      seg_ends[seg]  = e_slot_ends[seg_frame];
       seg_err[seg]   = slot_err[seg_frame];
     end
   end
@@ -191,7 +191,8 @@ module orb_irx_verdict #(
       rec_desc = e_lane_desc[rec_lane*DW+:DW];
       rec_word = {`ORB_REC_W{1'b0}};
       rec_word[`ORB_REC_OUTCOME] = lane_outcome[rec_lane*`ORB_OUTCOME_W+:`ORB_OUTCOME_W];
-      rec_word[`ORB_REC_SECY] = rec_desc[`ORB_D_SECY];
+      rec_word[`ORB_REC_SECY] = e_lane_bad[rec_lane] ? rec_desc[`ORB_D_DEF_SECY] :
+          rec_desc[`ORB_D_SECY];
       rec_word[`ORB_REC_SC] = rec_desc[`ORB_D_SC];
       rec_word[`ORB_REC_SA] = rec_desc[`ORB_D_SA];
       rec_word[`ORB_REC_OCTETS] = e_lane_octets[rec_lane*`ORB_OCTETS_W+:`ORB_OCTETS_W];
@@ -226,8 +227,7 @@ module orb_irx_verdict #(
       c_eop        <= {NUM_SEG{1'b0}};
       c_err        <= {NUM_SEG{1'b0}};
       c_open_strip <= 1'b0;
-      c_res_valid  <= 1'b0;
-      c_res_err    <= 1'b0;
+      c_live       <= 1'b0;
       c_next_valid <= 1'b0;
       c_next_dlast <= 1'b0;
     end else if (adv) begin
@@ -236,8 +236,7 @@ module orb_irx_verdict #(
       c_eop        <= e_eop;
       c_err        <= seg_err;
       c_open_strip <= e_open_strip;
-      c_res_valid  <= e_valid && e_closes_open && e_slot_strip[0];
-      c_res_err    <= slot_err[0];
+      c_live       <= e_valid && e_live;
       c_next_valid <= e_next_valid;
       c_next_dlast <= e_next_dlast;
     end
@@ -252,7 +251,6 @@ module orb_irx_verdict #(
       c_pos <= e_pos;
       c_strip <= seg_strip;
       c_long <= seg_long;
-      c_ends <= seg_ends;
       c_next <= e_next;
       c_next_pos <= e_next_pos;
     end

@@ -29,7 +29,12 @@ module orb_irx_walk #(
     input  wire                             in_next_valid,
     input  wire                             in_next_dlast,
     input  wire [         `ORB_EMPTY_W-1:0] in_next_pos,
+    input  wire                             in_next_end,
+    input  wire                             in_next_bad,
+    input  wire                             in_next_err,
+    input  wire [              NUM_SEG-1:0] in_end_bad,
     input  wire [              NUM_SEG-1:0] in_tag_valid,
+    input  wire                             in_next_tag_valid,
     input  wire [          MAX_SOF*128-1:0] in_tag,
     output reg                              b_valid,
     output reg  [          `ORB_CHAN_W-1:0] b_chan,
@@ -41,6 +46,8 @@ module orb_irx_walk #(
     output reg  [              MAX_SOF-1:0] b_lane_replay,
     output reg  [              MAX_SOF-1:0] b_lane_icv_ok,
     output reg  [              MAX_SOF-1:0] b_lane_in_err,
+    output reg  [              MAX_SOF-1:0] b_lane_bad,
+    output reg                              b_live,
     output reg  [       MAX_SOF*SLOT_W-1:0] b_lane_slot,
     output reg  [  MAX_SOF*`ORB_DESC_W-1:0] b_lane_desc,
     output reg  [MAX_SOF*`ORB_OCTETS_W-1:0] b_lane_octets,
@@ -53,9 +60,7 @@ module orb_irx_walk #(
     output reg  [       NUM_SEG*SLOT_W-1:0] b_seg_slot,
     output reg  [                MAX_SOF:0] b_slot_strip,
     output reg  [                MAX_SOF:0] b_slot_long,
-    output reg  [                MAX_SOF:0] b_slot_ends,
     output reg                              b_open_strip,
-    output reg                              b_closes_open,
     output reg  [                    127:0] b_next,
     output reg                              b_next_valid,
     output reg                              b_next_dlast,
@@ -109,6 +114,11 @@ module orb_irx_walk #(
   reg                            a_next_valid;
   reg                            a_next_dlast;
   reg [        `ORB_EMPTY_W-1:0] a_next_pos;
+  reg                            a_next_end;
+  reg                            a_next_bad;
+  reg                            a_next_err;
+  reg                            a_next_tag_valid;
+  reg [             NUM_SEG-1:0] a_end_bad;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -116,11 +126,13 @@ module orb_irx_walk #(
       a_tok <= 1'b0;
       a_next_valid <= 1'b0;
       a_next_dlast <= 1'b0;
+      a_next_end <= 1'b0;
     end else if (adv) begin
       a_valid <= in_valid;
       a_tok <= in_tok;
       a_next_valid <= in_valid && in_next_valid;
       a_next_dlast <= in_valid && in_next_dlast;
+      a_next_end <= in_valid && in_next_end;
     end
   end
 
@@ -145,6 +157,10 @@ module orb_irx_walk #(
       a_tag_match <= tag_match;
       a_next      <= in_next;
       a_next_pos  <= in_next_pos;
+      a_next_bad  <= in_next_bad;
+      a_next_err  <= in_next_err;
+      a_next_tag_valid <= in_next_tag_valid;
+      a_end_bad   <= in_end_bad;
     end
   end
 
@@ -186,13 +202,14 @@ module orb_irx_walk #(
   reg [SLOTS-1:0] slot_strip;
   reg [SLOTS-1:0] slot_replay;
   reg [SLOTS-1:0] slot_icv_ok;
-  reg [SLOTS-1:0] slot_ends;
   reg [SLOTS*OW-1:0] slot_octets;
   reg [NUM_SEG*SLOT_W-1:0] seg_slot;
   reg [MAX_SOF-1:0] lane_valid;
   reg [MAX_SOF*SLOT_W-1:0] lane_slot;
   reg [MAX_SOF-1:0] lane_in_err;
+  reg [MAX_SOF-1:0] lane_bad;
   reg open_end;
+  reg open_at_end;
   reg [SLOT_W-1:0] open_end_slot;
   reg [OW-5:0] rel;
   // Only some descriptor fields are read in each block
@@ -211,7 +228,6 @@ module orb_irx_walk #(
     slot_strip = {SLOTS{1'b0}};
     slot_replay = {SLOTS{1'b0}};
     slot_icv_ok = {SLOTS{1'b0}};
-    slot_ends = {SLOTS{1'b0}};
     slot_octets = {SLOTS * OW{1'b0}};
     slot_desc[0+:DW] = open_desc_reg;
     slot_strip[0] = open_valid_reg && open_strip_reg;
@@ -228,6 +244,7 @@ module orb_irx_walk #(
     lane_valid  = {MAX_SOF{1'b0}};
     lane_slot   = {MAX_SOF * SLOT_W{1'b0}};
     lane_in_err = {MAX_SOF{1'b0}};
+    lane_bad    = {MAX_SOF{1'b0}};
     open_end    = open_valid_reg;
     frame       = 0;
     dlast_rank  = 0;
@@ -254,7 +271,6 @@ module orb_irx_walk #(
       if (a_tag_valid[seg]) tag_rank = tag_rank + 1;
 
       if (a_eop[seg]) begin
-        slot_ends[frame] = 1'b1;
         if (!slot_strip[frame])
           slot_octets[frame*OW+:OW] =
               {rel[OW-5:0], 4'd0} + 14'd4 -
@@ -263,12 +279,34 @@ module orb_irx_walk #(
           lane_valid[end_rank] = 1'b1;
           lane_slot[end_rank*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
           lane_in_err[end_rank] = a_err[seg] || walk_desc[`ORB_D_IN_ERR];
+          lane_bad[end_rank] = a_end_bad[seg];
         end
         end_rank = end_rank + 1;
         open_end = 1'b0;
       end
     end
     open_end_slot = frame[SLOT_W-1:0];
+    open_at_end = open_end;
+
+    // Give a frame finished with this beat its lane after the beat's ends,
+    // with its tag from the next segment when its dlast lies there
+    walk_desc = slot_desc[frame*DW+:DW];
+    if (a_next_end && open_end) begin
+      if (a_next_dlast) begin
+        slot_icv_ok[frame] = a_next_tag_valid &&
+            a_tag_match[((tag_rank<MAX_SOF)?tag_rank : 0)*MAX_SOF+((dlast_rank<MAX_SOF)?dlast_rank : 0)];
+        slot_octets[frame*OW+:OW] =
+            {end_rel[OW-5:0], 4'd0} + {{(OW - 4) {1'b0}}, a_next_pos} -
+            (walk_desc[`ORB_D_TAG_LONG] ? 14'd27 : 14'd19);
+      end
+      if (end_rank < MAX_SOF) begin
+        lane_valid[end_rank] = 1'b1;
+        lane_slot[end_rank*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
+        lane_in_err[end_rank] = a_next_err || walk_desc[`ORB_D_IN_ERR];
+        lane_bad[end_rank] = a_next_bad;
+      end
+      open_end = 1'b0;
+    end
   end
 
   wire [CTX_W-1:0] ctx_next = {
@@ -385,7 +423,7 @@ module orb_irx_walk #(
     slot_long[long_slot] = slot_desc[long_slot*DW+`ORB_D_TAG_LONG];
   end
 
-  wire open_strip_next = a_valid ? (open_end && slot_strip[open_end_slot]) :
+  wire open_strip_next = a_valid ? (open_at_end && slot_strip[open_end_slot]) :
       (open_valid_reg && open_strip_reg);
 
   // Final stage registers
@@ -398,11 +436,12 @@ module orb_irx_walk #(
       b_lane_replay <= {MAX_SOF{1'b0}};
       b_lane_icv_ok <= {MAX_SOF{1'b0}};
       b_lane_in_err <= {MAX_SOF{1'b0}};
+      b_lane_bad    <= {MAX_SOF{1'b0}};
+      b_live        <= 1'b0;
       b_lane_slot   <= {MAX_SOF * SLOT_W{1'b0}};
       b_sop         <= {NUM_SEG{1'b0}};
       b_eop         <= {NUM_SEG{1'b0}};
       b_open_strip  <= 1'b0;
-      b_closes_open <= 1'b0;
       b_next_valid  <= 1'b0;
       b_next_dlast  <= 1'b0;
     end else if (adv) begin
@@ -413,11 +452,12 @@ module orb_irx_walk #(
       b_lane_replay <= lane_replay;
       b_lane_icv_ok <= lane_icv_ok;
       b_lane_in_err <= lane_in_err;
+      b_lane_bad <= lane_bad;
+      b_live <= a_valid && (open_valid_reg || (a_sop != {NUM_SEG{1'b0}}));
       b_lane_slot <= lane_slot;
       b_sop <= a_sop;
       b_eop <= a_eop;
       b_open_strip <= open_strip_next;
-      b_closes_open <= open_valid_reg && slot_ends[0];
       b_next_valid <= a_next_valid;
       b_next_dlast <= a_next_dlast;
     end
@@ -435,7 +475,6 @@ module orb_irx_walk #(
       b_seg_slot <= seg_slot;
       b_slot_strip <= slot_strip;
       b_slot_long <= slot_long;
-      b_slot_ends <= slot_ends;
       b_next <= a_next;
       b_next_pos <= a_next_pos;
     end

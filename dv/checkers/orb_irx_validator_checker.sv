@@ -26,8 +26,6 @@ module orb_irx_validator_checker #(
     input logic                   b_tok,
     input logic                   tok_head_valid,
     input logic                   tok_overflow,
-    input logic                   strip_overflow,
-    input logic                   strip_res_late,
     input logic                   c_valid,
     input logic                   c_open_strip,
     input logic                   c_next_valid,
@@ -46,14 +44,8 @@ module orb_irx_validator_checker #(
   // Buffers never overflow
   a_tok_fifo :
   assert property (@(posedge clk) disable iff (rst) !tok_overflow);
-  a_strip_queue :
-  assert property (@(posedge clk) disable iff (rst) !strip_overflow);
   a_outbuf :
   assert property (@(posedge clk) disable iff (rst) !outbuf_overflow);
-
-  // A held beat finds the verdict of its pending frame in the next beat
-  a_strip_res :
-  assert property (@(posedge clk) disable iff (rst) !strip_res_late);
 
   // A strip frame left open at a beat's end brings the next segment with it
   a_strip_next :
@@ -158,8 +150,6 @@ bind orb_irx_validator orb_irx_validator_checker #(
     .b_tok          (b_tok),
     .tok_head_valid (tok_head_valid),
     .tok_overflow   (tok_overflow),
-    .strip_overflow (strip_overflow),
-    .strip_res_late (strip_res_late),
     .c_valid        (c_valid),
     .c_open_strip   (c_open_strip),
     .c_next_valid   (c_next_valid),

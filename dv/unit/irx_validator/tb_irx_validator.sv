@@ -12,7 +12,7 @@ module tb_irx_validator;
   localparam int NS = NUM_SEG;
   localparam int MS = MAX_SOF;
   localparam int DW = `ORB_DESC_W;
-  localparam int USER_W = 12 * NS + MS * (DW + 130) + 7;
+  localparam int USER_W = 13 * NS + MS * (DW + 130) + 10;
   localparam int SA_COUNT = 8;
   localparam int NUM_CHAN = (MAX_SOF > 1) ? 4 : 1;
   localparam longint WATCHDOG = 2000000;
@@ -39,6 +39,10 @@ module tb_irx_validator;
     logic [3:0] outcome;
     bit err;
     int octets;
+    bit cand;
+    bit too_long;
+    bit finished;
+    bit declined;
   endclass
 
   typedef struct {
@@ -66,6 +70,13 @@ module tb_irx_validator;
     logic next_valid;
     logic next_dlast;
     logic [3:0] next_pos;
+    logic next_end;
+    logic next_bad;
+    logic next_err;
+    logic [NS-1:0] skip;
+    logic [NS-1:0] end_bad;
+    bit fin;
+    bit live;
     int nsop;
     int neop;
     int ndlast;
@@ -89,6 +100,10 @@ module tb_irx_validator;
   logic [127:0] p_next;
   logic p_next_valid, p_next_dlast;
   logic [3:0] p_next_dlast_pos;
+  logic p_next_end, p_next_bad, p_next_err;
+  logic [NS-1:0] p_skip, p_end_bad;
+  wire g_in_next_end;
+  logic g_out_next_tag_valid;
   wire [127:0] g_in_next;
   wire g_in_next_dlast;
   wire [3:0] g_in_next_dlast_pos;
@@ -146,6 +161,13 @@ module tb_irx_validator;
       .p_next_valid   (p_next_valid),
       .p_next_dlast   (p_next_dlast),
       .p_next_dlast_pos(p_next_dlast_pos),
+      .p_next_end     (p_next_end),
+      .p_next_bad     (p_next_bad),
+      .p_next_err     (p_next_err),
+      .p_skip         (p_skip),
+      .p_end_bad      (p_end_bad),
+      .g_in_next_end  (g_in_next_end),
+      .g_out_next_tag_valid(g_out_next_tag_valid),
       .g_in_next      (g_in_next),
       .g_in_next_dlast(g_in_next_dlast),
       .g_in_next_dlast_pos(g_in_next_dlast_pos),
@@ -195,7 +217,7 @@ module tb_irx_validator;
   endfunction
 
   // GCM core model: fixed delay under adv, tags from the IV PN it is given
-  localparam int PIPE_W = `ORB_CHAN_W + 1 + 128 * NS + USER_W + NS + MS * 128;
+  localparam int PIPE_W = `ORB_CHAN_W + 1 + 128 * NS + USER_W + NS + 1 + MS * 128;
   logic [PIPE_W-1:0] gcm_pipe[GCM_LAT];
   // The attached segment passes unchanged, as the rest of the data does
   logic [127:0] next_pipe[GCM_LAT];
@@ -208,6 +230,7 @@ module tb_irx_validator;
   assign g_out_next = next_pipe[GCM_LAT-1];
   logic [MS*128-1:0] gcm_tags;
   logic [NS-1:0] gcm_tag_valid;
+  logic gcm_next_tag_valid;
   desc_t gcm_open_desc[4];
   desc_t gcm_desc_next;
   always_comb begin
@@ -216,6 +239,7 @@ module tb_irx_validator;
     desc_t d;
     gcm_tags = '0;
     gcm_tag_valid = '0;
+    gcm_next_tag_valid = 1'b0;
     d = gcm_open_desc[g_in_chan];
     starts = 0;
     ends = 0;
@@ -230,6 +254,11 @@ module tb_irx_validator;
         ends++;
       end
     end
+    // A frame finished from the next segment has its tag after the beat's
+    if (g_in_valid && g_in_next_end && g_in_next_dlast && d[`ORB_D_GCM_EN] && ends < MS) begin
+      gcm_next_tag_valid = 1'b1;
+      gcm_tags[ends*128+:128] = tag_of(int'(d[`ORB_D_SA]), d[`ORB_D_PN], d[`ORB_D_SCI]);
+    end
     gcm_desc_next = d;
   end
 
@@ -239,7 +268,9 @@ module tb_irx_validator;
       for (int i = 0; i < GCM_LAT; i++) gcm_pipe[i] <= '0;
       for (int c = 0; c < 4; c++) gcm_open_desc[c] <= '0;
     end else if (adv) begin
-      gcm_pipe[0] <= {g_in_chan, g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_tags};
+      gcm_pipe[0] <= {
+        g_in_chan, g_in_valid, g_in_data, g_in_user, gcm_tag_valid, gcm_next_tag_valid, gcm_tags
+      };
       for (int i = 1; i < GCM_LAT; i++) gcm_pipe[i] <= gcm_pipe[i-1];
       if (g_in_valid) gcm_open_desc[g_in_chan] <= gcm_desc_next;
       for (int k = 0; k < NS; k++)
@@ -257,8 +288,8 @@ module tb_irx_validator;
     end
   end
 
-  assign {g_out_chan, g_out_valid, g_out_data, g_out_user, g_out_tag_valid, g_out_tag} =
-      gcm_pipe[GCM_LAT-1];
+  assign {g_out_chan, g_out_valid, g_out_data, g_out_user, g_out_tag_valid, g_out_next_tag_valid,
+          g_out_tag} = gcm_pipe[GCM_LAT-1];
 
   // Scenario
   string seed_name;
@@ -285,6 +316,10 @@ module tb_irx_validator;
   int cov_stop = 0;
   int cov_cross_tok = 0;
   int cov_next_dlast = 0;
+  int cov_fin_next = 0;
+  int cov_skip_multi = 0;
+  int expect_beats = 0;
+  int out_beats = 0;
   int cov_open_end[2] = '{0, 0};
   int cov_next_dlast_open[2] = '{0, 0};
 
@@ -328,6 +363,13 @@ module tb_irx_validator;
     b.next_valid = 1'b0;
     b.next_dlast = 1'b0;
     b.next_pos = '0;
+    b.next_end = 1'b0;
+    b.next_bad = 1'b0;
+    b.next_err = 1'b0;
+    b.skip = '0;
+    b.end_bad = '0;
+    b.fin = 1'b0;
+    b.live = 1'b0;
     b.nsop = 0;
     b.neop = 0;
     b.ndlast = 0;
@@ -369,7 +411,29 @@ module tb_irx_validator;
     events.push_back(e);
   endfunction
 
-  // Place a frame at the first position that keeps the per-beat limits
+  // Where the input stage finishes a tagged frame early: the beat at whose
+  // end the frame is open and its stripped output ends, and whether its
+  // dlast lies in the next beat's first segment
+  function automatic void finish_geometry(Frame f, int g0, int nseg, output int fin,
+                                          output bit next_dl);
+    int dl_seg;
+    int dl_beat;
+    int eop_beat;
+    fin = -1;
+    next_dl = 1'b0;
+    if (!f.cand) return;
+    dl_seg = g0 + f.dlast_byte / 16;
+    dl_beat = dl_seg / NS;
+    eop_beat = (g0 + nseg - 1) / NS;
+    if (dl_seg % NS == 0 && dl_seg > g0 && (f.tag_long || f.dlast_byte % 16 < 8)) begin
+      fin = dl_beat - 1;
+      next_dl = 1'b1;
+    end else if (dl_beat < eop_beat) fin = dl_beat;
+  endfunction
+
+  // Place a frame at the first position that keeps the per-beat limits: at
+  // most MS starts, MS completions (ends, and a frame finished early) and MS
+  // dlast marks (the next segment's counted for a frame finished early)
   function automatic void place_frame(Frame f, int gap);
     int len;
     int nseg;
@@ -377,6 +441,8 @@ module tb_irx_validator;
     int g;
     int b;
     int k;
+    int fin;
+    bit next_dl;
     event_t e;
     len  = f.bytes.size();
     nseg = (len + 15) / 16;
@@ -385,9 +451,11 @@ module tb_irx_validator;
       bit ok;
       g0 = cursor;
       ensure_beat((g0 + nseg) / NS + 1);
+      finish_geometry(f, g0, nseg, fin, next_dl);
       ok = beats[g0/NS].nsop < MS;
       ok &= beats[(g0+nseg-1)/NS].neop < MS;
-      if (f.strip) ok &= beats[(g0+f.dlast_byte/16)/NS].ndlast < MS;
+      if (fin >= 0) ok &= beats[fin].neop < MS;
+      if (f.strip) ok &= beats[next_dl ? fin : (g0+f.dlast_byte/16)/NS].ndlast < MS;
       if (ok) break;
       cursor++;
     end
@@ -407,16 +475,37 @@ module tb_irx_validator;
         beats[b].empty[4*k+:4] = 4'(nseg * 16 - len);
         beats[b].err[k] = f.in_err;
         beats[b].neop++;
+        // The SL check rides the end of a frame that is not finished early,
+        // and may ride that of a declined one too
+        if (f.too_long && (fin < 0 || ($urandom % 2))) beats[b].end_bad[k] = 1'b1;
       end
-      if (f.strip && (i == f.dlast_byte / 16)) begin
-        logic [127:0] icv;
-        icv = tag_of(int'(f.desc[`ORB_D_SA]), f.true_pn, f.desc[`ORB_D_SCI]);
-        if (!f.genuine) icv[0] = ~icv[0];
+      if (fin >= 0 && b > fin) beats[b].skip[k] = 1'b1;
+      if (f.strip && (i == f.dlast_byte / 16) && !next_dl) begin
         beats[b].dlast[k] = 1'b1;
         beats[b].pos[4*k+:4] = 4'(f.dlast_byte % 16);
-        beats[b].icv[beats[b].ndlast*128+:128] = to_bus(icv);
+        beats[b].icv[beats[b].ndlast*128+:128] = to_bus(icv_of(f));
         beats[b].ndlast++;
       end
+    end
+
+    // Finish the frame with the beat it is open at the end of, its ICV
+    // ranked last
+    if (fin >= 0) begin
+      beats[fin].next_end = 1'b1;
+      beats[fin].next_bad = f.too_long;
+      beats[fin].next_err = f.in_err;
+      beats[fin].fin = f.strip;
+      beats[fin].neop++;
+      if (f.strip && next_dl) begin
+        beats[fin].next_dlast = 1'b1;
+        beats[fin].next_pos = 4'(f.dlast_byte % 16);
+        beats[fin].icv[beats[fin].ndlast*128+:128] = to_bus(icv_of(f));
+        beats[fin].ndlast++;
+      end
+      f.finished = f.strip;
+      f.declined = !f.strip;
+      if (next_dl) cov_fin_next++;
+      if ((g0 + nseg - 1) / NS - fin >= 2) cov_skip_multi++;
     end
     f.start_seg = g0 % NS;
     cursor = g0 + nseg;
@@ -428,10 +517,18 @@ module tb_irx_validator;
     events.push_back(e);
   endfunction
 
+  function automatic logic [127:0] icv_of(Frame f);
+    logic [127:0] icv;
+    icv = tag_of(int'(f.desc[`ORB_D_SA]), f.true_pn, f.desc[`ORB_D_SCI]);
+    if (!f.genuine) icv[0] = ~icv[0];
+    return icv;
+  endfunction
+
   // Scenario knobs
   int long_pct;
   int small_pct;
   int bad_pct;
+  int too_long_pct;
   int in_err_pct;
   int lowpn_pct;
   int other_pct;
@@ -451,6 +548,7 @@ module tb_irx_validator;
     long_pct = 5;
     small_pct = 40;
     bad_pct = 8;
+    too_long_pct = 0;
     in_err_pct = 4;
     lowpn_pct = 3;
     other_pct = 10;
@@ -502,7 +600,21 @@ module tb_irx_validator;
         other_pct = 2;
         bad_pct   = 4;
       end
+      "mixed": too_long_pct = 2;
+      "finish": begin
+        small_pct = 90;
+        long_pct = 0;
+        too_long_pct = 15;
+        bad_pct = 15;
+        in_err_pct = 8;
+        other_pct = 25;
+        sa_used = 2;
+        reorder = 20;
+        window_max = 2;
+        gap_max = 1;
+      end
       "policies": begin
+        too_long_pct = 5;
         bad_pct = 30;
         in_err_pct = 10;
         other_pct = 25;
@@ -617,6 +729,7 @@ module tb_irx_validator;
     f.desc[`ORB_D_REPLAY] = protect;
     f.desc[`ORB_D_WINDOW] = 32'(window);
     f.desc[`ORB_D_PN] = {32'd0, pn[31:0]};
+    f.desc[`ORB_D_DEF_SECY] = 6'(urange(32, 63));
     case (kind)
       1: f.desc[`ORB_D_OUTCOME] = `ORB_IRX_UNTAGGED;
       2: f.desc[`ORB_D_OUTCOME] = `ORB_IRX_EAPOL;
@@ -646,11 +759,26 @@ module tb_irx_validator;
       for (int i = 0; i < 12; i++) f.plain.push_back(f.bytes[i]);
       for (int i = 12 + tag_bytes; i <= f.dlast_byte; i++) f.plain.push_back(f.bytes[i]);
       f.octets = f.secure_len;
+      f.cand = 1'b1;
     end else begin
       len = 14 + f.secure_len;
       for (int i = 0; i < len; i++) f.bytes.push_back(8'($urandom));
+      // A tagged frame passed or discarded unstripped is still a candidate
+      // of the input stage, which takes its last 16 bytes as the ICV
+      f.cand = (kind inside {5, 6, 7}) && len >= 12 + (f.tag_long ? 16 : 8) + 1 + 16;
+      f.dlast_byte = len - 17;
+    end
+
+    // A frame with a nonzero SL that runs on past the end its SL gives
+    f.too_long = f.cand && f.secure_len < 48 && ($urandom % 100) < too_long_pct;
+    if (f.too_long) begin
+      int extra;
+      extra = urange(1, 300);
+      for (int i = 0; i < extra; i++) f.bytes.push_back(8'($urandom));
+    end
+    if (!f.strip) begin
       f.plain  = f.bytes;
-      f.octets = len - 12;
+      f.octets = f.bytes.size() - 12;
     end
     return f;
   endfunction
@@ -665,7 +793,9 @@ module tb_irx_validator;
     logic [1:0] validate;
     sa = int'(f.desc[`ORB_D_SA]);
     outcome = f.desc[`ORB_D_OUTCOME];
-    if (f.replay) begin
+    // A length against SL found at the frame's end decides before the SCI
+    if (f.too_long) outcome = `ORB_IRX_BAD_TAG;
+    else if (f.replay) begin
       low = model_low[sa];
       next = model_next[sa];
       xpn = f.desc[`ORB_D_SUITE] >= `ORB_SUITE_XPN128;
@@ -801,11 +931,7 @@ module tb_irx_validator;
       end
       open = leaves_open(beats[b], open);
       beats[b].next_valid = open;
-      if (b + 1 < beats.size()) begin
-        beats[b].next = beats[b+1].data[127:0];
-        beats[b].next_dlast = open && beats[b+1].dlast[0];
-        beats[b].next_pos = beats[b+1].pos[3:0];
-      end
+      if (b + 1 < beats.size()) beats[b].next = beats[b+1].data[127:0];
       if (open) cov_open_end[open_long]++;
       if (open && beats[b].next_dlast) begin
         cov_next_dlast++;
@@ -814,11 +940,37 @@ module tb_irx_validator;
     end
   endtask
 
+  // Mark the beats that keep a segment of a frame once the segments of
+  // frames finished early are consumed
+  task automatic mark_live();
+    bit open;
+    bit consume;
+    open = 1'b0;
+    consume = 1'b0;
+    foreach (beats[b]) begin
+      beats[b].live = 1'b0;
+      for (int k = 0; k < NS; k++) begin
+        if (!beats[b].skip[k]) consume = 1'b0;
+        if (!consume) begin
+          if (beats[b].sop[k]) open = 1'b1;
+          if (open) beats[b].live = 1'b1;
+          if (beats[b].eop[k]) open = 1'b0;
+        end
+      end
+      if (beats[b].fin) begin
+        consume = 1'b1;
+        open = 1'b0;
+      end
+      if (beats[b].live) expect_beats++;
+    end
+  endtask
+
   // Cycle items: beats with tokens, bubbles with or without a token
   beat_t items[$];
   task automatic make_items();
     int t = 0;
     attach_next();
+    mark_live();
     foreach (beats[b]) begin
       int last;
       last = -1;
@@ -979,6 +1131,11 @@ module tb_irx_validator;
     p_next_valid <= it.valid && it.next_valid;
     p_next_dlast <= it.valid && it.next_dlast;
     p_next_dlast_pos <= it.next_pos;
+    p_next_end <= it.valid && it.next_end;
+    p_next_bad <= it.next_bad;
+    p_next_err <= it.next_err;
+    p_skip <= it.valid ? it.skip : NS'($urandom);
+    p_end_bad <= it.valid ? it.end_bad : NS'($urandom);
   endtask
 
   // Present traffic from the first cycle after reset
@@ -1006,6 +1163,7 @@ module tb_irx_validator;
   always @(posedge clk) begin
     if (!rst && m_valid && m_ready) begin
       int c;
+      out_beats++;
       c = int'(m_chan);
       if (chans == 1 && c != 0) fail($sformatf("output beat of channel %0d in the base mode", c));
       if (c >= chans) c = 0;
@@ -1103,7 +1261,7 @@ module tb_irx_validator;
                    f.start_seg
                    ));
             if (r[`ORB_REC_SA] != f.desc[`ORB_D_SA] || r[`ORB_REC_SC] != f.desc[`ORB_D_SC] ||
-                r[`ORB_REC_SECY] != f.desc[`ORB_D_SECY])
+                r[`ORB_REC_SECY] != (f.too_long ? f.desc[`ORB_D_DEF_SECY] : f.desc[`ORB_D_SECY]))
               fail($sformatf("channel %0d frame %0d record indices differ", c, f.id));
             if (f.replay)
               cov_policy[int'(f.desc[`ORB_D_VALIDATE])*4+int'(f.desc[`ORB_D_CONF])*2+
@@ -1159,29 +1317,29 @@ module tb_irx_validator;
   int cov_pair_update = 0;
   int cov_pre_late = 0;
   int cov_final_late = 0;
-  int cov_hold = 0;
-  int cov_deep_hold = 0;
   int cov_wrap = 0;
   int cov_park_twice = 0;
   int cov_pair_wrap = 0;
   int cov_multi_park = 0;
   int cov_multi_open = 0;
   int cov_park_other = 0;
-  int cov_release_pair = 0;
-  int cov_hold_max = 0;
-  int hold_age[4];
-  if (NUM_CHAN > 1) begin : gen_strip_cov
-    always @(posedge clk) begin
-      if (rst) for (int c = 0; c < 4; c++) hold_age[c] <= 0;
-      else begin
-        if (dut.strip2_valid) cov_release_pair++;
-        for (int c = 0; c < NUM_CHAN; c++) begin
-          if (dut.u_strip.gen_chan.hold_valid[c]) begin
-            hold_age[c] <= hold_age[c] + 1;
-            if (hold_age[c] + 1 > cov_hold_max) cov_hold_max = hold_age[c] + 1;
-          end else hold_age[c] <= 0;
-        end
+  int cov_finish = 0;
+  int cov_finish_from_next = 0;
+  int cov_decline = 0;
+  int cov_next_bad = 0;
+  int cov_end_bad = 0;
+  int cov_consumed_beat = 0;
+  always @(posedge clk) begin
+    if (!rst && adv) begin
+      if (dut.u_precheck.look_valid && dut.u_precheck.finish) begin
+        cov_finish++;
+        if (dut.u_precheck.look_next_dlast) cov_finish_from_next++;
+        if (dut.u_precheck.look_next_bad) cov_next_bad++;
       end
+      if (dut.u_precheck.look_valid && dut.u_precheck.look_next_end && !dut.u_precheck.finish)
+        cov_decline++;
+      if (dut.u_precheck.q_end_bad != '0) cov_end_bad++;
+      if (dut.c_valid && !dut.c_live) cov_consumed_beat++;
     end
   end
   always @(posedge clk) begin
@@ -1209,8 +1367,6 @@ module tb_irx_validator;
             dut.u_replay.eval_pn[32+:32] != dut.u_replay.eval_pn[64+32+:32])
           cov_pair_wrap++;
       end
-      if (dut.u_strip.count != 0 && dut.u_strip.head_pending != 0) cov_hold++;
-      if (dut.u_strip.count == 3) cov_deep_hold++;
     end
   end
 
@@ -1277,6 +1433,7 @@ module tb_irx_validator;
       drive(0);
       for (int c = 0; c < 4; c++) begin
         out_frames[c] = 0;
+        out_beats = 0;
         out_open[c] = 0;
         rec_count[c] = 0;
         ret_count[c] = 0;
@@ -1324,9 +1481,9 @@ module tb_irx_validator;
           counts[7] + counts[8] + counts[9] + counts[10] + counts[11] + counts[12] + counts[13] + counts[14]);
     end
     $display(
-        "coverage: park %0d applied %0d same-SA pairs %0d (first updated %0d) late at pre-check %0d at final %0d upper-half 2 %0d held %0d deep %0d",
+        "coverage: park %0d applied %0d same-SA pairs %0d (first updated %0d) late at pre-check %0d at final %0d upper-half 2 %0d",
         cov_park, cov_park_apply, cov_pair, cov_pair_update, cov_pre_late, cov_final_late,
-        cov_wrap, cov_hold, cov_deep_hold);
+        cov_wrap);
 
     // Each directed scenario must reach the case it is named after
     if ((scen == "lowpn_long" || scen == "lowpn_open") && cov_park_apply == 0)
@@ -1358,11 +1515,6 @@ module tb_irx_validator;
       $display(
           "coverage: parks of two or more channels %0d, open frames of two or more channels %0d, tokens parked behind another channel's beat %0d, tokens moved onto another channel's beat %0d, stops %0d",
           cov_multi_park, cov_multi_open, cov_park_other, cov_cross_tok, cov_stop);
-      $display("coverage: strip released two beats in a cycle %0d times, longest hold %0d cycles",
-               cov_release_pair, cov_hold_max);
-      if (cov_release_pair == 0) fail("the strip never released two beats in a cycle");
-      if (stop_chan && cov_hold_max >= stop_len / 4)
-        fail("a beat waited in the strip for the stopped channel's next beat");
       if (cov_multi_open == 0) fail("no two channels had frames open at the final stage at once");
       if ((scen == "lowpn_open" || scen == "lowpn_twice") && cov_multi_park == 0)
         fail("no two channels had a parked token at once");
@@ -1377,6 +1529,54 @@ module tb_irx_validator;
       for (int ec = 0; ec < 4; ec++)
       if (cov_policy[v*4+ec] == 0)
         fail($sformatf("no checked record for validateFrames %0d E %0d C %0d", v, ec / 2, ec % 2));
+
+    // Frames finished with the beat at their output's end, and beats left
+    // with no segment of a frame
+    begin
+      int fin_out[16];
+      int n_fin;
+      int n_decl;
+      int n_decl_unknown;
+      n_fin = 0;
+      n_decl = 0;
+      n_decl_unknown = 0;
+      for (int c = 0; c < chans; c++)
+      foreach (chan_frames[c][i]) begin
+        if (chan_frames[c][i].finished) begin
+          n_fin++;
+          fin_out[chan_frames[c][i].outcome]++;
+        end
+        if (chan_frames[c][i].declined) begin
+          n_decl++;
+          if (chan_frames[c][i].outcome == `ORB_IRX_UNKNOWN_SCI) n_decl_unknown++;
+        end
+      end
+      $display("output beats %0d, expected %0d", out_beats, expect_beats);
+      if (out_beats != expect_beats)
+        fail($sformatf("%0d output beats, expected %0d", out_beats, expect_beats));
+      $display(
+          "coverage: finished early %0d (ok %0d delayed %0d late %0d invalid %0d notvalid %0d unchecked %0d in_err %0d bad_tag %0d), from the next segment %0d, declined %0d (unknown SCI %0d), consumed over two beats or more %0d",
+          n_fin, fin_out[1], fin_out[2], fin_out[4], fin_out[5], fin_out[6], fin_out[3],
+          fin_out[15], fin_out[11], cov_fin_next, n_decl, n_decl_unknown, cov_skip_multi);
+      $display(
+          "coverage: finished at the pre-check %0d (from the next segment %0d, too long %0d), declined %0d, ends too long %0d, beats wholly consumed %0d",
+          cov_finish, cov_finish_from_next, cov_next_bad, cov_decline, cov_end_bad,
+          cov_consumed_beat);
+      if (scen == "mixed" && (cov_finish == 0 || cov_finish_from_next == 0))
+        fail("no frame finished early, from the beat and from the next segment");
+      if (scen == "finish") begin
+        if (fin_out[1] + fin_out[2] == 0) fail("no frame finished early with a good ICV");
+        if (fin_out[5] == 0 || fin_out[6] == 0)
+          fail("no frame finished early with a bad ICV under Check and under Strict");
+        if (fin_out[4] == 0) fail("no frame finished early below lowestPN");
+        if (fin_out[15] == 0) fail("no frame finished early with an input error");
+        if (fin_out[11] == 0 || cov_next_bad == 0) fail("no frame finished early too long");
+        if (cov_end_bad == 0) fail("no frame found too long at its end");
+        if (n_decl_unknown == 0 || cov_decline == 0) fail("no candidate with an unknown SCI declined");
+        if (cov_skip_multi == 0) fail("no frame consumed over two beats or more");
+        if (cov_consumed_beat == 0) fail("no beat wholly consumed");
+      end
+    end
     if (failures == 0) $display("PASS irx_validator %s %s", scen, seed_name);
     else $display("FAIL irx_validator %s %s: %0d errors", scen, seed_name, failures);
     $finish;
