@@ -892,9 +892,10 @@ Signal                Width  Meaning
 The parser clears ``p_next_dlast`` where it clears ``dlast`` (frames that are
 neither checked nor stripped), and the pre-check gives the GCM core
 ``in_next_dlast`` only for a frame with ``GCM_EN``, as for ``dlast``. The
-validator carries ``next_valid``, ``next_dlast`` and ``next_dlast_pos`` in the
-core's user bits, so ``USER_W`` is ``12*NUM_SEG + MAX_SOF*(ORB_DESC_W + 130)
-+ 7``. ``i_next_dlast`` is found from the frame's SL when it has one, and
+validator carries ``next_valid``, ``next_dlast``, ``next_dlast_pos``,
+``next_end``, ``next_bad``, ``next_err`` and the segments' ``end_bad`` in the
+core's user bits, so ``USER_W`` is ``13*NUM_SEG + MAX_SOF*(ORB_DESC_W + 130)
++ 10``. ``i_next_dlast`` is found from the frame's SL when it has one, and
 otherwise from the end in the next beat's second segment, so the window of the
 stage covers two segments past the beat (in the small build the lookahead
 beats already do).
@@ -972,6 +973,34 @@ as ``i_next_bad`` does for a frame finished early. Such a frame is discarded
 with ``InPktsBadTag`` on the default SecY (``ORB_D_DEF_SECY`` of its
 descriptor), makes no replay update and counts no SC or SA counter, and its
 SA is retired as usual.
+
+The units behind the input stage share the work as follows.
+
+* The parser passes the five marks on unchanged, with ``p_end_bad`` kept
+  only on ``eop`` segments. It does not decline a frame itself. When it keeps
+  the tail of a frame whose ``dlast`` is in the next segment, it ranks that
+  frame's ICV on ``p_icv`` after those of the beat's kept ``dlast`` marks.
+* The pre-check takes the strip flag of the frame open at the beat's end
+  from the last start of the beat, or from the channel's open frame. It
+  sends ``in_next_end`` to the GCM core only for a frame with ``GCM_EN``, as
+  it does ``in_next_dlast``, and closes the channel's open frame. A declined
+  frame with ``i_next_bad`` is marked too long at its own ``eop``, because
+  the input stage need not repeat the mark there.
+* The walk gives the frame its lane after the lanes of the beat's ``eop``
+  segments. Its ICV check uses the core's ``out_next_tag_valid`` and the tag
+  after the beat's other tags when its ``dlast`` is in the next segment, and
+  its secure-data length counts to that ``dlast``.
+* The verdict stage gives a lane marked too long the outcome ``BAD_TAG``
+  ahead of every replay and ICV outcome (``IN_ERR`` still replaces it for a
+  frame with ``err``), and records it on ``ORB_D_DEF_SECY`` with the SC and
+  SA fields as the descriptor holds them. The replay stages see such a lane
+  as one with an input error, so it changes no state but still releases a
+  parked token.
+* The strip stage ends the frame's output in the beat, at its ``dlast`` or
+  at the position that the next segment's ``dlast`` gives, and gives no
+  ``m_irx`` beat for a beat that holds no segment of a frame after the
+  pre-check. A token that rides such a beat still passes, because tokens
+  leave the validator through the replay stages and not through the strip.
 
 Limits of a pass
 ~~~~~~~~~~~~~~~~
@@ -1102,7 +1131,7 @@ The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in two
 ``orb_regfile`` instances and checks replay twice. The pre-check, before the GCM core, recovers the
 XPN upper half and marks a frame late against its view of ``lowestPN``.
 After the core, the frames that end in a beat (one per lane, at most
-``MAX_SOF``) pass three stages.
+``MAX_SOF``, a frame finished with the beat included) pass three stages.
 
 ============= ===============================================================
 Stage         Work
@@ -1155,13 +1184,15 @@ final stage.
 Unit                State kept per channel
 =================== =========================================================
 Pre-check           Whether the open frame takes the GCM path (for ``dlast``)
+                    and is stripped, whether the next beat starts with
+                    consumed segments, and whether the open frame was
+                    declined with ``next_bad``
 Walk                The open frame's descriptor, strip, replay and ICV
                     flags, octet count and segment position. The context of
                     the next beat's channel is loaded a cycle early, and is
                     forwarded when it follows a beat of its own channel.
 Replay              The parked token (``lowestPN`` and ``nextPN`` with their
                     set flags, and its SA)
-Strip               The channel's beat that waits for a verdict
 =================== =========================================================
 
 The walk gives the final stage the open frame of every channel, and the read
@@ -1173,21 +1204,11 @@ stages in flight are matched by SA alone, because a receive SA index holds
 its channel in bits 8:7.
 
 The strip stage forms every beat's last output segment from the beat's
-decrypted next segment, so it never waits for a later beat for data. It holds
-a beat only when a frame's output ends in it and the frame's input ends in a
-later beat of the channel, whose verdict it needs for ``err``. The input
-stage lets the head of that later beat leave ahead of the beat after it when
-a cycle is free (`Head of a held beat`_). A padded frame under 60 bytes in the
-small build can end two beats later, behind the lookahead of the input stage,
-and holds the beat that long.
-
-In channelized mode the strip keeps at most one such beat per channel, built
-except for the ``err`` of the waiting frame, and lets beats of other channels
-pass. The channel's next beat gives the verdict and releases the held beat.
-It then leaves in the same cycle unless it holds such a frame itself, so the
-strip can give two beats of one channel in a cycle, the held one first, and
-the output buffer takes both. In the base mode the strip keeps its queue of
-three beats and gives at most one beat a cycle.
+decrypted next segment, and every frame whose output ends in a beat has its
+verdict in that beat (see `Frames finished with the beat`_). The strip
+therefore keeps no state, holds no beat and gives at most one beat a cycle,
+in the order in which the beats reach it. The output buffer's second push
+port is tied off.
 
 Output buffer and advance
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1235,7 +1256,8 @@ validator its oldest entry, or the parser's new beat directly when it holds
 none, and the validator takes what is shown in every cycle in which ``adv``
 is high. A parser beat or token is new in the cycle after the front advanced.
 Bubbles of the parser are not stored. Each entry holds the beat's channel,
-which leaves on ``p_chan`` with the beat.
+which leaves on ``p_chan`` with the beat, its attached segment and the marks
+of `Frames finished with the beat`_.
 
 The buffer drives ``front_adv_next`` from its fill count, its own copy of the
 front enable and ``adv``, all registers. The front advances in the next cycle

@@ -15,6 +15,9 @@ module orb_irx_parser_checker #(
     input logic [NUM_SEG-1:0] p_sop,
     input logic [NUM_SEG-1:0] p_eop,
     input logic [NUM_SEG-1:0] p_dlast,
+    input logic p_next_valid,
+    input logic p_next_dlast,
+    input logic p_next_end,
     input logic [`ORB_DESC_W*MAX_SOF-1:0] p_desc,
     input logic [287:0] p_tok,
     input logic tok_ack_valid,
@@ -71,6 +74,11 @@ module orb_irx_parser_checker #(
         open = 1'b0;
       end
     end
+    // A kept tail in the segment after the beat belongs to the frame left open
+    if (p_next_dlast) begin
+      if (!open || seen) dlast_ok = 1'b0;
+      seen = 1'b1;
+    end
     open_after = open;
     need_after = need;
     seen_after = seen;
@@ -119,8 +127,12 @@ module orb_irx_parser_checker #(
       p_eop
   ) <= MAX_SOF && $countones(
       p_dlast
-  ) <= MAX_SOF)
+  ) + int'(p_next_dlast) <= MAX_SOF)
   else $error("%m: beat over the start, end or dlast limit");
+
+  a_next_end :
+  assert property (@(posedge clk) disable iff (rst) p_valid && p_next_end |-> p_next_valid)
+  else $error("%m: frame finished with the beat without a frame open at its end");
 
   a_order :
   assert property (@(posedge clk) disable iff (rst) adv && p_valid |-> order_ok)

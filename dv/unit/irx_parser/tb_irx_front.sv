@@ -53,6 +53,11 @@ module tb_irx_front;
   logic [NUM_SEG-1:0] i_len_bad;
   logic [TOK_W-1:0] i_tok;
   logic [`ORB_CHAN_W-1:0] i_chan = '0;
+  logic i_next_end = 1'b0;
+  logic i_next_bad = 1'b0;
+  logic i_next_err = 1'b0;
+  logic [NUM_SEG-1:0] i_skip = '0;
+  logic [NUM_SEG-1:0] i_end_bad = '0;
 
 `ifdef WITH_PARSER
   localparam bit CHECK_PARSER = 1;
@@ -68,6 +73,11 @@ module tb_irx_front;
   wire p_next_valid;
   wire p_next_dlast;
   wire [3:0] p_next_dlast_pos;
+  wire p_next_end;
+  wire p_next_bad;
+  wire p_next_err;
+  wire [NUM_SEG-1:0] p_skip;
+  wire [NUM_SEG-1:0] p_end_bad;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
@@ -102,6 +112,11 @@ module tb_irx_front;
       .i_dlast_pos     (i_dlast_pos),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_tok           (i_tok),
       .i_chan          (i_chan),
       .p_valid         (p_valid),
@@ -116,6 +131,11 @@ module tb_irx_front;
       .p_next_valid    (p_next_valid),
       .p_next_dlast    (p_next_dlast),
       .p_next_dlast_pos(p_next_dlast_pos),
+      .p_next_end      (p_next_end),
+      .p_next_bad      (p_next_bad),
+      .p_next_err      (p_next_err),
+      .p_skip          (p_skip),
+      .p_end_bad       (p_end_bad),
       .p_desc          (p_desc),
       .p_icv           (p_icv),
       .p_tok           (p_tok),
@@ -247,6 +267,8 @@ module tb_irx_front;
     bit [3:0] dlast_pos;
     bit len_bad;
     bit [127:0] icv;
+    bit skip;
+    bit end_bad;
   } seg_t;
 
   // Expected parser output for one input beat or token
@@ -270,6 +292,11 @@ module tb_irx_front;
     bit next_valid;
     bit next_dlast;
     bit [3:0] next_pos;
+    bit next_end;
+    bit next_bad;
+    bit next_err;
+    bit [NUM_SEG-1:0] skip;
+    bit [NUM_SEG-1:0] end_bad;
   endclass
 
   bit [5:0] m_port_secy[4];
@@ -338,7 +365,7 @@ module tb_irx_front;
   // Expected descriptor and the fields that are defined for its outcome
   function automatic void describe(frame_t f, bit [3:0] outcome, bit gcm_en, int secy,
                                    bit tag_fields, bit [7:0] tci, bit [63:0] sci, bit [31:0] pn,
-                                   bit [7:0] sl, int sc_index);
+                                   bit [7:0] sl, int sc_index, int def_secy);
     logic [DESC_W-1:0] d = '0;
     logic [DESC_W-1:0] mk = '0;
     d[`ORB_D_OUTCOME] = outcome;
@@ -359,6 +386,8 @@ module tb_irx_front;
     mk[`ORB_D_WINDOW] = '1;
     d[`ORB_D_EAPOL] = outcome == `ORB_IRX_EAPOL;
     mk[`ORB_D_EAPOL] = 1;
+    d[`ORB_D_DEF_SECY] = 6'(def_secy);
+    mk[`ORB_D_DEF_SECY] = '1;
     if (tag_fields) begin
       d[`ORB_D_CONF] = tci[3];
       d[`ORB_D_CHANGED] = tci[2];
@@ -453,7 +482,8 @@ module tb_irx_front;
       end
     end
 
-    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index);
+    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
+             int'(m_port_secy[0]));
     f.dlast_off = f.cand_off;
   endfunction
 
@@ -1408,6 +1438,10 @@ module tb_irx_front;
     int n_stopped_open = 0;
     int n_kept_later = 0;
     int n_next_dlast = 0;
+    int n_next_end = 0;
+    int n_next_icv = 0;
+    int n_skip = 0;
+    int n_end_bad = 0;
     int n_switches = 0;
     int chan_beats[4] = '{default: 0};
 
@@ -1482,7 +1516,7 @@ module tb_irx_front;
       if ((!hit || !is_tagged) && m_port_secy[c][5:4] != 2'(c)) n_def_outside++;
       outcome_count[outcome]++;
 
-      describe(f, outcome, gcm_en, secy, is_tagged, tci, sci, pn, sl, sc_index);
+      describe(f, outcome, gcm_en, secy, is_tagged, tci, sci, pn, sl, sc_index, def_secy);
       n_frames++;
     endfunction
 
@@ -1568,6 +1602,8 @@ module tb_irx_front;
         e.dlast_pos = 4'(f.dlast_off % 16);
         e.len_bad = e.sop && f.len_bad;
         e.icv = f.icv;
+        e.skip = 0;
+        e.end_bad = e.eop && chance(10);
         seg_q[c].push_back(e);
       end
       sop_q[c].push_back(f);
@@ -1585,6 +1621,8 @@ module tb_irx_front;
         e.dlast_pos = 0;
         e.len_bad = 0;
         e.icv = 0;
+        e.skip = 0;
+        e.end_bad = 0;
         seg_q[c].push_back(e);
       end
     endfunction
@@ -1599,6 +1637,7 @@ module tb_irx_front;
     beat_t beat_q[$];
     bit open_keep[4] = '{default: 0};
     bit open_frame[4] = '{default: 0};
+    bit open_long[4] = '{default: 0};
     int open_since[4] = '{default: 0};
     int beats_driven = 0;
 
@@ -1725,6 +1764,13 @@ module tb_irx_front;
       bit passed = 0;
       logic [128*NUM_SEG-1:0] data;
       bit [NUM_SEG-1:0] sop = '0, eop = '0, err = '0, dlast = '0, len_bad = '0;
+      bit [NUM_SEG-1:0] skip = '0, end_bad = '0;
+      bit dlast_open = 0;
+      bit next_dlast = 0;
+      bit next_end = 0;
+      bit next_bad = 0;
+      bit next_err = 0;
+      bit [3:0] next_pos = '0;
       bit [4*NUM_SEG-1:0] empty = '0, dlast_pos = '0;
       bit [128*MAX_SOF-1:0] icv = '0;
       seg_t e;
@@ -1759,8 +1805,12 @@ module tb_irx_front;
           empty[4*k+:4] = e.empty;
           err[k] = e.err;
           len_bad[k] = e.len_bad;
+          skip[k] = e.skip;
+          end_bad[k] = e.eop ? e.end_bad : chance(10);
           if (e.sop) begin
             frame_t f = sop_q[c].pop_front();
+            open_long[c] = f.bytes[14][5];
+            dlast_open = 0;
             model_frame(f);
             b.desc[sops] = f.desc;
             b.mask[sops] = f.mask;
@@ -1771,6 +1821,7 @@ module tb_irx_front;
             sops++;
           end
           if (e.dlast) begin
+            dlast_open = 1;
             dlast[k] = 1;
             dlast_pos[4*k+:4] = e.dlast_pos;
             icv[128*dlasts+:128] = e.icv;
@@ -1799,11 +1850,43 @@ module tb_irx_front;
         beats_driven++;
         refill(c);
 
+        // Finish the frame left open with this beat when its output ends
+        // here: its dlast in this beat, or in the next segment, whose mark
+        // and ICV then move into this beat while it has a dlast slot left
+        next_dlast = open_frame[c] && seg_q[c][0].dlast && dlasts < MAX_SOF &&
+            (open_long[c] || seg_q[c][0].dlast_pos < 8);
+        next_end = open_frame[c] && (dlast_open || next_dlast);
+        if (next_dlast) begin
+          next_pos = seg_q[c][0].dlast_pos;
+          icv[128*dlasts+:128] = seg_q[c][0].icv;
+          if (open_keep[c]) begin
+            b.icv[128*out_rank+:128] = seg_q[c][0].icv;
+            n_next_icv++;
+          end
+          seg_q[c][0].dlast = 0;
+        end
+        if (next_end) begin
+          next_bad = chance(20);
+          next_err = chance(10);
+          n_next_end++;
+          for (int q = 0; q < seg_q[c].size(); q++) begin
+            seg_q[c][q].skip = 1;
+            if (seg_q[c][q].eop) break;
+          end
+        end
+        if (skip != '0) n_skip++;
+        if ((end_bad & eop) != '0) n_end_bad++;
+
         // Attach the next segment of the frame left open
         b.next = seg_q[c][0].data;
         b.next_valid = open_frame[c];
-        b.next_dlast = open_frame[c] && seg_q[c][0].dlast && open_keep[c];
-        b.next_pos = seg_q[c][0].dlast_pos;
+        b.next_dlast = next_dlast && open_keep[c];
+        b.next_pos = next_pos;
+        b.next_end = next_end;
+        b.next_bad = next_bad;
+        b.next_err = next_err;
+        b.skip = skip;
+        b.end_bad = end_bad & eop;
         if (b.next_dlast) n_next_dlast++;
       end
       i_valid <= valid;
@@ -1812,8 +1895,13 @@ module tb_irx_front;
       i_data <= data;
       i_next <= valid ? seg_q[c][0].data : '0;
       i_next_valid <= valid && open_frame[c];
-      i_next_dlast <= valid && open_frame[c] && seg_q[c][0].dlast;
-      i_next_dlast_pos <= seg_q[c][0].dlast_pos;
+      i_next_dlast <= valid && next_dlast;
+      i_next_dlast_pos <= next_dlast ? next_pos : 4'($urandom);
+      i_next_end <= valid && next_end;
+      i_next_bad <= next_bad;
+      i_next_err <= next_err;
+      i_skip <= skip;
+      i_end_bad <= end_bad;
       i_sop <= sop;
       i_eop <= eop;
       i_empty <= empty;
@@ -1838,6 +1926,9 @@ module tb_irx_front;
         i_dlast <= '0;
         i_next_valid <= 1'b0;
         i_next_dlast <= 1'b0;
+        i_next_end <= 1'b0;
+        i_skip <= '0;
+        i_end_bad <= '0;
       end else if (adv) begin
         logic [TOK_W-1:0] t;
         bit valid;
@@ -1902,6 +1993,27 @@ module tb_irx_front;
              b.next_dlast
              ));
       if (b.next_valid && p_next !== b.next) fail("next segment differs");
+      if (p_next_end !== b.next_end || p_next_bad !== (b.next_end && b.next_bad) ||
+          p_next_err !== (b.next_end && b.next_err))
+        fail($sformatf(
+             "channel %0d finish marks %0d %0d %0d, expected %0d %0d %0d",
+             b.chan,
+             p_next_end,
+             p_next_bad,
+             p_next_err,
+             b.next_end,
+             b.next_end && b.next_bad,
+             b.next_end && b.next_err
+             ));
+      if (p_skip !== b.skip || p_end_bad !== b.end_bad)
+        fail($sformatf(
+             "channel %0d skip %b end_bad %b, expected %b %b",
+             b.chan,
+             p_skip,
+             p_end_bad,
+             b.skip,
+             b.end_bad
+             ));
       if (b.next_dlast && p_next_dlast_pos !== b.next_pos) fail("next dlast position differs");
       for (int k = 0; k < NUM_SEG; k++) begin
         if (p_data[128*k+:128] !== b.data[128*k+:128])
@@ -1910,7 +2022,7 @@ module tb_irx_front;
         if (b.dlast[k] && p_dlast_pos[4*k+:4] !== b.dlast_pos[4*k+:4]) fail("dlast_pos differs");
       end
       for (int s = 0; s < MAX_SOF; s++) begin
-        if (s < $countones(b.dlast) && p_icv[128*s+:128] !== b.icv[128*s+:128])
+        if (s < $countones(b.dlast) + int'(b.next_dlast) && p_icv[128*s+:128] !== b.icv[128*s+:128])
           fail($sformatf("channel %0d ICV slot %0d differs", b.chan, s));
         if (s < b.starts) begin
           starts_checked++;
@@ -1981,6 +2093,10 @@ module tb_irx_front;
       $display("%0d tails kept in a later beat than the frame start", n_kept_later);
       $display("%0d kept tails in the segment after a beat", n_next_dlast);
       if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
+      $display("%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
+               n_next_end, n_next_icv, n_skip, n_end_bad);
+      if (n_next_end < 100 || n_next_icv < 100 || n_skip < 100 || n_end_bad < 100)
+        fail("too few frames finished with the beat of some kind");
       for (int o = 0; o < 16; o++)
       if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
       if (n_twin < 1000 || n_sc_outside < 500 || n_def_outside < 200 || n_implicit < 100 ||

@@ -34,6 +34,11 @@ module tb_irx_front_buf;
   logic f_next_valid;
   logic f_next_dlast;
   logic [3:0] f_next_dlast_pos;
+  logic f_next_end;
+  logic f_next_bad;
+  logic f_next_err;
+  logic [NUM_SEG-1:0] f_skip;
+  logic [NUM_SEG-1:0] f_end_bad;
 
   wire p_valid;
   wire [128*NUM_SEG-1:0] p_data;
@@ -51,6 +56,11 @@ module tb_irx_front_buf;
   wire p_next_valid;
   wire p_next_dlast;
   wire [3:0] p_next_dlast_pos;
+  wire p_next_end;
+  wire p_next_bad;
+  wire p_next_err;
+  wire [NUM_SEG-1:0] p_skip;
+  wire [NUM_SEG-1:0] p_end_bad;
 
   orb_irx_front_buf #(
       .NUM_SEG(NUM_SEG),
@@ -76,6 +86,11 @@ module tb_irx_front_buf;
       .f_next_valid  (f_next_valid),
       .f_next_dlast  (f_next_dlast),
       .f_next_dlast_pos(f_next_dlast_pos),
+      .f_next_end    (f_next_end),
+      .f_next_bad    (f_next_bad),
+      .f_next_err    (f_next_err),
+      .f_skip        (f_skip),
+      .f_end_bad     (f_end_bad),
       .p_valid       (p_valid),
       .p_data        (p_data),
       .p_sop         (p_sop),
@@ -91,7 +106,12 @@ module tb_irx_front_buf;
       .p_next        (p_next),
       .p_next_valid  (p_next_valid),
       .p_next_dlast  (p_next_dlast),
-      .p_next_dlast_pos(p_next_dlast_pos)
+      .p_next_dlast_pos(p_next_dlast_pos),
+      .p_next_end    (p_next_end),
+      .p_next_bad    (p_next_bad),
+      .p_next_err    (p_next_err),
+      .p_skip        (p_skip),
+      .p_end_bad     (p_end_bad)
   );
 
   // Front stand-in: output registers that change only when the front advances
@@ -108,6 +128,8 @@ module tb_irx_front_buf;
   bit sent_tok_q[$];
   bit [`ORB_CHAN_W-1:0] sent_chan_q[$];
   bit [133:0] sent_next_q[$];
+  bit [2*NUM_SEG+2:0] sent_end_q[$];
+  int end_marks = 0;
   int chan_seen[4] = '{default: 0};
 
   function automatic void fail(string msg);
@@ -123,6 +145,11 @@ module tb_irx_front_buf;
       f_valid <= 1'b0;
       f_tok   <= '0;
       f_sop   <= '0;
+      f_next_end <= 1'b0;
+      f_next_bad <= 1'b0;
+      f_next_err <= 1'b0;
+      f_skip <= '0;
+      f_end_bad <= '0;
     end else if (front_adv) begin
       // A beat, a token, both or a bubble, each carrying a sequence number
       int kind;
@@ -134,6 +161,11 @@ module tb_irx_front_buf;
       f_next_valid <= kind != 0 && $urandom % 2 == 1;
       f_next_dlast <= kind != 0 && $urandom % 2 == 1;
       f_next_dlast_pos <= 4'($urandom);
+      f_next_end <= kind != 0 && $urandom % 2 == 1;
+      f_next_bad <= kind != 0 && $urandom % 2 == 1;
+      f_next_err <= kind != 0 && $urandom % 2 == 1;
+      f_skip <= (kind != 0) ? NUM_SEG'($urandom) : '0;
+      f_end_bad <= (kind != 0) ? NUM_SEG'($urandom) : '0;
       f_sop <= (kind != 0) ? NUM_SEG'(1) : '0;
       f_tok <= '0;
       if (kind == 3 || (kind == 0 && $urandom % 2 == 1)) f_tok[`ORB_T_VALID] <= 1'b1;
@@ -158,6 +190,7 @@ module tb_irx_front_buf;
       sent_chan_q.push_back(f_chan);
       sent_next_q.push_back({f_next_dlast_pos, f_next_dlast && f_valid, f_next_valid && f_valid,
                              f_next});
+      sent_end_q.push_back({f_next_end, f_next_bad, f_next_err, f_skip, f_end_bad});
       produced++;
     end
   end
@@ -176,14 +209,19 @@ module tb_irx_front_buf;
         if (p_valid && {p_next_dlast_pos, p_next_dlast, p_next_valid, p_next} != sent_next_q[0])
           fail("next segment or its marks changed on the way");
         if (!p_valid && (p_next_valid || p_next_dlast)) fail("next segment marked on a bubble");
+        if ({p_next_end, p_next_bad, p_next_err, p_skip, p_end_bad} != sent_end_q[0])
+          fail("end, SL or skip marks changed on the way");
+        if (p_valid && p_next_end) end_marks++;
         void'(sent_q.pop_front());
         void'(sent_tok_q.pop_front());
         void'(sent_chan_q.pop_front());
         void'(sent_next_q.pop_front());
+        void'(sent_end_q.pop_front());
       end
       consumed++;
     end
-    if (!rst && !p_valid && !p_tok[`ORB_T_VALID] && (p_sop != '0 || p_eop != '0 || p_dlast != '0))
+    if (!rst && !p_valid && !p_tok[`ORB_T_VALID] && (p_sop != '0 || p_eop != '0 || p_dlast != '0 ||
+        p_next_end || p_skip != '0 || p_end_bad != '0))
       fail("sideband on a bubble");
     if (!rst && dut.count_reg > 2'd2) fail("buffer over two entries");
   end
@@ -210,6 +248,8 @@ module tb_irx_front_buf;
     $display("beats taken per channel: %0d %0d %0d %0d", chan_seen[0], chan_seen[1], chan_seen[2],
              chan_seen[3]);
     for (int c = 0; c < 4; c++) if (chan_seen[c] < 1000) fail("too few beats of a channel");
+    $display("%0d beats taken with a frame finished early", end_marks);
+    if (end_marks < 1000) fail("too few beats with a frame finished early");
     if (errors == 0 && consumed > 1000) begin
       $display("PASS");
       $finish;

@@ -867,8 +867,12 @@ module tb_irx_validator;
       frames.push_back(f);
       place_frame(f, urange(0, gap_max));
 
-      // Commits of the SA on beats inside its long frame, one or two
-      if ((scen == "lowpn_twice" || scen == "lowpn_open") && f.replay &&
+      // Commits of the SA on beats inside its long frame, one or two. A
+      // commit right after a frame finds that frame already closed when its
+      // verdict comes with the beat before the frame's last one, so the
+      // long-frame scenario commits inside frames too.
+      if ((scen == "lowpn_twice" || scen == "lowpn_open" ||
+           (scen == "lowpn_long" && ($urandom % 100 < 40))) && f.replay &&
           ($urandom % 100 < 60)) begin
         int first;
         int last;
@@ -881,7 +885,7 @@ module tb_irx_validator;
           b2 = urange(b1 + 1, last - 1);
           sa = int'(f.desc[`ORB_D_SA]);
           place_token_at(b1, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
-          if (scen == "lowpn_twice" || ($urandom % 2))
+          if (scen == "lowpn_twice" || (scen == "lowpn_open" && ($urandom % 2)))
             place_token_at(b2, 1'b0, sa, gen_next[sa] - longint'(urange(0, 30)));
         end
       end
