@@ -43,8 +43,6 @@ module orb_irx_input_checker #(
     input logic [1:0] emit_chan,
     input logic releasable,
     input logic final_part,
-    input logic early,
-    input logic whole,
     input logic i_valid,
     input logic [NUM_SEG-1:0] i_sop,
     input logic [NUM_SEG-1:0] i_eop,
@@ -166,13 +164,12 @@ module orb_irx_input_checker #(
       |-> split_reg)
   else $error("%m: s_irx_ready low without a split in progress");
 
-  // With channels, the pool fills only after a split, a head sent ahead of
-  // its beat or a beat held for a second token, and only until the pool has
-  // drained
+  // With channels, the pool fills only after a split or a beat held for a
+  // second token, and only until the pool has drained
   logic wait_seen_reg;
   always_ff @(posedge clk) begin
     if (rst || used_reg == '0) wait_seen_reg <= 1'b0;
-    else if ((adv && releasable && (!final_part || !whole)) || |tok_block) wait_seen_reg <= 1'b1;
+    else if ((adv && releasable && !final_part) || |tok_block) wait_seen_reg <= 1'b1;
   end
 
   a_ready_pool :
@@ -197,7 +194,7 @@ module orb_irx_input_checker #(
       if (n != int'(count_reg[CNT_W*c+:CNT_W])) counts_ok = 1'b0;
       if (int'(tok_count_reg[TCNT_W*c+:TCNT_W]) > TOK_SLOTS) counts_ok = 1'b0;
     end
-    slot_sum = CNT_W'($countones(slot_valid_reg));
+    for (int s = 0; s < POOL; s++) slot_sum = slot_sum + slot_valid_reg[s];
   end
 
   a_no_overflow :

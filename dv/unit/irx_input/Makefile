@@ -44,6 +44,8 @@ include $(ROOT)/dv/common/random_init.mk
 RANDOM_INIT = $(call random_init,$(SEED))
 
 SOURCES := $(ROOT)/rtl/orb_copy_reg.v \
+	$(ROOT)/rtl/orb_irx_input_tok.v \
+	$(ROOT)/rtl/orb_irx_input_window.v \
 	$(ROOT)/rtl/orb_irx_input.v \
 	$(ROOT)/dv/checkers/orb_irx_input_checker.sv \
 	$(ROOT)/dv/checkers/orb_irx_input_order_sva.sv \

@@ -51,6 +51,11 @@ module tb_irx_front;
   logic [4*NUM_SEG-1:0] i_dlast_pos;
   logic [128*MAX_SOF-1:0] i_icv;
   logic [NUM_SEG-1:0] i_len_bad;
+  logic i_next_end;
+  logic i_next_bad;
+  logic i_next_err;
+  logic [NUM_SEG-1:0] i_skip;
+  logic [NUM_SEG-1:0] i_end_bad;
   logic [TOK_W-1:0] i_tok;
   logic [`ORB_CHAN_W-1:0] i_chan = '0;
 
@@ -219,6 +224,12 @@ module tb_irx_front;
     bit len_bad;
     bit cand;
     int cand_off;
+    // Input stage view once the frame's start is seen: taken as good at its
+    // start, checked at its end, its dlast, and finished with an earlier beat
+    bit in_cand;
+    bit in_check;
+    int in_dlast;
+    bit finished;
     // Parser view
     logic [DESC_W-1:0] desc;
     logic [DESC_W-1:0] mask;
@@ -792,7 +803,10 @@ module tb_irx_front;
   int cycle = 0;
   int last_progress = 0;
   int splits_seen = 0;
-  int heads_seen = 0;
+  int next_end_seen = 0;
+  int next_bad_seen = 0;
+  int end_bad_seen = 0;
+  int skip_beats_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -848,6 +862,24 @@ module tb_irx_front;
     end
   endtask
 
+  // Input stage view of a frame that starts in segment m of its beat. Its
+  // length is known when its end lies in that beat or the next, or when the
+  // two beats hold its first six segments.
+  function automatic void model_start(frame_t f, int m);
+    int len = f.bytes.size();
+    int tag = at(f, 14) & 8'h20 ? 16 : 8;
+    int sl6 = int'(at(f, 15) & 8'h3f);
+    int segs = (len + 15) / 16;
+    bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
+    bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
+    f.in_cand = f.is_tagged && !bad_start;
+    f.in_check = f.in_cand && !known;
+    f.finished = 0;
+    if (sl6 == 0) f.in_dlast = len - 17;
+    else if (12 + tag + sl6 - 1 > len - 1) f.in_dlast = len - 1;
+    else f.in_dlast = 12 + tag + sl6 - 1;
+  endfunction
+
   // Monitor
   frame_t cur;
   byte unsigned got[$];
@@ -870,16 +902,18 @@ module tb_irx_front;
       end
     if (got_err != (f.err || f.truncated))
       fail($sformatf("frame %0d err %0d, expected %0d", f.id, got_err, f.err || f.truncated));
-    if (CHECK_PARSER ? f.keep : f.cand) begin
-      if (got_dlast != f.dlast_off)
+    if (CHECK_PARSER ? f.keep : f.in_cand) begin
+      int want_dlast;
+      want_dlast = CHECK_PARSER ? f.dlast_off : f.in_dlast;
+      if (got_dlast != want_dlast)
         fail($sformatf(
              "frame %0d dlast at %0d, expected %0d (len %0d)",
              f.id,
              got_dlast,
-             f.dlast_off,
+             want_dlast,
              f.bytes.size()
              ));
-      else
+      else if (CHECK_PARSER || !f.len_bad)
         for (int i = 0; i < 16; i++)
         if (got_icv[8*i+:8] != at(f, f.dlast_off + 1 + i)) begin
           fail($sformatf(
@@ -1072,12 +1106,17 @@ module tb_irx_front;
         .i_next_valid    (i_next_valid),
         .i_next_dlast    (i_next_dlast),
         .i_next_dlast_pos(i_next_dlast_pos),
+        .i_next_end      (i_next_end),
+        .i_next_bad      (i_next_bad),
+        .i_next_err      (i_next_err),
         .i_sop           (i_sop),
         .i_eop           (i_eop),
         .i_empty         (i_empty),
         .i_err           (i_err),
         .i_dlast         (i_dlast),
         .i_dlast_pos     (i_dlast_pos),
+        .i_skip          (i_skip),
+        .i_end_bad       (i_end_bad),
         .i_icv           (i_icv),
         .i_len_bad       (i_len_bad),
         .i_tok           (i_tok)
@@ -1129,7 +1168,6 @@ module tb_irx_front;
         cur = null;
       end else begin
         if (input_stage.adv && input_stage.releasable && !input_stage.final_part) splits_seen++;
-        if (input_stage.adv && input_stage.releasable && input_stage.early) heads_seen++;
         if (adv) begin
           if (o_tok[`ORB_T_VALID]) begin
             if (expect_q.size() == 0 || !expect_q[0].is_tok) fail("token out of order");
@@ -1157,6 +1195,14 @@ module tb_irx_front;
                     o_dlast
                 ) > MAX_SOF)
               fail("beat over the start, end or dlast limit");
+            // A frame finished with the beat counts as one of its ends
+            if (!CHECK_PARSER && ($countones(
+                    o_eop
+                ) + int'(i_next_end) > MAX_SOF || $countones(
+                    o_dlast
+                ) + int'(i_next_end && i_next_dlast) > MAX_SOF))
+              fail("beat over the end or dlast limit with its early end");
+            if (!CHECK_PARSER && i_skip != '0) skip_beats_seen++;
             start_slot = 0;
             end_slot   = 0;
             for (int k = 0; k < NUM_SEG; k++) begin
@@ -1170,12 +1216,23 @@ module tb_irx_front;
                   got = {};
                   got_dlast = -1;
                   got_err = 0;
-                  if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != cur.len_bad)
+                  if (!CHECK_PARSER) begin
+                    model_start(cur, k);
+                    // The length of a frame cut at the last segment of the
+                    // next beat is known only if the cutting start has
+                    // arrived, so the stage's choice is taken
+                    if (cur.truncated && cur.is_tagged && (at(cur, 15) & 8'h3f) < 48
+                        && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
+                      cur.in_cand  = !i_len_bad[k];
+                      cur.in_check = cur.in_cand;
+                    end
+                  end
+                  if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != (cur.is_tagged && !cur.in_cand))
                     fail($sformatf(
                          "frame %0d len_bad %0d, expected %0d (len %0d, tag %02x %02x)",
                          cur.id,
                          i_len_bad[k],
-                         cur.len_bad,
+                         cur.is_tagged && !cur.in_cand,
                          cur.bytes.size(),
                          at(
                              cur, 14
@@ -1210,6 +1267,19 @@ module tb_irx_front;
               if (cur != null) begin
                 int take;
                 take = o_eop[k] ? 16 - int'(o_empty[4*k+:4]) : 16;
+                // Skip marks cover a frame finished with an earlier beat, and
+                // the SL check of a frame taken as good rides its end
+                if (!CHECK_PARSER) begin
+                  bit want_bad;
+                  want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
+                  if (i_skip[k] != cur.finished)
+                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k],
+                                   cur.finished));
+                  if (i_end_bad[k] != want_bad)
+                    fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
+                                   i_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                  if (want_bad) end_bad_seen++;
+                end
                 if (o_dlast[k]) begin
                   if (got_dlast >= 0) fail($sformatf("frame %0d has a second dlast", cur.id));
                   got_dlast = got.size() + int'(o_dlast_pos[4*k+:4]);
@@ -1222,7 +1292,11 @@ module tb_irx_front;
                   got_err = o_err[k];
                   check_frame_end();
                 end
-              end else if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
+              end else begin
+                if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
+                if (!CHECK_PARSER && (i_skip[k] || i_end_bad[k]))
+                  fail("skip or end_bad mark outside a frame");
+              end
             end
             check_next();
           end
@@ -1259,17 +1333,84 @@ module tb_irx_front;
              ));
         break;
       end
-      want_dlast = (CHECK_PARSER ? cur.keep : cur.cand) && cur.dlast_off >= from
-          && cur.dlast_off < from + 16;
+      if (CHECK_PARSER) want_dlast = cur.keep && cur.dlast_off >= from && cur.dlast_off < from + 16;
+      else
+        want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from
+            && cur.in_dlast < from + 16;
+      // A cut at the window's end is seen only once the start that cuts it has
+      // arrived, which depends on timing, and the dlast copy then follows it
+      if (!CHECK_PARSER && open_cut(from)) want_dlast = o_next_dlast;
       if (o_next_dlast != want_dlast)
-        fail($sformatf("frame %0d next dlast %0d, expected %0d", cur.id, o_next_dlast, want_dlast));
+        fail($sformatf("frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
+                       o_next_dlast, want_dlast, cur.bytes.size(), at(cur, 15), from));
       else if (want_dlast) begin
         next_dlast_seen++;
-        if (int'(o_next_pos) != cur.dlast_off - from)
+        if (int'(o_next_pos) != (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from)
           fail($sformatf(
-               "frame %0d next dlast at %0d, expected %0d", cur.id, o_next_pos, cur.dlast_off - from
+               "frame %0d next dlast at %0d, expected %0d",
+               cur.id,
+               o_next_pos,
+               (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from
                ));
       end
+      if (!CHECK_PARSER) check_next_end(from, want_dlast);
+    endfunction
+
+    // Window after the beat in bytes, with the beat after next for a short
+    // frame of the small build
+    function automatic int window_after(int from);
+      int tag = at(cur, 14) & 8'h20 ? 16 : 8;
+      int sl6 = int'(at(cur, 15) & 8'h3f);
+      int pad_end = (12 + tag + sl6 + 16 < 60) ? 59 : 12 + tag + sl6 + 15;
+      int span = 16 * NUM_SEG;
+      bit more = NUM_SEG < 4 && sl6 != 0 && pad_end >= from + span
+          && cur.bytes.size() - from > span;
+      return more ? 2 * span : span;
+    endfunction
+
+    function automatic bit open_cut(int from);
+      return cur.truncated && cur.bytes.size() - from == window_after(from);
+    endfunction
+
+    // A frame whose output ends in this beat is finished with it, decided
+    // from its end in the next beat (or the one after, for a short frame of
+    // the small build), and its ICV follows the beat's own end slots
+    function automatic void check_next_end(int from, bit next_dlast);
+      int tag = at(cur, 14) & 8'h20 ? 16 : 8;
+      int sl6 = int'(at(cur, 15) & 8'h3f);
+      int rem = cur.bytes.size() - from;
+      bit want_end = cur.in_cand && !cur.finished && cur.in_dlast < from + tag;
+      bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
+      if (cur.finished) begin
+        if (i_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        return;
+      end
+      if (open_cut(from)) begin
+        if (i_next_end && next_dlast) begin
+          got_dlast = from + int'(o_next_pos);
+          got_icv   = o_icv[128*end_slot+:128];
+        end
+        cur.finished = i_next_end;
+        return;
+      end
+      if (i_next_end != want_end) begin
+        fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
+                       i_next_end, want_end, cur.bytes.size(), sl6, from));
+        return;
+      end
+      if (!want_end) return;
+      next_end_seen++;
+      if (i_next_bad != cur.len_bad)
+        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
+                       cur.len_bad, cur.bytes.size(), sl6));
+      if (cur.len_bad) next_bad_seen++;
+      if (i_next_err != want_err)
+        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, i_next_err, want_err));
+      if (next_dlast) begin
+        got_dlast = from + int'(o_next_pos);
+        got_icv   = o_icv[128*end_slot+:128];
+      end
+      cur.finished = 1;
     endfunction
 
     initial begin
@@ -1356,8 +1497,12 @@ module tb_irx_front;
                frames_in, frames_out, tokens_sent, acks_seen, splits_seen);
       $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
                next_dlast_seen);
-      $display("%0d beat heads left ahead of their beat", heads_seen);
-      if (seed_name == "icv_gaps" && heads_seen == 0) fail("no beat head left ahead of its beat");
+      $display("%0d frames finished with an earlier beat, %0d of them bad, %0d beats with skips",
+               next_end_seen, next_bad_seen, skip_beats_seen);
+      $display("%0d frames found bad at their end", end_bad_seen);
+      if (next_end_seen == 0) fail("no frame finished with the beat before its end");
+      if (NUM_SEG < 4 && end_bad_seen == 0 && frames_out >= 1000)
+        fail("no frame found bad at its end");
       if (next_dlast_seen == 0) fail("no frame had its dlast in the segment after a beat");
       if (CHECK_PARSER)
         for (int o = 0; o < 16; o++)
