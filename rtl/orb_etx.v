@@ -298,7 +298,7 @@ module orb_etx #(
   ) u_gcm (
       .clk               (clk),
       .rst               (rst),
-      .adv_next_early(back_adv_next_early),
+      .adv_next_early    (back_adv_next_early),
       .chan_en           (chan_en),
       .in_valid          (fr_valid),
       .in_chan           (fr_chan),

@@ -51,8 +51,18 @@ module tb_irx_front;
   logic [4*NUM_SEG-1:0] i_dlast_pos;
   logic [128*MAX_SOF-1:0] i_icv;
   logic [NUM_SEG-1:0] i_len_bad;
+  logic i_next_end;
+  logic i_next_bad;
+  logic i_next_err;
+  logic [NUM_SEG-1:0] i_skip;
+  logic [NUM_SEG-1:0] i_end_bad;
   logic [TOK_W-1:0] i_tok;
   logic [`ORB_CHAN_W-1:0] i_chan = '0;
+  logic i_next_end = 1'b0;
+  logic i_next_bad = 1'b0;
+  logic i_next_err = 1'b0;
+  logic [NUM_SEG-1:0] i_skip = '0;
+  logic [NUM_SEG-1:0] i_end_bad = '0;
 
 `ifdef WITH_PARSER
   localparam bit CHECK_PARSER = 1;
@@ -68,6 +78,11 @@ module tb_irx_front;
   wire p_next_valid;
   wire p_next_dlast;
   wire [3:0] p_next_dlast_pos;
+  wire p_next_end;
+  wire p_next_bad;
+  wire p_next_err;
+  wire [NUM_SEG-1:0] p_skip;
+  wire [NUM_SEG-1:0] p_end_bad;
   wire [DESC_W*MAX_SOF-1:0] p_desc;
   wire [128*MAX_SOF-1:0] p_icv;
   wire [TOK_W-1:0] p_tok;
@@ -102,6 +117,11 @@ module tb_irx_front;
       .i_dlast_pos     (i_dlast_pos),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_tok           (i_tok),
       .i_chan          (i_chan),
       .p_valid         (p_valid),
@@ -116,6 +136,11 @@ module tb_irx_front;
       .p_next_valid    (p_next_valid),
       .p_next_dlast    (p_next_dlast),
       .p_next_dlast_pos(p_next_dlast_pos),
+      .p_next_end      (p_next_end),
+      .p_next_bad      (p_next_bad),
+      .p_next_err      (p_next_err),
+      .p_skip          (p_skip),
+      .p_end_bad       (p_end_bad),
       .p_desc          (p_desc),
       .p_icv           (p_icv),
       .p_tok           (p_tok),
@@ -219,6 +244,12 @@ module tb_irx_front;
     bit len_bad;
     bit cand;
     int cand_off;
+    // Input stage view once the frame's start is seen: taken as good at its
+    // start, checked at its end, its dlast, and finished with an earlier beat
+    bit in_cand;
+    bit in_check;
+    int in_dlast;
+    bit finished;
     // Parser view
     logic [DESC_W-1:0] desc;
     logic [DESC_W-1:0] mask;
@@ -247,6 +278,8 @@ module tb_irx_front;
     bit [3:0] dlast_pos;
     bit len_bad;
     bit [127:0] icv;
+    bit skip;
+    bit end_bad;
   } seg_t;
 
   // Expected parser output for one input beat or token
@@ -270,6 +303,11 @@ module tb_irx_front;
     bit next_valid;
     bit next_dlast;
     bit [3:0] next_pos;
+    bit next_end;
+    bit next_bad;
+    bit next_err;
+    bit [NUM_SEG-1:0] skip;
+    bit [NUM_SEG-1:0] end_bad;
   endclass
 
   bit [5:0] m_port_secy[4];
@@ -338,7 +376,7 @@ module tb_irx_front;
   // Expected descriptor and the fields that are defined for its outcome
   function automatic void describe(frame_t f, bit [3:0] outcome, bit gcm_en, int secy,
                                    bit tag_fields, bit [7:0] tci, bit [63:0] sci, bit [31:0] pn,
-                                   bit [7:0] sl, int sc_index);
+                                   bit [7:0] sl, int sc_index, int def_secy);
     logic [DESC_W-1:0] d = '0;
     logic [DESC_W-1:0] mk = '0;
     d[`ORB_D_OUTCOME] = outcome;
@@ -359,6 +397,8 @@ module tb_irx_front;
     mk[`ORB_D_WINDOW] = '1;
     d[`ORB_D_EAPOL] = outcome == `ORB_IRX_EAPOL;
     mk[`ORB_D_EAPOL] = 1;
+    d[`ORB_D_DEF_SECY] = 6'(def_secy);
+    mk[`ORB_D_DEF_SECY] = '1;
     if (tag_fields) begin
       d[`ORB_D_CONF] = tci[3];
       d[`ORB_D_CHANGED] = tci[2];
@@ -453,7 +493,8 @@ module tb_irx_front;
       end
     end
 
-    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index);
+    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
+             int'(m_port_secy[0]));
     f.dlast_off = f.cand_off;
   endfunction
 
@@ -792,7 +833,10 @@ module tb_irx_front;
   int cycle = 0;
   int last_progress = 0;
   int splits_seen = 0;
-  int heads_seen = 0;
+  int next_end_seen = 0;
+  int next_bad_seen = 0;
+  int end_bad_seen = 0;
+  int skip_beats_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -848,6 +892,24 @@ module tb_irx_front;
     end
   endtask
 
+  // Input stage view of a frame that starts in segment m of its beat. Its
+  // length is known when its end lies in that beat or the next, or when the
+  // two beats hold its first six segments.
+  function automatic void model_start(frame_t f, int m);
+    int len = f.bytes.size();
+    int tag = at(f, 14) & 8'h20 ? 16 : 8;
+    int sl6 = int'(at(f, 15) & 8'h3f);
+    int segs = (len + 15) / 16;
+    bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
+    bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
+    f.in_cand = f.is_tagged && !bad_start;
+    f.in_check = f.in_cand && !known;
+    f.finished = 0;
+    if (sl6 == 0) f.in_dlast = len - 17;
+    else if (12 + tag + sl6 - 1 > len - 1) f.in_dlast = len - 1;
+    else f.in_dlast = 12 + tag + sl6 - 1;
+  endfunction
+
   // Monitor
   frame_t cur;
   byte unsigned got[$];
@@ -870,16 +932,18 @@ module tb_irx_front;
       end
     if (got_err != (f.err || f.truncated))
       fail($sformatf("frame %0d err %0d, expected %0d", f.id, got_err, f.err || f.truncated));
-    if (CHECK_PARSER ? f.keep : f.cand) begin
-      if (got_dlast != f.dlast_off)
+    if (CHECK_PARSER ? f.keep : f.in_cand) begin
+      int want_dlast;
+      want_dlast = CHECK_PARSER ? f.dlast_off : f.in_dlast;
+      if (got_dlast != want_dlast)
         fail($sformatf(
              "frame %0d dlast at %0d, expected %0d (len %0d)",
              f.id,
              got_dlast,
-             f.dlast_off,
+             want_dlast,
              f.bytes.size()
              ));
-      else
+      else if (CHECK_PARSER || !f.len_bad)
         for (int i = 0; i < 16; i++)
         if (got_icv[8*i+:8] != at(f, f.dlast_off + 1 + i)) begin
           fail($sformatf(
@@ -1072,12 +1136,17 @@ module tb_irx_front;
         .i_next_valid    (i_next_valid),
         .i_next_dlast    (i_next_dlast),
         .i_next_dlast_pos(i_next_dlast_pos),
+        .i_next_end      (i_next_end),
+        .i_next_bad      (i_next_bad),
+        .i_next_err      (i_next_err),
         .i_sop           (i_sop),
         .i_eop           (i_eop),
         .i_empty         (i_empty),
         .i_err           (i_err),
         .i_dlast         (i_dlast),
         .i_dlast_pos     (i_dlast_pos),
+        .i_skip          (i_skip),
+        .i_end_bad       (i_end_bad),
         .i_icv           (i_icv),
         .i_len_bad       (i_len_bad),
         .i_tok           (i_tok)
@@ -1129,7 +1198,6 @@ module tb_irx_front;
         cur = null;
       end else begin
         if (input_stage.adv && input_stage.releasable && !input_stage.final_part) splits_seen++;
-        if (input_stage.adv && input_stage.releasable && input_stage.early) heads_seen++;
         if (adv) begin
           if (o_tok[`ORB_T_VALID]) begin
             if (expect_q.size() == 0 || !expect_q[0].is_tok) fail("token out of order");
@@ -1157,6 +1225,14 @@ module tb_irx_front;
                     o_dlast
                 ) > MAX_SOF)
               fail("beat over the start, end or dlast limit");
+            // A frame finished with the beat counts as one of its ends
+            if (!CHECK_PARSER && ($countones(
+                    o_eop
+                ) + int'(i_next_end) > MAX_SOF || $countones(
+                    o_dlast
+                ) + int'(i_next_end && i_next_dlast) > MAX_SOF))
+              fail("beat over the end or dlast limit with its early end");
+            if (!CHECK_PARSER && i_skip != '0) skip_beats_seen++;
             start_slot = 0;
             end_slot   = 0;
             for (int k = 0; k < NUM_SEG; k++) begin
@@ -1170,12 +1246,23 @@ module tb_irx_front;
                   got = {};
                   got_dlast = -1;
                   got_err = 0;
-                  if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != cur.len_bad)
+                  if (!CHECK_PARSER) begin
+                    model_start(cur, k);
+                    // The length of a frame cut at the last segment of the
+                    // next beat is known only if the cutting start has
+                    // arrived, so the stage's choice is taken
+                    if (cur.truncated && cur.is_tagged && (at(cur, 15) & 8'h3f) < 48
+                        && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
+                      cur.in_cand  = !i_len_bad[k];
+                      cur.in_check = cur.in_cand;
+                    end
+                  end
+                  if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != (cur.is_tagged && !cur.in_cand))
                     fail($sformatf(
                          "frame %0d len_bad %0d, expected %0d (len %0d, tag %02x %02x)",
                          cur.id,
                          i_len_bad[k],
-                         cur.len_bad,
+                         cur.is_tagged && !cur.in_cand,
                          cur.bytes.size(),
                          at(
                              cur, 14
@@ -1210,6 +1297,19 @@ module tb_irx_front;
               if (cur != null) begin
                 int take;
                 take = o_eop[k] ? 16 - int'(o_empty[4*k+:4]) : 16;
+                // Skip marks cover a frame finished with an earlier beat, and
+                // the SL check of a frame taken as good rides its end
+                if (!CHECK_PARSER) begin
+                  bit want_bad;
+                  want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
+                  if (i_skip[k] != cur.finished)
+                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k],
+                                   cur.finished));
+                  if (i_end_bad[k] != want_bad)
+                    fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
+                                   i_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                  if (want_bad) end_bad_seen++;
+                end
                 if (o_dlast[k]) begin
                   if (got_dlast >= 0) fail($sformatf("frame %0d has a second dlast", cur.id));
                   got_dlast = got.size() + int'(o_dlast_pos[4*k+:4]);
@@ -1222,7 +1322,11 @@ module tb_irx_front;
                   got_err = o_err[k];
                   check_frame_end();
                 end
-              end else if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
+              end else begin
+                if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
+                if (!CHECK_PARSER && (i_skip[k] || i_end_bad[k]))
+                  fail("skip or end_bad mark outside a frame");
+              end
             end
             check_next();
           end
@@ -1259,17 +1363,84 @@ module tb_irx_front;
              ));
         break;
       end
-      want_dlast = (CHECK_PARSER ? cur.keep : cur.cand) && cur.dlast_off >= from
-          && cur.dlast_off < from + 16;
+      if (CHECK_PARSER) want_dlast = cur.keep && cur.dlast_off >= from && cur.dlast_off < from + 16;
+      else
+        want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from
+            && cur.in_dlast < from + 16;
+      // A cut at the window's end is seen only once the start that cuts it has
+      // arrived, which depends on timing, and the dlast copy then follows it
+      if (!CHECK_PARSER && open_cut(from)) want_dlast = o_next_dlast;
       if (o_next_dlast != want_dlast)
-        fail($sformatf("frame %0d next dlast %0d, expected %0d", cur.id, o_next_dlast, want_dlast));
+        fail($sformatf("frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
+                       o_next_dlast, want_dlast, cur.bytes.size(), at(cur, 15), from));
       else if (want_dlast) begin
         next_dlast_seen++;
-        if (int'(o_next_pos) != cur.dlast_off - from)
+        if (int'(o_next_pos) != (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from)
           fail($sformatf(
-               "frame %0d next dlast at %0d, expected %0d", cur.id, o_next_pos, cur.dlast_off - from
+               "frame %0d next dlast at %0d, expected %0d",
+               cur.id,
+               o_next_pos,
+               (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from
                ));
       end
+      if (!CHECK_PARSER) check_next_end(from, want_dlast);
+    endfunction
+
+    // Window after the beat in bytes, with the beat after next for a short
+    // frame of the small build
+    function automatic int window_after(int from);
+      int tag = at(cur, 14) & 8'h20 ? 16 : 8;
+      int sl6 = int'(at(cur, 15) & 8'h3f);
+      int pad_end = (12 + tag + sl6 + 16 < 60) ? 59 : 12 + tag + sl6 + 15;
+      int span = 16 * NUM_SEG;
+      bit more = NUM_SEG < 4 && sl6 != 0 && pad_end >= from + span
+          && cur.bytes.size() - from > span;
+      return more ? 2 * span : span;
+    endfunction
+
+    function automatic bit open_cut(int from);
+      return cur.truncated && cur.bytes.size() - from == window_after(from);
+    endfunction
+
+    // A frame whose output ends in this beat is finished with it, decided
+    // from its end in the next beat (or the one after, for a short frame of
+    // the small build), and its ICV follows the beat's own end slots
+    function automatic void check_next_end(int from, bit next_dlast);
+      int tag = at(cur, 14) & 8'h20 ? 16 : 8;
+      int sl6 = int'(at(cur, 15) & 8'h3f);
+      int rem = cur.bytes.size() - from;
+      bit want_end = cur.in_cand && !cur.finished && cur.in_dlast < from + tag;
+      bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
+      if (cur.finished) begin
+        if (i_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        return;
+      end
+      if (open_cut(from)) begin
+        if (i_next_end && next_dlast) begin
+          got_dlast = from + int'(o_next_pos);
+          got_icv   = o_icv[128*end_slot+:128];
+        end
+        cur.finished = i_next_end;
+        return;
+      end
+      if (i_next_end != want_end) begin
+        fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
+                       i_next_end, want_end, cur.bytes.size(), sl6, from));
+        return;
+      end
+      if (!want_end) return;
+      next_end_seen++;
+      if (i_next_bad != cur.len_bad)
+        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
+                       cur.len_bad, cur.bytes.size(), sl6));
+      if (cur.len_bad) next_bad_seen++;
+      if (i_next_err != want_err)
+        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, i_next_err, want_err));
+      if (next_dlast) begin
+        got_dlast = from + int'(o_next_pos);
+        got_icv   = o_icv[128*end_slot+:128];
+      end
+      cur.finished = 1;
     endfunction
 
     initial begin
@@ -1356,8 +1527,12 @@ module tb_irx_front;
                frames_in, frames_out, tokens_sent, acks_seen, splits_seen);
       $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
                next_dlast_seen);
-      $display("%0d beat heads left ahead of their beat", heads_seen);
-      if (seed_name == "icv_gaps" && heads_seen == 0) fail("no beat head left ahead of its beat");
+      $display("%0d frames finished with an earlier beat, %0d of them bad, %0d beats with skips",
+               next_end_seen, next_bad_seen, skip_beats_seen);
+      $display("%0d frames found bad at their end", end_bad_seen);
+      if (next_end_seen == 0) fail("no frame finished with the beat before its end");
+      if (NUM_SEG < 4 && end_bad_seen == 0 && frames_out >= 1000)
+        fail("no frame found bad at its end");
       if (next_dlast_seen == 0) fail("no frame had its dlast in the segment after a beat");
       if (CHECK_PARSER)
         for (int o = 0; o < 16; o++)
@@ -1408,6 +1583,10 @@ module tb_irx_front;
     int n_stopped_open = 0;
     int n_kept_later = 0;
     int n_next_dlast = 0;
+    int n_next_end = 0;
+    int n_next_icv = 0;
+    int n_skip = 0;
+    int n_end_bad = 0;
     int n_switches = 0;
     int chan_beats[4] = '{default: 0};
 
@@ -1482,7 +1661,7 @@ module tb_irx_front;
       if ((!hit || !is_tagged) && m_port_secy[c][5:4] != 2'(c)) n_def_outside++;
       outcome_count[outcome]++;
 
-      describe(f, outcome, gcm_en, secy, is_tagged, tci, sci, pn, sl, sc_index);
+      describe(f, outcome, gcm_en, secy, is_tagged, tci, sci, pn, sl, sc_index, def_secy);
       n_frames++;
     endfunction
 
@@ -1568,6 +1747,8 @@ module tb_irx_front;
         e.dlast_pos = 4'(f.dlast_off % 16);
         e.len_bad = e.sop && f.len_bad;
         e.icv = f.icv;
+        e.skip = 0;
+        e.end_bad = e.eop && chance(10);
         seg_q[c].push_back(e);
       end
       sop_q[c].push_back(f);
@@ -1585,6 +1766,8 @@ module tb_irx_front;
         e.dlast_pos = 0;
         e.len_bad = 0;
         e.icv = 0;
+        e.skip = 0;
+        e.end_bad = 0;
         seg_q[c].push_back(e);
       end
     endfunction
@@ -1599,6 +1782,7 @@ module tb_irx_front;
     beat_t beat_q[$];
     bit open_keep[4] = '{default: 0};
     bit open_frame[4] = '{default: 0};
+    bit open_long[4] = '{default: 0};
     int open_since[4] = '{default: 0};
     int beats_driven = 0;
 
@@ -1725,6 +1909,13 @@ module tb_irx_front;
       bit passed = 0;
       logic [128*NUM_SEG-1:0] data;
       bit [NUM_SEG-1:0] sop = '0, eop = '0, err = '0, dlast = '0, len_bad = '0;
+      bit [NUM_SEG-1:0] skip = '0, end_bad = '0;
+      bit dlast_open = 0;
+      bit next_dlast = 0;
+      bit next_end = 0;
+      bit next_bad = 0;
+      bit next_err = 0;
+      bit [3:0] next_pos = '0;
       bit [4*NUM_SEG-1:0] empty = '0, dlast_pos = '0;
       bit [128*MAX_SOF-1:0] icv = '0;
       seg_t e;
@@ -1759,8 +1950,12 @@ module tb_irx_front;
           empty[4*k+:4] = e.empty;
           err[k] = e.err;
           len_bad[k] = e.len_bad;
+          skip[k] = e.skip;
+          end_bad[k] = e.eop ? e.end_bad : chance(10);
           if (e.sop) begin
             frame_t f = sop_q[c].pop_front();
+            open_long[c] = f.bytes[14][5];
+            dlast_open = 0;
             model_frame(f);
             b.desc[sops] = f.desc;
             b.mask[sops] = f.mask;
@@ -1771,6 +1966,7 @@ module tb_irx_front;
             sops++;
           end
           if (e.dlast) begin
+            dlast_open = 1;
             dlast[k] = 1;
             dlast_pos[4*k+:4] = e.dlast_pos;
             icv[128*dlasts+:128] = e.icv;
@@ -1799,11 +1995,43 @@ module tb_irx_front;
         beats_driven++;
         refill(c);
 
+        // Finish the frame left open with this beat when its output ends
+        // here: its dlast in this beat, or in the next segment, whose mark
+        // and ICV then move into this beat while it has a dlast slot left
+        next_dlast = open_frame[c] && seg_q[c][0].dlast && dlasts < MAX_SOF &&
+            (open_long[c] || seg_q[c][0].dlast_pos < 8);
+        next_end = open_frame[c] && (dlast_open || next_dlast);
+        if (next_dlast) begin
+          next_pos = seg_q[c][0].dlast_pos;
+          icv[128*dlasts+:128] = seg_q[c][0].icv;
+          if (open_keep[c]) begin
+            b.icv[128*out_rank+:128] = seg_q[c][0].icv;
+            n_next_icv++;
+          end
+          seg_q[c][0].dlast = 0;
+        end
+        if (next_end) begin
+          next_bad = chance(20);
+          next_err = chance(10);
+          n_next_end++;
+          for (int q = 0; q < seg_q[c].size(); q++) begin
+            seg_q[c][q].skip = 1;
+            if (seg_q[c][q].eop) break;
+          end
+        end
+        if (skip != '0) n_skip++;
+        if ((end_bad & eop) != '0) n_end_bad++;
+
         // Attach the next segment of the frame left open
         b.next = seg_q[c][0].data;
         b.next_valid = open_frame[c];
-        b.next_dlast = open_frame[c] && seg_q[c][0].dlast && open_keep[c];
-        b.next_pos = seg_q[c][0].dlast_pos;
+        b.next_dlast = next_dlast && open_keep[c];
+        b.next_pos = next_pos;
+        b.next_end = next_end;
+        b.next_bad = next_bad;
+        b.next_err = next_err;
+        b.skip = skip;
+        b.end_bad = end_bad & eop;
         if (b.next_dlast) n_next_dlast++;
       end
       i_valid <= valid;
@@ -1812,8 +2040,13 @@ module tb_irx_front;
       i_data <= data;
       i_next <= valid ? seg_q[c][0].data : '0;
       i_next_valid <= valid && open_frame[c];
-      i_next_dlast <= valid && open_frame[c] && seg_q[c][0].dlast;
-      i_next_dlast_pos <= seg_q[c][0].dlast_pos;
+      i_next_dlast <= valid && next_dlast;
+      i_next_dlast_pos <= next_dlast ? next_pos : 4'($urandom);
+      i_next_end <= valid && next_end;
+      i_next_bad <= next_bad;
+      i_next_err <= next_err;
+      i_skip <= skip;
+      i_end_bad <= end_bad;
       i_sop <= sop;
       i_eop <= eop;
       i_empty <= empty;
@@ -1838,6 +2071,9 @@ module tb_irx_front;
         i_dlast <= '0;
         i_next_valid <= 1'b0;
         i_next_dlast <= 1'b0;
+        i_next_end <= 1'b0;
+        i_skip <= '0;
+        i_end_bad <= '0;
       end else if (adv) begin
         logic [TOK_W-1:0] t;
         bit valid;
@@ -1902,6 +2138,27 @@ module tb_irx_front;
              b.next_dlast
              ));
       if (b.next_valid && p_next !== b.next) fail("next segment differs");
+      if (p_next_end !== b.next_end || p_next_bad !== (b.next_end && b.next_bad) ||
+          p_next_err !== (b.next_end && b.next_err))
+        fail($sformatf(
+             "channel %0d finish marks %0d %0d %0d, expected %0d %0d %0d",
+             b.chan,
+             p_next_end,
+             p_next_bad,
+             p_next_err,
+             b.next_end,
+             b.next_end && b.next_bad,
+             b.next_end && b.next_err
+             ));
+      if (p_skip !== b.skip || p_end_bad !== b.end_bad)
+        fail($sformatf(
+             "channel %0d skip %b end_bad %b, expected %b %b",
+             b.chan,
+             p_skip,
+             p_end_bad,
+             b.skip,
+             b.end_bad
+             ));
       if (b.next_dlast && p_next_dlast_pos !== b.next_pos) fail("next dlast position differs");
       for (int k = 0; k < NUM_SEG; k++) begin
         if (p_data[128*k+:128] !== b.data[128*k+:128])
@@ -1910,7 +2167,7 @@ module tb_irx_front;
         if (b.dlast[k] && p_dlast_pos[4*k+:4] !== b.dlast_pos[4*k+:4]) fail("dlast_pos differs");
       end
       for (int s = 0; s < MAX_SOF; s++) begin
-        if (s < $countones(b.dlast) && p_icv[128*s+:128] !== b.icv[128*s+:128])
+        if (s < $countones(b.dlast) + int'(b.next_dlast) && p_icv[128*s+:128] !== b.icv[128*s+:128])
           fail($sformatf("channel %0d ICV slot %0d differs", b.chan, s));
         if (s < b.starts) begin
           starts_checked++;
@@ -1981,6 +2238,10 @@ module tb_irx_front;
       $display("%0d tails kept in a later beat than the frame start", n_kept_later);
       $display("%0d kept tails in the segment after a beat", n_next_dlast);
       if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
+      $display("%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
+               n_next_end, n_next_icv, n_skip, n_end_bad);
+      if (n_next_end < 100 || n_next_icv < 100 || n_skip < 100 || n_end_bad < 100)
+        fail("too few frames finished with the beat of some kind");
       for (int o = 0; o < 16; o++)
       if (outcome_count[o] != 0) $display("outcome %0d: %0d frames", o, outcome_count[o]);
       if (n_twin < 1000 || n_sc_outside < 500 || n_def_outside < 200 || n_implicit < 100 ||
