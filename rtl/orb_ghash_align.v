@@ -311,9 +311,6 @@ module orb_ghash_align #(
       next_finish = 1'b1;
       next_slot[end_count] = 1'b1;
       end_valid[end_count] = 1'b1;
-      end_seg[end_count*SEG_W+:SEG_W] = NUM_SEG[SEG_W-1:0] - 1'b1;
-      end_c_byte[4*end_count+:4] = next_c_byte;
-      end_position[4*end_count+:4] = position;
       end_frame[end_count*FRAME_W+:FRAME_W] = start_count[FRAME_W-1:0];
       end_bytes[14*end_count+:14] = {next_seg_index, 4'd0} + {10'd0, position} + 14'd1;
       end_a_len[7*end_count+:7] = next_a_len;
