@@ -58,11 +58,6 @@ module tb_irx_front;
   logic [NUM_SEG-1:0] i_end_bad;
   logic [TOK_W-1:0] i_tok;
   logic [`ORB_CHAN_W-1:0] i_chan = '0;
-  logic i_next_end = 1'b0;
-  logic i_next_bad = 1'b0;
-  logic i_next_err = 1'b0;
-  logic [NUM_SEG-1:0] i_skip = '0;
-  logic [NUM_SEG-1:0] i_end_bad = '0;
 
 `ifdef WITH_PARSER
   localparam bit CHECK_PARSER = 1;
@@ -166,6 +161,11 @@ module tb_irx_front;
   wire [3:0] o_next_pos = p_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = p_icv;
   wire [TOK_W-1:0] o_tok = p_tok;
+  wire o_next_end = p_next_end;
+  wire o_next_bad = p_next_bad;
+  wire o_next_err = p_next_err;
+  wire [NUM_SEG-1:0] o_skip = p_skip;
+  wire [NUM_SEG-1:0] o_end_bad = p_end_bad;
 `else
   localparam bit CHECK_PARSER = 0;
   wire [DESC_W*MAX_SOF-1:0] p_desc = '0;
@@ -189,6 +189,11 @@ module tb_irx_front;
   wire [3:0] o_next_pos = i_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = i_icv;
   wire [TOK_W-1:0] o_tok = i_tok;
+  wire o_next_end = i_next_end;
+  wire o_next_bad = i_next_bad;
+  wire o_next_err = i_next_err;
+  wire [NUM_SEG-1:0] o_skip = i_skip;
+  wire [NUM_SEG-1:0] o_end_bad = i_end_bad;
 `endif
 
   always #5 clk = ~clk;
@@ -250,7 +255,13 @@ module tb_irx_front;
     bit in_check;
     int in_dlast;
     bit finished;
-    // Parser view
+    int start_seg;
+    // Parser view, and the descriptor for the other decision of a frame whose
+    // length the input stage may or may not know at its start
+    bit ambiguous;
+    logic [DESC_W-1:0] alt_desc;
+    logic [DESC_W-1:0] alt_mask;
+    bit alt_keep;
     logic [DESC_W-1:0] desc;
     logic [DESC_W-1:0] mask;
     bit keep;
@@ -471,31 +482,44 @@ module tb_irx_front;
       sc_index = i;
     end
 
-    secy = m_port_secy[0];
-    if (!f.is_tagged) begin
-      if (etype == `ORB_ETYPE_EAPOL) outcome = `ORB_IRX_EAPOL;
-      else if (m_validate[secy] == `ORB_VAL_STRICT) outcome = `ORB_IRX_NO_TAG;
-      else outcome = `ORB_IRX_UNTAGGED;
-    end else begin
-      bad = v || (es && sc) || (sc && scb) || sl[7:6] != 0 || sl >= 48 || !len_ok || too_short;
-      if (pn == 0 && !(hit ? m_suite[m_sc_secy[sc_index]][1] : m_suite[secy][1])) bad = 1;
-      if (bad) outcome = `ORB_IRX_BAD_TAG;
-      else if (!hit) begin
-        if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NO_SCI;
-        else outcome = `ORB_IRX_UNKNOWN_SCI;
+    // The parser sees the length check only as the input stage made it at
+    // the frame's start. A frame that the stage may or may not have seen
+    // whole gets the descriptor of the other choice as well.
+    for (int pass = f.ambiguous ? 0 : 1; pass < 2; pass++) begin
+      bit len_bad_start;
+      len_bad_start = f.is_tagged && ((pass == 1) ? !f.in_cand : f.in_cand);
+      secy = m_port_secy[0];
+      gcm_en = 0;
+      if (!f.is_tagged) begin
+        if (etype == `ORB_ETYPE_EAPOL) outcome = `ORB_IRX_EAPOL;
+        else if (m_validate[secy] == `ORB_VAL_STRICT) outcome = `ORB_IRX_NO_TAG;
+        else outcome = `ORB_IRX_UNTAGGED;
       end else begin
-        secy = m_sc_secy[sc_index];
-        if (m_sa_in_use[4*sc_index+an]) begin
-          outcome = `ORB_IRX_PENDING;
-          gcm_en  = c || m_validate[secy] != `ORB_VAL_DISABLED;
-        end else if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NOT_USING_SA;
-        else outcome = `ORB_IRX_UNUSED_SA;
+        bad = v || (es && sc) || (sc && scb) || sl[7:6] != 0 || sl >= 48 || len_bad_start;
+        if (pn == 0 && !(hit ? m_suite[m_sc_secy[sc_index]][1] : m_suite[secy][1])) bad = 1;
+        if (bad) outcome = `ORB_IRX_BAD_TAG;
+        else if (!hit) begin
+          if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NO_SCI;
+          else outcome = `ORB_IRX_UNKNOWN_SCI;
+        end else begin
+          secy = m_sc_secy[sc_index];
+          if (m_sa_in_use[4*sc_index+an]) begin
+            outcome = `ORB_IRX_PENDING;
+            gcm_en  = c || m_validate[secy] != `ORB_VAL_DISABLED;
+          end else if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NOT_USING_SA;
+          else outcome = `ORB_IRX_UNUSED_SA;
+        end
+      end
+
+      describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
+               int'(m_port_secy[0]));
+      if (pass == 0) begin
+        f.alt_desc = f.desc;
+        f.alt_mask = f.mask;
+        f.alt_keep = f.keep;
       end
     end
-
-    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
-             int'(m_port_secy[0]));
-    f.dlast_off = f.cand_off;
+    f.dlast_off = f.in_dlast;
   endfunction
 
   // Frame generator
@@ -905,6 +929,8 @@ module tb_irx_front;
     f.in_cand = f.is_tagged && !bad_start;
     f.in_check = f.in_cand && !known;
     f.finished = 0;
+    f.start_seg = m;
+    f.ambiguous = f.truncated && f.is_tagged && sl6 < 48 && m + len / 16 == 2 * NUM_SEG;
     if (sl6 == 0) f.in_dlast = len - 17;
     else if (12 + tag + sl6 - 1 > len - 1) f.in_dlast = len - 1;
     else f.in_dlast = 12 + tag + sl6 - 1;
@@ -943,7 +969,7 @@ module tb_irx_front;
              want_dlast,
              f.bytes.size()
              ));
-      else if (CHECK_PARSER || !f.len_bad)
+      else if (!f.len_bad)
         for (int i = 0; i < 16; i++)
         if (got_icv[8*i+:8] != at(f, f.dlast_off + 1 + i)) begin
           fail($sformatf(
@@ -1164,7 +1190,10 @@ module tb_irx_front;
         // Record what the design took in this cycle, frames before the token
         if (s_valid && s_ready) begin
           for (int k = 0; k < NUM_SEG; k++)
-          if (beat_frames[k] != null) push_frame_event(beat_frames[k]);
+          if (beat_frames[k] != null) begin
+            model_start(beat_frames[k], k);
+            push_frame_event(beat_frames[k]);
+          end
           segs_in += beat_used;
           s_valid <= 1'b0;
         end
@@ -1226,13 +1255,13 @@ module tb_irx_front;
                 ) > MAX_SOF)
               fail("beat over the start, end or dlast limit");
             // A frame finished with the beat counts as one of its ends
-            if (!CHECK_PARSER && ($countones(
+            if ($countones(
                     o_eop
-                ) + int'(i_next_end) > MAX_SOF || $countones(
+                ) + int'(o_next_end) > MAX_SOF || $countones(
                     o_dlast
-                ) + int'(i_next_end && i_next_dlast) > MAX_SOF))
+                ) + int'(o_next_end && o_next_dlast) > MAX_SOF)
               fail("beat over the end or dlast limit with its early end");
-            if (!CHECK_PARSER && i_skip != '0) skip_beats_seen++;
+            if (o_skip != '0) skip_beats_seen++;
             start_slot = 0;
             end_slot   = 0;
             for (int k = 0; k < NUM_SEG; k++) begin
@@ -1246,16 +1275,23 @@ module tb_irx_front;
                   got = {};
                   got_dlast = -1;
                   got_err = 0;
-                  if (!CHECK_PARSER) begin
-                    model_start(cur, k);
-                    // The length of a frame cut at the last segment of the
-                    // next beat is known only if the cutting start has
-                    // arrived, so the stage's choice is taken
-                    if (cur.truncated && cur.is_tagged && (at(cur, 15) & 8'h3f) < 48
-                        && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
-                      cur.in_cand  = !i_len_bad[k];
-                      cur.in_check = cur.in_cand;
+                  if (!CHECK_PARSER) model_start(cur, k);
+                  // The length of a frame cut at the last segment of the
+                  // next beat is known only if the cutting start has arrived,
+                  // so the stage's choice is taken, and with the parser the
+                  // descriptor of that choice
+                  if (cur.ambiguous) begin
+                    logic [DESC_W-1:0] shown;
+                    shown = p_desc[DESC_W*start_slot+:DESC_W];
+                    if (!CHECK_PARSER) cur.in_cand = !i_len_bad[k];
+                    else if ((shown & cur.mask) !== (cur.desc & cur.mask) &&
+                             (shown & cur.alt_mask) === (cur.alt_desc & cur.alt_mask)) begin
+                      cur.desc = cur.alt_desc;
+                      cur.mask = cur.alt_mask;
+                      cur.keep = cur.alt_keep;
+                      cur.in_cand = !cur.in_cand;
                     end
+                    cur.in_check = cur.in_cand;
                   end
                   if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != (cur.is_tagged && !cur.in_cand))
                     fail($sformatf(
@@ -1299,15 +1335,15 @@ module tb_irx_front;
                 take = o_eop[k] ? 16 - int'(o_empty[4*k+:4]) : 16;
                 // Skip marks cover a frame finished with an earlier beat, and
                 // the SL check of a frame taken as good rides its end
-                if (!CHECK_PARSER) begin
+                begin
                   bit want_bad;
                   want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
-                  if (i_skip[k] != cur.finished)
-                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k],
+                  if (o_skip[k] != cur.finished)
+                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, o_skip[k],
                                    cur.finished));
-                  if (i_end_bad[k] != want_bad)
+                  if (o_end_bad[k] != want_bad)
                     fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
-                                   i_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                                   o_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
                   if (want_bad) end_bad_seen++;
                 end
                 if (o_dlast[k]) begin
@@ -1324,7 +1360,7 @@ module tb_irx_front;
                 end
               end else begin
                 if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
-                if (!CHECK_PARSER && (i_skip[k] || i_end_bad[k]))
+                if (o_skip[k] || o_end_bad[k])
                   fail("skip or end_bad mark outside a frame");
               end
             end
@@ -1363,13 +1399,12 @@ module tb_irx_front;
              ));
         break;
       end
-      if (CHECK_PARSER) want_dlast = cur.keep && cur.dlast_off >= from && cur.dlast_off < from + 16;
-      else
-        want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from
-            && cur.in_dlast < from + 16;
+      want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from && cur.in_dlast < from + 16;
+      // The parser keeps the mark only for a frame that keeps its tail
+      if (CHECK_PARSER) want_dlast = want_dlast && cur.keep;
       // A cut at the window's end is seen only once the start that cuts it has
       // arrived, which depends on timing, and the dlast copy then follows it
-      if (!CHECK_PARSER && open_cut(from)) want_dlast = o_next_dlast;
+      if (open_cut(from)) want_dlast = o_next_dlast;
       if (o_next_dlast != want_dlast)
         fail($sformatf("frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
                        o_next_dlast, want_dlast, cur.bytes.size(), at(cur, 15), from));
@@ -1383,7 +1418,7 @@ module tb_irx_front;
                (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from
                ));
       end
-      if (!CHECK_PARSER) check_next_end(from, want_dlast);
+      check_next_end(from, want_dlast);
     endfunction
 
     // Window after the beat in bytes, with the beat after next for a short
@@ -1412,30 +1447,30 @@ module tb_irx_front;
       bit want_end = cur.in_cand && !cur.finished && cur.in_dlast < from + tag;
       bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
       if (cur.finished) begin
-        if (i_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        if (o_next_end) fail($sformatf("frame %0d finished twice", cur.id));
         return;
       end
       if (open_cut(from)) begin
-        if (i_next_end && next_dlast) begin
+        if (o_next_end && next_dlast) begin
           got_dlast = from + int'(o_next_pos);
           got_icv   = o_icv[128*end_slot+:128];
         end
-        cur.finished = i_next_end;
+        cur.finished = o_next_end;
         return;
       end
-      if (i_next_end != want_end) begin
+      if (o_next_end != want_end) begin
         fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       i_next_end, want_end, cur.bytes.size(), sl6, from));
+                       o_next_end, want_end, cur.bytes.size(), sl6, from));
         return;
       end
       if (!want_end) return;
       next_end_seen++;
-      if (i_next_bad != cur.len_bad)
-        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
+      if (o_next_bad != cur.len_bad)
+        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, o_next_bad,
                        cur.len_bad, cur.bytes.size(), sl6));
       if (cur.len_bad) next_bad_seen++;
-      if (i_next_err != want_err)
-        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, i_next_err, want_err));
+      if (o_next_err != want_err)
+        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, o_next_err, want_err));
       if (next_dlast) begin
         got_dlast = from + int'(o_next_pos);
         got_icv   = o_icv[128*end_slot+:128];
