@@ -159,6 +159,21 @@ module tb_irx_top;
   byte unsigned plain_bytes[$][$];
   frame_info_t info[$];
 
+  // Frames finished with the beat before their end, and beats left with no
+  // segment of a frame
+  int cov_finish = 0;
+  int cov_finish_next = 0;
+  int cov_consumed = 0;
+  always @(posedge clk) begin
+    if (!rst && dut.adv) begin
+      if (dut.u_validator.u_precheck.look_valid && dut.u_validator.u_precheck.finish) begin
+        cov_finish++;
+        if (dut.u_validator.u_precheck.look_next_dlast) cov_finish_next++;
+      end
+      if (dut.u_validator.c_valid && !dut.u_validator.c_live) cov_consumed++;
+    end
+  end
+
   function automatic void fail(string msg);
     failures++;
     if (failures < 20) $display("ERROR t=%0t %s", $time, msg);
@@ -640,6 +655,9 @@ module tb_irx_top;
       fail($sformatf("latency %0d cycles over %0d", max_latency, LATENCY_LIMIT));
     $display("results: ready low %0d beats, first-segment latency max %0d cycles, %0d selections",
              ready_low, max_latency, sel_count);
+    $display("coverage: %0d frames finished with the beat, %0d from the next segment, %0d beats wholly consumed",
+             cov_finish, cov_finish_next, cov_consumed);
+    if (scen == "mix" && cov_finish == 0) fail("no frame finished with the beat before its end");
     if (failures == 0) $display("PASS irx_top %s %s", scen, seed_name);
     else $display("FAIL irx_top %s %s: %0d errors", scen, seed_name, failures);
     $finish;
