@@ -35,6 +35,11 @@ module tb_irx_input;
   wire i_next_valid;
   wire i_next_dlast;
   wire [3:0] i_next_dlast_pos;
+  wire i_next_end;
+  wire i_next_bad;
+  wire i_next_err;
+  wire [NUM_SEG-1:0] i_skip;
+  wire [NUM_SEG-1:0] i_end_bad;
   wire [NUM_SEG-1:0] i_sop;
   wire [NUM_SEG-1:0] i_eop;
   wire [4*NUM_SEG-1:0] i_empty;
@@ -73,12 +78,17 @@ module tb_irx_input;
       .i_next_valid    (i_next_valid),
       .i_next_dlast    (i_next_dlast),
       .i_next_dlast_pos(i_next_dlast_pos),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
       .i_sop           (i_sop),
       .i_eop           (i_eop),
       .i_empty         (i_empty),
       .i_err           (i_err),
       .i_dlast         (i_dlast),
       .i_dlast_pos     (i_dlast_pos),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
       .i_tok           (i_tok)
@@ -114,6 +124,9 @@ module tb_irx_input;
     bit len_bad;
     bit cand;
     int cand_off;
+    int tag;
+    // Finished with an earlier beat, whose later segments are skipped
+    bit finished;
   endclass
 
   class event_t;
@@ -140,6 +153,7 @@ module tb_irx_input;
     f.len_bad = is_tagged && (too_short || !len_ok || sl6 >= 48);
     f.cand = is_tagged && !f.len_bad;
     f.cand_off = (sl6 != 0) ? 12 + tag + sl6 - 1 : len - 17;
+    f.tag = tag;
   endfunction
 
   int next_id = 0;
@@ -268,8 +282,8 @@ module tb_irx_input;
   int beat_frame[NUM_SEG];
   int beat_end[NUM_SEG];
   int beat_first_dlast;
-  // Cycle in which the beat with a frame's end was taken, for the frames whose
-  // dlast lies in the first segment of that beat or in an earlier beat
+  // Cycle in which a channel's next beat was taken, for the frames whose
+  // output ends in the beat before it, so that they are finished with it
   int end_taken[int];
   int end_wait_max = 0;
   int end_wait_count = 0;
@@ -305,11 +319,11 @@ module tb_irx_input;
       s_err[k] <= g.err;
       beat_frame[k] = g.frame;
       beat_end[k]   = g.eop ? g.owner : -1;
-      // A frame whose dlast lies in the first segment of a beat or before it
+      // A frame open at the previous beat's end whose output ends there
       if (k == 0) begin
         beat_first_dlast = -1;
-        if (g.owner >= 0 && frame_by_id[g.owner].cand
-            && frame_by_id[g.owner].cand_off / 16 <= g.index)
+        if (g.owner >= 0 && !g.sop && frame_by_id[g.owner].cand
+            && frame_by_id[g.owner].cand_off < 16 * g.index + frame_by_id[g.owner].tag)
           beat_first_dlast = g.owner;
       end
     end
@@ -427,8 +441,7 @@ module tb_irx_input;
           end
         end
         segs_in[s_chan] += beat_used;
-        for (int k = 0; k < NUM_SEG; k++)
-        if (beat_end[k] >= 0 && beat_end[k] == beat_first_dlast) end_taken[beat_end[k]] = cycle;
+        if (beat_first_dlast >= 0) end_taken[beat_first_dlast] = cycle;
         // Stop a channel once a beat of it ends inside a frame
         if (stop_req[s_chan] && seg_q[s_chan].size() != 0 && seg_q[s_chan][0].used
             && !seg_q[s_chan][0].sop) begin
@@ -507,11 +520,7 @@ module tb_irx_input;
           break;
         end
     end else if (got_dlast[c] >= 0) fail($sformatf("frame %0d has a dlast", f.id));
-    if (end_taken.exists(f.id)) begin
-      end_wait_count++;
-      if (cycle - end_taken[f.id] > end_wait_max) end_wait_max = cycle - end_taken[f.id];
-      end_taken.delete(f.id);
-    end
+    if (end_taken.exists(f.id)) fail($sformatf("frame %0d was not finished with its beat", f.id));
     frames_out++;
     last_progress = cycle;
     if (frames_out % 500 == 0)
@@ -551,6 +560,10 @@ module tb_irx_input;
       if (i_valid) begin
         c = int'(i_chan);
         end_slot = 0;
+        // A frame finished with the beat counts as one of its ends
+        if ($countones(i_eop) + int'(i_next_end) > MAX_SOF
+            || $countones(i_dlast) + int'(i_next_end && i_next_dlast) > MAX_SOF)
+          fail("beat over the end or dlast limit with its early end");
         for (int k = 0; k < NUM_SEG; k++) begin
           if (i_sop[k]) begin
             if (cur[c] != null) fail("start inside an open frame");
@@ -559,6 +572,7 @@ module tb_irx_input;
               cur[c] = null;
             end else begin
               cur[c] = expect_q[c].pop_front().frame;
+              cur[c].finished = 0;
               got[c] = {};
               got_dlast[c] = -1;
               if (i_len_bad[k] != cur[c].len_bad)
@@ -570,7 +584,13 @@ module tb_irx_input;
           if (cur[c] != null) begin
             int take;
             take = i_eop[k] ? 16 - int'(i_empty[4*k+:4]) : 16;
+            // Every length is known at the start here, so no end is bad
+            if (i_skip[k] != cur[c].finished)
+              fail($sformatf("channel %0d frame %0d skip mark %0d, expected %0d", c, cur[c].id,
+                             i_skip[k], cur[c].finished));
+            if (i_end_bad[k]) fail($sformatf("channel %0d frame %0d end_bad set", c, cur[c].id));
             if (i_dlast[k]) begin
+              if (got_dlast[c] >= 0) fail($sformatf("frame %0d has a second dlast", cur[c].id));
               got_dlast[c] = got[c].size() + int'(i_dlast_pos[4*k+:4]);
               got_icv[c]   = i_icv[128*end_slot+:128];
               end_slot++;
@@ -578,9 +598,10 @@ module tb_irx_input;
             for (int b = 0; b < take; b++) got[c].push_back(i_data[128*k+8*b+:8]);
             segs_out[c]++;
             if (i_eop[k]) check_frame_end(c, i_err[k]);
-          end else if (i_eop[k] || i_dlast[k]) fail("end or dlast outside a frame");
+          end else if (i_eop[k] || i_dlast[k] || i_skip[k] || i_end_bad[k])
+            fail("end, dlast, skip or end_bad outside a frame");
         end
-        check_next(c);
+        check_next(c, end_slot);
       end
     end
   end
@@ -589,7 +610,8 @@ module tb_irx_input;
   // open at the beat's end, with that frame's dlast when it lies there
   int next_seen = 0;
   int next_dlast_seen = 0;
-  function automatic void check_next(int c);
+  int next_end_seen = 0;
+  function automatic void check_next(int c, int end_slot);
     bit want_dlast;
     int from;
     if (i_next_valid != (cur[c] != null)) begin
@@ -609,7 +631,8 @@ module tb_irx_input;
       fail($sformatf("channel %0d frame %0d next segment byte %0d differs", c, cur[c].id, b));
       break;
     end
-    want_dlast = cur[c].cand && cur[c].cand_off >= from && cur[c].cand_off < from + 16;
+    want_dlast = cur[c].cand && !cur[c].finished && cur[c].cand_off >= from
+        && cur[c].cand_off < from + 16;
     if (i_next_dlast != want_dlast)
       fail($sformatf(
            "channel %0d frame %0d next dlast %0d, expected %0d",
@@ -629,6 +652,37 @@ module tb_irx_input;
              cur[c].cand_off - from
              ));
     end
+    check_next_end(c, from, want_dlast, end_slot);
+  endfunction
+
+  // A frame whose output ends in this beat is finished with it: its SL check
+  // and err come from its end in the next beat, its ICV follows the beat's
+  // own end slots, and the wait from the next beat's arrival is measured
+  function automatic void check_next_end(int c, int from, bit next_dlast, int end_slot);
+    frame_t f = cur[c];
+    int rem = f.bytes.size() - from;
+    bit want_end = f.cand && !f.finished && f.cand_off < from + f.tag;
+    if (i_next_end != want_end) begin
+      fail($sformatf("channel %0d frame %0d next_end %0d, expected %0d", c, f.id, i_next_end,
+                     want_end));
+      return;
+    end
+    if (!want_end) return;
+    next_end_seen++;
+    if (i_next_bad != f.len_bad) fail($sformatf("frame %0d next_bad %0d", f.id, i_next_bad));
+    if (i_next_err != (f.err && rem <= 16 * NUM_SEG))
+      fail($sformatf("frame %0d next_err %0d", f.id, i_next_err));
+    if (next_dlast) begin
+      if (got_dlast[c] >= 0) fail($sformatf("frame %0d has a second dlast", f.id));
+      got_dlast[c] = from + int'(i_next_dlast_pos);
+      got_icv[c]   = i_icv[128*end_slot+:128];
+    end
+    f.finished = 1;
+    if (end_taken.exists(f.id)) begin
+      end_wait_count++;
+      if (cycle - end_taken[f.id] > end_wait_max) end_wait_max = cycle - end_taken[f.id];
+      end_taken.delete(f.id);
+    end else fail($sformatf("frame %0d finished before its next beat was taken", f.id));
   endfunction
 
   // Wait until the channels that still run have drained
@@ -875,13 +929,14 @@ module tb_irx_input;
     $display("pool held at most %0d beats, tok_ready low %0d cycles", max_used, tok_ready_low);
     $display("%0d beats left a frame open, %0d with its dlast in the next segment", next_seen,
              next_dlast_seen);
-    $display(
-        "%0d frames with dlast by the first segment of their last beat, ends out within %0d cycles",
-        end_wait_count, end_wait_max);
+    $display("%0d frames finished with the beat before their next one, out within %0d cycles",
+             end_wait_count, end_wait_max);
+    if (size_kind != 0 && size_kind != 3 && end_wait_count == 0)
+      fail("no frame was finished with its beat");
     if (size_kind != 0 && size_kind != 3 && next_dlast_seen == 0)
       fail("no frame had its dlast in the segment after a beat");
-    // With the channel's next beat 40 cycles away, the head of the beat that
-    // holds such a frame's end must leave without it
+    // With the channel's next beat 40 cycles away, a frame finished with its
+    // beat must leave soon after the next beat arrives, not with it
     if (seed_name == "chan_late_next" && (end_wait_count == 0 || end_wait_max > END_WAIT_LIMIT))
       fail($sformatf("a frame end waited %0d cycles, limit %0d", end_wait_max, END_WAIT_LIMIT));
     // The sequence must fill the pool to five, one below its size

@@ -692,6 +692,61 @@ module tb_irx_front;
     return f;
   endfunction
 
+  // Good tagged frame of an exact length, with or without an SCI
+  function automatic frame_t make_exact_sc(int len, bit sc);
+    frame_t f = make_exact(len);
+    f.bytes[14][6:4] = {1'b0, sc, 1'b0};
+    f.bytes[15] = 8'(len - 12 - (sc ? 16 : 8) - 16);
+    return f;
+  endfunction
+
+  function automatic void align_to(int seg);
+    while (q_data.size() % NUM_SEG != seg) queue_idle();
+  endfunction
+
+  // Directed beat over the end limit only through a frame finished with it:
+  // a 64-byte frame ends in segment 1, a whole one fills 2 to 5, and a
+  // 56-byte frame without SCI starts in 6 with its last data byte at byte 7
+  // of the next beat's segment 0
+  function automatic void queue_early_end_split();
+    align_to((NUM_SEG + NUM_SEG - 2) % NUM_SEG);
+    queue_frame(make_exact(64), 0);
+    queue_frame(make_exact(64), 0);
+    queue_frame(make_exact_sc(56, 0), 0);
+    queue_frame(make_frame(), 0);
+  endfunction
+
+  // Frames whose length disagrees with SL by one, a padded runt and a long
+  // frame with a small SL, each starting in every segment, with and without
+  // SCI, each followed by traffic
+  function automatic void queue_sl_cases();
+    for (int start = 0; start < NUM_SEG; start++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int sc = 0; sc < 2; sc++) begin
+          frame_t f;
+          int tag = sc ? 16 : 8;
+          case (kind)
+            0, 1: begin
+              f = make_exact_sc(rnd(12 + tag + 2 + 16, 12 + tag + 46 + 16), sc[0]);
+              f.bytes[15] = kind == 0 ? f.bytes[15] + 8'd1 : f.bytes[15] - 8'd1;
+            end
+            2: begin
+              f = make_exact_sc(rnd(12 + tag + 1 + 16, 59), sc[0]);
+              while (f.bytes.size() < 60) f.bytes.push_back(8'($urandom));
+            end
+            default: begin
+              f = make_exact_sc(rnd(100, 300), sc[0]);
+              f.bytes[15] = 8'(rnd(1, 20));
+            end
+          endcase
+          align_to(start);
+          queue_frame(f, 0);
+          queue_frame(make_frame(), 0);
+        end
+      end
+    end
+  endfunction
+
   // Directed beat with three frames finishing: A ends in segment 1, B fills 2 to 5, and C
   // starts in 6 with its last data byte in 7 and its ICV in the next beat
   function automatic void queue_three_ends();
@@ -807,6 +862,7 @@ module tb_irx_front;
   int next_bad_seen = 0;
   int end_bad_seen = 0;
   int skip_beats_seen = 0;
+  int wait_more_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -1400,6 +1456,7 @@ module tb_irx_front;
       end
       if (!want_end) return;
       next_end_seen++;
+      if (window_after(from) > 16 * NUM_SEG) wait_more_seen++;
       if (i_next_bad != cur.len_bad)
         fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
                        cur.len_bad, cur.bytes.size(), sl6));
@@ -1467,6 +1524,8 @@ module tb_irx_front;
       do_reset();
       queue_three_ends();
       queue_three_ends();
+      queue_early_end_split();
+      queue_sl_cases();
       if (idle_tokens) run_idle_tokens();
       for (int r = 0; r < resets_wanted; r++) begin
         int target;
@@ -1499,7 +1558,9 @@ module tb_irx_front;
                next_dlast_seen);
       $display("%0d frames finished with an earlier beat, %0d of them bad, %0d beats with skips",
                next_end_seen, next_bad_seen, skip_beats_seen);
-      $display("%0d frames found bad at their end", end_bad_seen);
+      $display("%0d frames found bad at their end, %0d finished after the beat after next",
+               end_bad_seen, wait_more_seen);
+      if (NUM_SEG < 4 && wait_more_seen == 0) fail("no frame waited for the beat after next");
       if (next_end_seen == 0) fail("no frame finished with the beat before its end");
       if (NUM_SEG < 4 && end_bad_seen == 0 && frames_out >= 1000)
         fail("no frame found bad at its end");
