@@ -846,14 +846,26 @@ decryption in the GCM datapath and the octet counter.
 Ingress input stage to parser
 -----------------------------
 
-``orb_irx_input`` holds ``ceil(5/NUM_SEG)`` beats behind the head (one in
-the large build, three in the small one), so that SL can be checked against
-the length before a frame's descriptor is built and ``BAD_TAG`` is always
-final there. It passes the ``i_*`` bundle to the parser: the beat with its
-sideband, ``i_next`` (the segment after the beat, for a start in the last
-segment), ``i_len_bad`` (per ``sop`` segment: too short for the tag and ICV,
-SL against the length, or SL of 48 or more), ``i_dlast``/``i_dlast_pos`` for
-every tagged frame of consistent length, ``i_icv`` and ``i_tok``. The parser
+``orb_irx_input`` holds one beat of a channel behind the head, so that the
+end of a frame open at the head's end is seen when the head leaves (see
+`Lookahead`_). The stage is split into ``orb_irx_input`` (the pool, the
+release choice and the output registers), ``orb_irx_input_window`` (start
+checks, tail settling, the early end, the cut and the ICV pick, all
+combinational on the picked beat and the beats held after it) and
+``orb_irx_input_tok`` (the token queues and the token grant).
+
+It passes the ``i_*`` bundle to the parser: the beat with its sideband,
+``i_next`` (the segment after the beat, for a start in the last segment),
+``i_len_bad`` (per ``sop`` segment: too short for the tag and ICV, SL against
+the length, or SL of 48 or more, for a frame whose length is known when its
+first beat leaves), ``i_dlast``/``i_dlast_pos`` for every tagged frame not
+found bad at its start, ``i_icv``, ``i_tok`` and the signals of `Frames
+finished with the beat`_. A frame's length is known when its first beat
+leaves if its ``eop`` lies in that beat or the channel's next one, or if
+those two beats hold its first six segments (its length is then above 96
+bytes). In the large build every length is known, so ``i_end_bad`` and
+``i_next_bad`` stay low there, and only the small build takes frames of 49
+to 92 bytes as good at their start. The parser
 keeps ``dlast`` only for frames that are checked or stripped. It applies a
 token one stage before it builds descriptors, pulses ``tok_ack_valid`` in the
 first cycle the token is on ``p_tok``, and pulses ``sel_valid`` once per
@@ -889,15 +901,20 @@ Signal                Width  Meaning
 ``i_next_dlast_pos``  4      Its byte index in ``i_next``.
 ===================== ====== ================================================
 
+``i_next_dlast`` keeps this meaning whether or not the frame is finished with
+the beat. When it is not, the same byte is also marked by ``i_dlast`` of
+segment 0 of the channel's next beat, and that mark is the frame's own
+``dlast``. When it is, segment 0 of the next beat is skipped and
+``i_next_dlast`` is the frame's ``dlast``.
+
 The parser clears ``p_next_dlast`` where it clears ``dlast`` (frames that are
 neither checked nor stripped), and the pre-check gives the GCM core
 ``in_next_dlast`` only for a frame with ``GCM_EN``, as for ``dlast``. The
 validator carries ``next_valid``, ``next_dlast`` and ``next_dlast_pos`` in the
 core's user bits, so ``USER_W`` is ``12*NUM_SEG + MAX_SOF*(ORB_DESC_W + 130)
 + 7``. ``i_next_dlast`` is found from the frame's SL when it has one, and
-otherwise from the end in the next beat's second segment, so the window of the
-stage covers two segments past the beat (in the small build the lookahead
-beats already do).
+otherwise from the end in the next beat's second segment. A frame that ends
+before the byte its SL gives has its ``dlast`` on its last byte instead.
 
 Frames finished with the beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -929,7 +946,8 @@ Signal                Width        Meaning
                                    disagrees with its SL (interface
                                    specification, Ingress step 2).
 ``i_next_err``        1            With ``i_next_end``: ``err`` of that frame's
-                                   last input segment.
+                                   last input segment, or 0 when that segment
+                                   is not held yet (a frame known too long).
 ``i_skip``            ``NUM_SEG``  Segments of a frame for which the channel's
                                    earlier beat had ``i_next_end``. Their
                                    ``dlast`` is clear, and ``sop``, ``eop``,
@@ -954,7 +972,14 @@ With ``i_next_end`` set, the frame's ICV is on ``i_icv`` at the rank of its
 Every tagged frame not found bad at its start has exactly one ``dlast``,
 either in a beat (``i_dlast``) or in the segment after it (``i_next_dlast``),
 and that mark is in the beat that gives its verdict. A frame that ends before
-the byte its SL gives has its ``dlast`` moved to its ``eop`` segment.
+the byte its SL gives has its ``dlast`` moved to its ``eop`` segment, on its
+last byte. Such a frame is always bad, so its ICV is never compared.
+
+The input stage keeps, per channel, whether the frame open at the last
+released beat was finished early. Segments of that frame in the channel's
+later beats are marked in ``i_skip`` up to its ``eop``, and the mark ends
+with the ``eop`` segment, which still counts as an end for the limits below
+because the pre-check may not finish the frame early.
 
 The parser passes the five signals on with the beat (``p_*``), and the front
 buffer stores them. The pre-check decides: it finishes F with A only when F
@@ -981,8 +1006,18 @@ completions (``eop`` segments, plus one for ``i_next_end``) and at most
 ``MAX_SOF`` ``dlast`` marks (``i_next_dlast`` counted when ``i_next_end`` is
 set). The input stage counts a frame finished early whether or not the
 pre-check later finishes it, and spreads a beat over more cycles when a limit
-would be passed, as it does for starts and ends. Only frames shorter than the
-bound that the interface specification gives (Segmented bus) can cause this.
+would be passed, as it does for starts and ends. A part ends only before a
+start or an idle segment, so a frame is never split inside a beat.
+
+An early end adds a cycle only to a beat that already holds ``MAX_SOF`` ends
+of its own. In the large build these are a frame's tail and a whole frame H,
+and the early frame F starts after H, in segment ``m``. F's output then fits
+in the ``16*(8-m)`` bytes from segment ``m``. With H of 49 bytes or more on
+``s_irx`` (four segments), ``m`` is at least 5, so F is at most 48 bytes on
+``m_irx``. In the small build F must start in segment 1 behind an end in
+segment 0, so F is at most 16 bytes on ``m_irx``. These are the bounds of the
+interface specification (Segmented bus). Note that a 64-byte frame with an
+SCI (32 bytes on ``m_irx``) is within the large build's bound.
 
 Lookahead
 ~~~~~~~~~
@@ -995,6 +1030,15 @@ without an ``eop`` in B, holds A until the beat after B arrives, so that its
 end is seen. A frame whose length is not known when its first beat leaves is
 taken as good, and its SL check rides ``i_end_bad`` on its ``eop`` segment
 (or ``i_next_bad`` when it is finished early).
+
+The exception is found on arrival, from registered state only at release.
+An arriving beat is marked when the frame open at its end starts in it and
+has the tag, SL and start position above. When the channel's next beat
+arrives with that frame open through all of it, the mark is kept, and the
+marked beat then leaves only while its channel holds three beats. Only beats
+of fewer than four segments can be marked, so the large build has no such
+wait. The pool therefore holds three beats of a channel in the small build
+(four slots) and two in the large one (three slots, six with channels).
 
 Channels at the ingress front
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,15 +1074,18 @@ entry, so a channel's beats stay in order while channels pass each other. A
 channel's oldest beat may leave once the channel holds its next beat or no
 frame is open at its newest beat, and among those the oldest leaves, one per
 cycle. The window of the base design (``i_next``, the ICV copy, ``dlast``
-clipping and ``i_len_bad``) is taken from that channel's next beat, and the
-open frame, the tail state and the cut of an arriving start are kept per
-channel. A beat with more than ``MAX_SOF`` starts, ends or ``dlast``
-segments is split as before and holds the release until its last part.
+clipping, ``i_len_bad`` and the early end) is taken from that channel's next
+beat, and the open frame, the tail state, the skip state and the cut of an
+arriving start are kept per channel. A beat over the limits of a pass is
+split as before and holds the release until its last part. Every released
+part is a whole beat or a split part of one, and the next part of a split
+beat goes in the following advancing cycle.
 
 At most one beat per channel waits for its next beat, so with five beats held
 one can always leave. ``s_irx_ready`` comes from the pool fill alone and
 falls only when all six entries are in use, which needs a split or a beat held
-for a token, so it never falls for frames of 64 bytes or more while every
+for a token, so it never falls for frames of 64 bytes or more (within the
+limits of a pass) while every
 token of a channel follows a beat of that channel. Each channel has its own
 token queue of four, taken from ``tok[ORB_T_CHAN]``. A token counts the beats
 of its channel held ahead of it and is due once that count is zero. One token
@@ -1070,14 +1117,10 @@ that stops in the middle of a frame releases no token until it resumes, and
 once four are queued its bit stays low, while the tokens and beats of the
 other channels pass.
 
-With ``chan_en`` low every channel is 0, the fill limit is three beats and the
-token queue one token, and the stage behaves as the base design cycle for
-cycle, except for the heads of held beats. Only the values of ``i_next`` and
-``i_dlast_pos`` that no frame uses can differ.
-
-The head of a held beat and the note that allows it are kept per channel.
-Each pool entry keeps the start of the frame open at its end and whether its
-head has left, so a beat whose head has left starts its last part there.
+With ``chan_en`` low every channel is 0, the fill limit is that of the base
+design and the token queue one token, and the stage behaves as the base design
+cycle for cycle. Only the values of ``i_next`` and ``i_dlast_pos`` that no
+frame uses can differ.
 
 Ingress replay stages
 ---------------------

@@ -73,6 +73,11 @@ module orb_irx_input_formal #(
   wire [     4*NUM_SEG-1:0] i_dlast_pos;
   wire [   128*MAX_SOF-1:0] i_icv;
   wire [       NUM_SEG-1:0] i_len_bad;
+  wire                      i_next_end;
+  wire                      i_next_bad;
+  wire                      i_next_err;
+  wire [       NUM_SEG-1:0] i_skip;
+  wire [       NUM_SEG-1:0] i_end_bad;
   wire [         TOK_W-1:0] i_tok;
 
   orb_irx_input #(
@@ -103,12 +108,17 @@ module orb_irx_input_formal #(
       .i_next_valid    (i_next_valid),
       .i_next_dlast    (i_next_dlast),
       .i_next_dlast_pos(i_next_dlast_pos),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
       .i_sop           (i_sop),
       .i_eop           (i_eop),
       .i_empty         (i_empty),
       .i_err           (i_err),
       .i_dlast         (i_dlast),
       .i_dlast_pos     (i_dlast_pos),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
       .i_tok           (i_tok)
