@@ -14,24 +14,24 @@ module orb_irx_input_tok #(
     input wire init_busy,
     input wire chan_on,
 
-    input  wire                  tok_valid,
-    input  wire [`ORB_TOK_W-1:0] tok,
+    input  wire                   tok_valid,
+    input  wire [ `ORB_TOK_W-1:0] tok,
     input  wire [`ORB_CHAN_W-1:0] tok_chan,
-    output wire [    NUM_CHAN-1:0] tok_ready,
-    output reg                     tok_accept,
+    output wire [   NUM_CHAN-1:0] tok_ready,
+    output reg                    tok_accept,
 
     input wire                      push,
-    input wire [ `ORB_CHAN_W-1:0]   arr_chan,
+    input wire [   `ORB_CHAN_W-1:0] arr_chan,
     input wire                      pop,
-    input wire [ `ORB_CHAN_W-1:0]   sel_chan,
+    input wire [   `ORB_CHAN_W-1:0] sel_chan,
     input wire [NUM_CHAN*CNT_W-1:0] count_reg,
 
-    output reg  [     NUM_CHAN-1:0] tok_due,
-    output reg  [     NUM_CHAN-1:0] tok_block,
-    output reg  [     NUM_CHAN-1:0] tok_grant,
-    output reg  [  `ORB_CHAN_W-1:0] emit_chan,
-    output wire                     tok_emit,
-    output reg  [   `ORB_TOK_W-1:0] emit_tok,
+    output reg  [       NUM_CHAN-1:0] tok_due,
+    output reg  [       NUM_CHAN-1:0] tok_block,
+    output reg  [       NUM_CHAN-1:0] tok_grant,
+    output reg  [    `ORB_CHAN_W-1:0] emit_chan,
+    output wire                       tok_emit,
+    output reg  [     `ORB_TOK_W-1:0] emit_tok,
     output wire [NUM_CHAN*TCNT_W-1:0] tok_count
 );
 

@@ -10,13 +10,13 @@ module orb_irx_input_window #(
     parameter PTR_W   = 4
 ) (
     input wire [`ORB_SEG_W*WSEG-1:0] win_data,
-    input wire [          WSEG-1:0] win_use,
-    input wire [          WSEG-1:0] win_sop,
-    input wire [          WSEG-1:0] win_eop,
-    input wire [          WSEG-1:0] win_err,
-    input wire [        4*WSEG-1:0] win_empty,
-    input wire [         DEPTH-1:0] win_have,
-    input wire [         PTR_W-1:0] base_ptr,
+    input wire [           WSEG-1:0] win_use,
+    input wire [           WSEG-1:0] win_sop,
+    input wire [           WSEG-1:0] win_eop,
+    input wire [           WSEG-1:0] win_err,
+    input wire [         4*WSEG-1:0] win_empty,
+    input wire [          DEPTH-1:0] win_have,
+    input wire [          PTR_W-1:0] base_ptr,
 
     input wire       cont_good,
     input wire       cont_sl,
@@ -47,7 +47,7 @@ module orb_irx_input_window #(
     output reg       next_bad,
     output reg       next_err,
 
-    output reg [           PTR_W-1:0] cut,
+    output reg [             PTR_W-1:0] cut,
     output reg [`ORB_SEG_W*MAX_SOF-1:0] part_icv
 );
 
@@ -174,8 +174,8 @@ module orb_irx_input_window #(
       end
 
       // Take dlast from SL, or from the end, and move it to a short frame's end
-      eop_pos = 4'd15 - win_empty[4*m+:4];
-      at_dlast = 1'b0;
+      eop_pos   = 4'd15 - win_empty[4*m+:4];
+      at_dlast  = 1'b0;
       cut_short = 1'b0;
       if (own_sl) begin
         at_dlast = own_index == {1'b0, own_rel[6:4]};
@@ -222,31 +222,31 @@ module orb_irx_input_window #(
   always @* begin
     end_found = 1'b0;
     end_index = 5'd0;
-    end_pos = 4'd0;
-    end_err = 1'b0;
+    end_pos   = 4'd0;
+    end_err   = 1'b0;
     for (d = WSEG - 1; d >= NUM_SEG; d = d - 1) begin
       if (win_eop[d]) begin
         end_found = 1'b1;
         end_index = {1'b0, last_own_index} + d[4:0] - (NUM_SEG[4:0] - 5'd1);
-        end_pos = 4'd15 - win_empty[4*d+:4];
-        end_err = win_err[d];
+        end_pos   = 4'd15 - win_empty[4*d+:4];
+        end_err   = win_err[d];
       end
     end
 
     if (last_sl) begin
       dlast_index = {2'b00, last_rel[6:4]};
-      dlast_pos = last_rel[3:0];
+      dlast_pos   = last_rel[3:0];
       if (end_found && (end_index < dlast_index || (end_index == dlast_index
           && end_pos < dlast_pos))) begin
         dlast_index = end_index;
-        dlast_pos = end_pos;
+        dlast_pos   = end_pos;
       end
     end else if (end_found) begin
       dlast_index = end_index - 5'd1;
-      dlast_pos = end_pos;
+      dlast_pos   = end_pos;
     end else begin
       dlast_index = 5'd31;
-      dlast_pos = 4'd0;
+      dlast_pos   = 4'd0;
     end
 
     // The MAC pads the frame to 60 bytes where its SL gives less
@@ -261,8 +261,8 @@ module orb_irx_input_window #(
     next_dlast = last_good && dlast_index == next_index;
     next_dlast_pos = dlast_pos;
     next_end = last_good && out_here && (end_found || (last_sl && pad_in));
-    next_bad = next_end && (!end_found
-        || len_mismatch(end_len(end_index, 4'd15 - end_pos), last_sc, last_sl, last_rel));
+    next_bad = next_end && (!end_found || len_mismatch(end_len(end_index, 4'd15 - end_pos), last_sc,
+                                                       last_sl, last_rel));
     next_err = next_end && end_found && end_err;
   end
 
@@ -315,7 +315,7 @@ module orb_irx_input_window #(
       pair_pos = 4'd0;
       rank = {PTR_W{1'b0}};
       for (k = 0; k <= NUM_SEG; k = k + 1) begin
-        mark = (k == NUM_SEG) ? next_end && next_dlast : head_dlast[k % NUM_SEG];
+        mark = (k == NUM_SEG) ? next_end && next_dlast : head_dlast[k%NUM_SEG];
         if (mark && k[PTR_W-1:0] >= base_ptr) begin
           if (rank == slot[PTR_W-1:0]) begin
             pair = win_data[SEG_W*k+:2*SEG_W];

@@ -71,7 +71,7 @@ case "$test" in
     # the hold enable inside the parser, so the testbench's model judges it.
     dir="$ROOT/dv/unit/irx_parser"
     args=(BUILD="$build" SEED=mixed_traffic OBJ="$out/tb"
-      SOURCES="$ROOT/rtl/orb_copy_reg.v $ROOT/rtl/orb_irx_input.v $model $ROOT/dv/checkers/orb_irx_input_checker.sv $ROOT/dv/unit/irx_parser/tb_irx_front.sv")
+      SOURCES="$ROOT/rtl/orb_copy_reg.v $ROOT/rtl/orb_irx_input_tok.v $ROOT/rtl/orb_irx_input_window.v $ROOT/rtl/orb_irx_input.v $model $ROOT/dv/checkers/orb_irx_input_checker.sv $ROOT/dv/unit/irx_parser/tb_irx_front.sv")
     ;;
   irx_front_buf)
     dir="$ROOT/dv/unit/irx_parser"

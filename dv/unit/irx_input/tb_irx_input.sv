@@ -561,8 +561,11 @@ module tb_irx_input;
         c = int'(i_chan);
         end_slot = 0;
         // A frame finished with the beat counts as one of its ends
-        if ($countones(i_eop) + int'(i_next_end) > MAX_SOF
-            || $countones(i_dlast) + int'(i_next_end && i_next_dlast) > MAX_SOF)
+        if ($countones(
+                i_eop
+            ) + int'(i_next_end) > MAX_SOF || $countones(
+                i_dlast
+            ) + int'(i_next_end && i_next_dlast) > MAX_SOF)
           fail("beat over the end or dlast limit with its early end");
         for (int k = 0; k < NUM_SEG; k++) begin
           if (i_sop[k]) begin
@@ -586,8 +589,13 @@ module tb_irx_input;
             take = i_eop[k] ? 16 - int'(i_empty[4*k+:4]) : 16;
             // Every length is known at the start here, so no end is bad
             if (i_skip[k] != cur[c].finished)
-              fail($sformatf("channel %0d frame %0d skip mark %0d, expected %0d", c, cur[c].id,
-                             i_skip[k], cur[c].finished));
+              fail($sformatf(
+                   "channel %0d frame %0d skip mark %0d, expected %0d",
+                   c,
+                   cur[c].id,
+                   i_skip[k],
+                   cur[c].finished
+                   ));
             if (i_end_bad[k]) fail($sformatf("channel %0d frame %0d end_bad set", c, cur[c].id));
             if (i_dlast[k]) begin
               if (got_dlast[c] >= 0) fail($sformatf("frame %0d has a second dlast", cur[c].id));
@@ -663,8 +671,8 @@ module tb_irx_input;
     int rem = f.bytes.size() - from;
     bit want_end = f.cand && !f.finished && f.cand_off < from + f.tag;
     if (i_next_end != want_end) begin
-      fail($sformatf("channel %0d frame %0d next_end %0d, expected %0d", c, f.id, i_next_end,
-                     want_end));
+      fail($sformatf(
+           "channel %0d frame %0d next_end %0d, expected %0d", c, f.id, i_next_end, want_end));
       return;
     end
     if (!want_end) return;

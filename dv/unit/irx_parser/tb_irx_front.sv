@@ -863,6 +863,7 @@ module tb_irx_front;
   int end_bad_seen = 0;
   int skip_beats_seen = 0;
   int wait_more_seen = 0;
+  int skip_through_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -928,7 +929,7 @@ module tb_irx_front;
     int segs = (len + 15) / 16;
     bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
     bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
-    f.in_cand = f.is_tagged && !bad_start;
+    f.in_cand  = f.is_tagged && !bad_start;
     f.in_check = f.in_cand && !known;
     f.finished = 0;
     if (sl6 == 0) f.in_dlast = len - 17;
@@ -1277,8 +1278,9 @@ module tb_irx_front;
                     // The length of a frame cut at the last segment of the
                     // next beat is known only if the cutting start has
                     // arrived, so the stage's choice is taken
-                    if (cur.truncated && cur.is_tagged && (at(cur, 15) & 8'h3f) < 48
-                        && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
+                    if (cur.truncated && cur.is_tagged && (at(
+                            cur, 15
+                        ) & 8'h3f) < 48 && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
                       cur.in_cand  = !i_len_bad[k];
                       cur.in_check = cur.in_cand;
                     end
@@ -1329,11 +1331,19 @@ module tb_irx_front;
                   bit want_bad;
                   want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
                   if (i_skip[k] != cur.finished)
-                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k],
-                                   cur.finished));
+                    fail($sformatf(
+                         "frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k], cur.finished));
                   if (i_end_bad[k] != want_bad)
-                    fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
-                                   i_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                    fail($sformatf(
+                         "frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)",
+                         cur.id,
+                         i_end_bad[k],
+                         want_bad,
+                         cur.bytes.size(),
+                         at(
+                             cur, 15
+                         )
+                         ));
                   if (want_bad) end_bad_seen++;
                 end
                 if (o_dlast[k]) begin
@@ -1397,8 +1407,17 @@ module tb_irx_front;
       // arrived, which depends on timing, and the dlast copy then follows it
       if (!CHECK_PARSER && open_cut(from)) want_dlast = o_next_dlast;
       if (o_next_dlast != want_dlast)
-        fail($sformatf("frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       o_next_dlast, want_dlast, cur.bytes.size(), at(cur, 15), from));
+        fail($sformatf(
+             "frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)",
+             cur.id,
+             o_next_dlast,
+             want_dlast,
+             cur.bytes.size(),
+             at(
+                 cur, 15
+             ),
+             from
+             ));
       else if (want_dlast) begin
         next_dlast_seen++;
         if (int'(o_next_pos) != (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from)
@@ -1439,6 +1458,7 @@ module tb_irx_front;
       bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
       if (cur.finished) begin
         if (i_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        skip_through_seen++;
         return;
       end
       if (open_cut(from)) begin
@@ -1450,16 +1470,29 @@ module tb_irx_front;
         return;
       end
       if (i_next_end != want_end) begin
-        fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       i_next_end, want_end, cur.bytes.size(), sl6, from));
+        fail($sformatf(
+             "frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)",
+             cur.id,
+             i_next_end,
+             want_end,
+             cur.bytes.size(),
+             sl6,
+             from
+             ));
         return;
       end
       if (!want_end) return;
       next_end_seen++;
       if (window_after(from) > 16 * NUM_SEG) wait_more_seen++;
       if (i_next_bad != cur.len_bad)
-        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
-                       cur.len_bad, cur.bytes.size(), sl6));
+        fail($sformatf(
+             "frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)",
+             cur.id,
+             i_next_bad,
+             cur.len_bad,
+             cur.bytes.size(),
+             sl6
+             ));
       if (cur.len_bad) next_bad_seen++;
       if (i_next_err != want_err)
         fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, i_next_err, want_err));
@@ -1560,7 +1593,9 @@ module tb_irx_front;
                next_end_seen, next_bad_seen, skip_beats_seen);
       $display("%0d frames found bad at their end, %0d finished after the beat after next",
                end_bad_seen, wait_more_seen);
+      $display("%0d beats skipped through by a frame finished earlier", skip_through_seen);
       if (NUM_SEG < 4 && wait_more_seen == 0) fail("no frame waited for the beat after next");
+      if (NUM_SEG < 4 && skip_through_seen == 0) fail("no frame was skipped through a whole beat");
       if (next_end_seen == 0) fail("no frame finished with the beat before its end");
       if (NUM_SEG < 4 && end_bad_seen == 0 && frames_out >= 1000)
         fail("no frame found bad at its end");
