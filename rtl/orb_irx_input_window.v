@@ -59,7 +59,7 @@ module orb_irx_input_window #(
   localparam KNOWN_SEG = 2 * NUM_SEG;
 
   // Length of a frame ending in a segment, saturated past 112 bytes
-  function [7:0] end_len;
+  function automatic [7:0] end_len;
     input [4:0] index;
     input [3:0] empty;
     reg [2:0] sat;
@@ -70,7 +70,7 @@ module orb_irx_input_window #(
   endfunction
 
   // Length against SL, for a frame whose SL is below 48
-  function len_mismatch;
+  function automatic len_mismatch;
     input [7:0] len;
     input sc;
     input sl;
@@ -94,6 +94,7 @@ module orb_irx_input_window #(
   reg hdr_tagged;
   reg found;
   reg known;
+  reg len_wrong;
   reg [7:0] len;
   reg [NUM_SEG-1:0] start_good;
   reg [NUM_SEG-1:0] start_check;
@@ -126,9 +127,11 @@ module orb_irx_input_window #(
       start_sl[m] = hdr_sl != 6'd0;
       start_sc[m] = hdr_sc;
       start_rel[7*m+:7] = 7'd11 + (hdr_sc ? 7'd16 : 7'd8) + {1'b0, hdr_sl};
+      // Call the check in every pass, so that its arguments form no latch
+      len_wrong = len_mismatch(len, hdr_sc, start_sl[m], start_rel[7*m+:7]);
       if (hdr_sl >= 6'd48) start_len_bad[m] = 1'b1;
       else if (!found) start_len_bad[m] = known && start_sl[m];
-      else start_len_bad[m] = len_mismatch(len, hdr_sc, start_sl[m], start_rel[7*m+:7]);
+      else start_len_bad[m] = len_wrong;
       start_len_bad[m] = start_len_bad[m] && hdr_tagged && win_sop[m];
       start_good[m] = hdr_tagged && !start_len_bad[m];
       start_check[m] = !known && hdr_sl < 6'd48;
@@ -146,6 +149,7 @@ module orb_irx_input_window #(
   reg own_skip;
   reg at_dlast;
   reg cut_short;
+  reg end_wrong;
   reg [3:0] eop_pos;
   reg [3:0] last_own_index;
   always @* begin
@@ -189,8 +193,9 @@ module orb_irx_input_window #(
       end
       head_dlast[m] = head_dlast[m] && own_good && !own_skip && win_use[m];
       head_skip[m] = own_skip && win_use[m];
-      head_end_bad[m] = win_eop[m] && win_use[m] && own_good && own_check && !own_skip
-          && len_mismatch(end_len({1'b0, own_index}, win_empty[4*m+:4]), own_sc, own_sl, own_rel);
+      end_wrong =
+          len_mismatch(end_len({1'b0, own_index}, win_empty[4*m+:4]), own_sc, own_sl, own_rel);
+      head_end_bad[m] = win_eop[m] && win_use[m] && own_good && own_check && !own_skip && end_wrong;
 
       // Keep the state of the frame open at the beat's end
       next_open = win_use[m] && !win_eop[m];
@@ -209,6 +214,7 @@ module orb_irx_input_window #(
   // it, and decide whether its output ends in this beat
   integer d;
   reg end_found;
+  reg [4:0] end_step;
   reg [4:0] end_index;
   reg [3:0] end_pos;
   reg end_err;
@@ -219,19 +225,21 @@ module orb_irx_input_window #(
   reg pad_in;
   reg out_here;
   reg [4:0] next_index;
+  reg next_wrong;
   always @* begin
     end_found = 1'b0;
-    end_index = 5'd0;
+    end_step  = 5'd0;
     end_pos   = 4'd0;
     end_err   = 1'b0;
-    for (d = WSEG - 1; d >= NUM_SEG; d = d - 1) begin
-      if (win_eop[d]) begin
+    for (d = NUM_SEG; d < WSEG; d = d + 1) begin
+      if (win_eop[d] && !end_found) begin
         end_found = 1'b1;
-        end_index = {1'b0, last_own_index} + d[4:0] - (NUM_SEG[4:0] - 5'd1);
+        end_step  = d[4:0] - NUM_SEG[4:0] + 5'd1;
         end_pos   = 4'd15 - win_empty[4*d+:4];
         end_err   = win_err[d];
       end
     end
+    end_index = {1'b0, last_own_index} + end_step;
 
     if (last_sl) begin
       dlast_index = {2'b00, last_rel[6:4]};
@@ -261,8 +269,8 @@ module orb_irx_input_window #(
     next_dlast = last_good && dlast_index == next_index;
     next_dlast_pos = dlast_pos;
     next_end = last_good && out_here && (end_found || (last_sl && pad_in));
-    next_bad = next_end && (!end_found || len_mismatch(end_len(end_index, 4'd15 - end_pos), last_sc,
-                                                       last_sl, last_rel));
+    next_wrong = len_mismatch(end_len(end_index, 4'd15 - end_pos), last_sc, last_sl, last_rel);
+    next_bad = next_end && (!end_found || next_wrong);
     next_err = next_end && end_found && end_err;
   end
 
