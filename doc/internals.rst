@@ -1089,8 +1089,11 @@ The units behind the input stage share the work as follows.
 
 * The parser passes the five marks on unchanged, with ``p_end_bad`` kept
   only on ``eop`` segments. It does not decline a frame itself. When it keeps
-  the tail of a frame whose ``dlast`` is in the next segment, it ranks that
-  frame's ICV on ``p_icv`` after those of the beat's kept ``dlast`` marks.
+  the tail of a frame finished with the beat whose ``dlast`` is in the next
+  segment, it ranks that frame's ICV on ``p_icv`` after those of the beat's
+  kept ``dlast`` marks. ``i_next_dlast`` without ``i_next_end`` only
+  describes the attached segment, and that frame's ``dlast`` comes again
+  with the next beat.
 * The pre-check takes the strip flag of the frame open at the beat's end
   from the last start of the beat, or from the channel's open frame. It
   sends ``in_next_end`` to the GCM core only for a frame with ``GCM_EN``, as

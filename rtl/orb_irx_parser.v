@@ -570,7 +570,7 @@ module orb_irx_parser #(
     // Rank the ICV of a frame whose dlast is in the next segment last
     for (s = 0; s < MAX_SOF; s = s + 1) begin
       for (x = 0; x < MAX_SOF; x = x + 1) begin
-        if (beat4_reg[B_NDLAST] && own_keep && in_rank == s[RANK_W-1:0] &&
+        if (beat4_reg[B_NEND] && beat4_reg[B_NDLAST] && own_keep && in_rank == s[RANK_W-1:0] &&
             out_rank == x[RANK_W-1:0])
           icv_next[SEG_W*x+:SEG_W] = beat4_reg[B_ICV+SEG_W*s+:SEG_W];
       end

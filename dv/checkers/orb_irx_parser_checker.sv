@@ -74,8 +74,10 @@ module orb_irx_parser_checker #(
         open = 1'b0;
       end
     end
-    // A kept tail in the segment after the beat belongs to the frame left open
-    if (p_next_dlast) begin
+    // A kept tail in the segment after the beat is the dlast of the frame
+    // left open when that frame is finished with the beat, and is repeated
+    // in the next beat otherwise
+    if (p_next_dlast && p_next_end) begin
       if (!open || seen) dlast_ok = 1'b0;
       seen = 1'b1;
     end
@@ -127,7 +129,7 @@ module orb_irx_parser_checker #(
       p_eop
   ) <= MAX_SOF && $countones(
       p_dlast
-  ) + int'(p_next_dlast) <= MAX_SOF)
+  ) + int'(p_next_dlast && p_next_end) <= MAX_SOF)
   else $error("%m: beat over the start, end or dlast limit");
 
   a_next_end :

@@ -469,6 +469,7 @@ module tb_irx_front;
     f.len_bad = f.is_tagged && (too_short || !len_ok || sl6 >= 48);
     f.cand = f.is_tagged && !f.len_bad;
     f.cand_off = (sl6 != 0) ? 12 + tag + sl6 - 1 : len - 17;
+    model_start(f, f.start_seg);
 
     if (sc)
       sci = {
@@ -993,6 +994,16 @@ module tb_irx_front;
     else f.in_dlast = 12 + tag + sl6 - 1;
   endfunction
 
+  // Length decision of every start as the input stage gave it to the parser,
+  // for the frames whose decision depends on timing
+  bit len_bad_q[$];
+  bit start_len_bad;
+  always @(posedge clk) begin
+    if (rst) len_bad_q.delete();
+    else if (!CHAN_EN && CHECK_PARSER && adv && i_valid)
+      for (int k = 0; k < NUM_SEG; k++) if (i_sop[k]) len_bad_q.push_back(i_len_bad[k]);
+  end
+
   // Monitor
   frame_t cur;
   byte unsigned got[$];
@@ -1248,7 +1259,7 @@ module tb_irx_front;
         if (s_valid && s_ready) begin
           for (int k = 0; k < NUM_SEG; k++)
           if (beat_frames[k] != null) begin
-            model_start(beat_frames[k], k);
+            beat_frames[k].start_seg = k;
             push_frame_event(beat_frames[k]);
           end
           segs_in += beat_used;
@@ -1329,6 +1340,11 @@ module tb_irx_front;
                   cur = null;
                 end else begin
                   cur = expect_q.pop_front().frame;
+                  start_len_bad = 1'b0;
+                  if (CHECK_PARSER) begin
+                    if (len_bad_q.size() == 0) fail("start with no length decision recorded");
+                    else start_len_bad = len_bad_q.pop_front();
+                  end
                   got = {};
                   got_dlast = -1;
                   got_err = 0;
@@ -1338,16 +1354,14 @@ module tb_irx_front;
                   // so the stage's choice is taken, and with the parser the
                   // descriptor of that choice
                   if (cur.ambiguous) begin
-                    logic [DESC_W-1:0] shown;
-                    shown = p_desc[DESC_W*start_slot+:DESC_W];
-                    if (!CHECK_PARSER) cur.in_cand = !i_len_bad[k];
-                    else if ((shown & cur.mask) !== (cur.desc & cur.mask) &&
-                             (shown & cur.alt_mask) === (cur.alt_desc & cur.alt_mask)) begin
+                    bit took_good;
+                    took_good = CHECK_PARSER ? !start_len_bad : !i_len_bad[k];
+                    if (CHECK_PARSER && took_good != cur.in_cand) begin
                       cur.desc = cur.alt_desc;
                       cur.mask = cur.alt_mask;
                       cur.keep = cur.alt_keep;
-                      cur.in_cand = !cur.in_cand;
                     end
+                    cur.in_cand  = took_good;
                     cur.in_check = cur.in_cand;
                   end
                   if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != (cur.is_tagged && !cur.in_cand))
@@ -1514,6 +1528,7 @@ module tb_irx_front;
       bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
       if (cur.finished) begin
         if (o_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        skip_through_seen++;
         return;
       end
       if (open_cut(from)) begin
@@ -1531,6 +1546,7 @@ module tb_irx_front;
       end
       if (!want_end) return;
       next_end_seen++;
+      if (window_after(from) > 16 * NUM_SEG) wait_more_seen++;
       if (o_next_bad != cur.len_bad)
         fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, o_next_bad,
                        cur.len_bad, cur.bytes.size(), sl6));
