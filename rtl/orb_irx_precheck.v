@@ -328,10 +328,10 @@ module orb_irx_precheck #(
 
   // Channel contexts: the open frame's GCM path and strip, the segments
   // still to consume and a declined frame found too long
-  reg [NUM_CHAN-1:0] open_gcm_reg;
-  reg [NUM_CHAN-1:0] open_strip_reg;
-  reg [NUM_CHAN-1:0] skip_reg;
-  reg [NUM_CHAN-1:0] decline_bad_reg;
+  reg  [  NUM_CHAN-1:0] open_gcm_reg;
+  reg  [  NUM_CHAN-1:0] open_strip_reg;
+  reg  [  NUM_CHAN-1:0] skip_reg;
+  reg  [  NUM_CHAN-1:0] decline_bad_reg;
   wire [CHAN_IDX_W-1:0] look_index;
   generate
     if (NUM_CHAN > 1) begin : gen_look_index

@@ -143,24 +143,24 @@ module orb_irx_walk #(
 
   always @(posedge clk) begin
     if (adv) begin
-      a_data      <= in_data;
-      a_sop_in    <= in_sop;
-      a_eop_in    <= in_eop;
-      a_empty     <= in_empty;
-      a_err       <= in_err;
-      a_dlast_in  <= in_dlast;
-      a_pos       <= in_pos;
-      a_desc      <= in_desc;
-      a_strip     <= in_strip;
-      a_replay    <= in_replay;
-      a_tag_valid <= in_valid ? in_tag_valid : {NUM_SEG{1'b0}};
-      a_tag_match <= tag_match;
-      a_next      <= in_next;
-      a_next_pos  <= in_next_pos;
-      a_next_bad  <= in_next_bad;
-      a_next_err  <= in_next_err;
+      a_data           <= in_data;
+      a_sop_in         <= in_sop;
+      a_eop_in         <= in_eop;
+      a_empty          <= in_empty;
+      a_err            <= in_err;
+      a_dlast_in       <= in_dlast;
+      a_pos            <= in_pos;
+      a_desc           <= in_desc;
+      a_strip          <= in_strip;
+      a_replay         <= in_replay;
+      a_tag_valid      <= in_valid ? in_tag_valid : {NUM_SEG{1'b0}};
+      a_tag_match      <= tag_match;
+      a_next           <= in_next;
+      a_next_pos       <= in_next_pos;
+      a_next_bad       <= in_next_bad;
+      a_next_err       <= in_next_err;
       a_next_tag_valid <= in_next_tag_valid;
-      a_end_bad   <= in_end_bad;
+      a_end_bad        <= in_end_bad;
     end
   end
 

@@ -984,9 +984,9 @@ module tb_irx_front;
     int segs = (len + 15) / 16;
     bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
     bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
-    f.in_cand  = f.is_tagged && !bad_start;
-    f.in_check = f.in_cand && !known;
-    f.finished = 0;
+    f.in_cand   = f.is_tagged && !bad_start;
+    f.in_check  = f.in_cand && !known;
+    f.finished  = 0;
     f.start_seg = m;
     f.ambiguous = f.truncated && f.is_tagged && sl6 < 48 && m + len / 16 == 2 * NUM_SEG;
     if (sl6 == 0) f.in_dlast = len - 17;
@@ -1410,11 +1410,19 @@ module tb_irx_front;
                   bit want_bad;
                   want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
                   if (o_skip[k] != cur.finished)
-                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, o_skip[k],
-                                   cur.finished));
+                    fail($sformatf(
+                         "frame %0d skip mark %0d, expected %0d", cur.id, o_skip[k], cur.finished));
                   if (o_end_bad[k] != want_bad)
-                    fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
-                                   o_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                    fail($sformatf(
+                         "frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)",
+                         cur.id,
+                         o_end_bad[k],
+                         want_bad,
+                         cur.bytes.size(),
+                         at(
+                             cur, 15
+                         )
+                         ));
                   if (want_bad) end_bad_seen++;
                 end
                 if (o_dlast[k]) begin
@@ -1431,8 +1439,7 @@ module tb_irx_front;
                 end
               end else begin
                 if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
-                if (o_skip[k] || o_end_bad[k])
-                  fail("skip or end_bad mark outside a frame");
+                if (o_skip[k] || o_end_bad[k]) fail("skip or end_bad mark outside a frame");
               end
             end
             check_next();
@@ -1540,16 +1547,29 @@ module tb_irx_front;
         return;
       end
       if (o_next_end != want_end) begin
-        fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       o_next_end, want_end, cur.bytes.size(), sl6, from));
+        fail($sformatf(
+             "frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)",
+             cur.id,
+             o_next_end,
+             want_end,
+             cur.bytes.size(),
+             sl6,
+             from
+             ));
         return;
       end
       if (!want_end) return;
       next_end_seen++;
       if (window_after(from) > 16 * NUM_SEG) wait_more_seen++;
       if (o_next_bad != cur.len_bad)
-        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, o_next_bad,
-                       cur.len_bad, cur.bytes.size(), sl6));
+        fail($sformatf(
+             "frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)",
+             cur.id,
+             o_next_bad,
+             cur.len_bad,
+             cur.bytes.size(),
+             sl6
+             ));
       if (cur.len_bad) next_bad_seen++;
       if (o_next_err != want_err)
         fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, o_next_err, want_err));
@@ -2078,7 +2098,7 @@ module tb_irx_front;
           if (e.sop) begin
             frame_t f = sop_q[c].pop_front();
             open_long[c] = f.bytes[14][5];
-            dlast_open = 0;
+            dlast_open   = 0;
             model_frame(f);
             b.desc[sops] = f.desc;
             b.mask[sops] = f.mask;
@@ -2361,8 +2381,9 @@ module tb_irx_front;
       $display("%0d tails kept in a later beat than the frame start", n_kept_later);
       $display("%0d kept tails in the segment after a beat", n_next_dlast);
       if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
-      $display("%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
-               n_next_end, n_next_icv, n_skip, n_end_bad);
+      $display(
+          "%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
+          n_next_end, n_next_icv, n_skip, n_end_bad);
       if (n_next_end < 100 || n_next_icv < 100 || n_skip < 100 || n_end_bad < 100)
         fail("too few frames finished with the beat of some kind");
       for (int o = 0; o < 16; o++)
