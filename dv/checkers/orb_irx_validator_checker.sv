@@ -12,6 +12,9 @@ module orb_irx_validator_checker #(
     input logic                   p_valid,
     input logic [            1:0] p_chan,
     input logic [    NUM_SEG-1:0] p_sop,
+    input logic                   g_in_valid,
+    input logic [    NUM_SEG-1:0] q_eop,
+    input logic                   q_next_end,
     input logic                   m_irx_valid,
     input logic                   m_irx_ready,
     input logic [            1:0] m_irx_chan,
@@ -51,6 +54,12 @@ module orb_irx_validator_checker #(
   a_strip_next :
   assert property (@(posedge clk) disable iff (rst) adv && c_valid && c_open_strip |-> c_next_valid)
   else $error("%m: strip frame open at a beat's end without its next segment");
+
+  // A frame finished with the beat takes a lane after the beat's ends
+  a_lanes :
+  assert property (@(posedge clk) disable iff (rst)
+      adv && g_in_valid |-> $countones(q_eop) + int'(q_next_end) <= MAX_SOF)
+  else $error("%m: more frame ends in a beat than lanes");
 
   // Channel 0 only in the base mode
   a_base_chan :
@@ -136,6 +145,9 @@ bind orb_irx_validator orb_irx_validator_checker #(
     .p_valid        (p_valid),
     .p_chan         (p_chan),
     .p_sop          (p_sop),
+    .g_in_valid     (g_in_valid),
+    .q_eop          (q_eop),
+    .q_next_end     (q_next_end),
     .m_irx_valid    (m_irx_valid),
     .m_irx_ready    (m_irx_ready),
     .m_irx_chan     (m_irx_chan),
