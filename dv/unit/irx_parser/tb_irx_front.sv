@@ -58,11 +58,6 @@ module tb_irx_front;
   logic [NUM_SEG-1:0] i_end_bad;
   logic [TOK_W-1:0] i_tok;
   logic [`ORB_CHAN_W-1:0] i_chan = '0;
-  logic i_next_end = 1'b0;
-  logic i_next_bad = 1'b0;
-  logic i_next_err = 1'b0;
-  logic [NUM_SEG-1:0] i_skip = '0;
-  logic [NUM_SEG-1:0] i_end_bad = '0;
 
 `ifdef WITH_PARSER
   localparam bit CHECK_PARSER = 1;
@@ -166,6 +161,11 @@ module tb_irx_front;
   wire [3:0] o_next_pos = p_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = p_icv;
   wire [TOK_W-1:0] o_tok = p_tok;
+  wire o_next_end = p_next_end;
+  wire o_next_bad = p_next_bad;
+  wire o_next_err = p_next_err;
+  wire [NUM_SEG-1:0] o_skip = p_skip;
+  wire [NUM_SEG-1:0] o_end_bad = p_end_bad;
 `else
   localparam bit CHECK_PARSER = 0;
   wire [DESC_W*MAX_SOF-1:0] p_desc = '0;
@@ -189,6 +189,11 @@ module tb_irx_front;
   wire [3:0] o_next_pos = i_next_dlast_pos;
   wire [128*MAX_SOF-1:0] o_icv = i_icv;
   wire [TOK_W-1:0] o_tok = i_tok;
+  wire o_next_end = i_next_end;
+  wire o_next_bad = i_next_bad;
+  wire o_next_err = i_next_err;
+  wire [NUM_SEG-1:0] o_skip = i_skip;
+  wire [NUM_SEG-1:0] o_end_bad = i_end_bad;
 `endif
 
   always #5 clk = ~clk;
@@ -250,7 +255,13 @@ module tb_irx_front;
     bit in_check;
     int in_dlast;
     bit finished;
-    // Parser view
+    int start_seg;
+    // Parser view, and the descriptor for the other decision of a frame whose
+    // length the input stage may or may not know at its start
+    bit ambiguous;
+    logic [DESC_W-1:0] alt_desc;
+    logic [DESC_W-1:0] alt_mask;
+    bit alt_keep;
     logic [DESC_W-1:0] desc;
     logic [DESC_W-1:0] mask;
     bit keep;
@@ -458,6 +469,7 @@ module tb_irx_front;
     f.len_bad = f.is_tagged && (too_short || !len_ok || sl6 >= 48);
     f.cand = f.is_tagged && !f.len_bad;
     f.cand_off = (sl6 != 0) ? 12 + tag + sl6 - 1 : len - 17;
+    model_start(f, f.start_seg);
 
     if (sc)
       sci = {
@@ -471,31 +483,44 @@ module tb_irx_front;
       sc_index = i;
     end
 
-    secy = m_port_secy[0];
-    if (!f.is_tagged) begin
-      if (etype == `ORB_ETYPE_EAPOL) outcome = `ORB_IRX_EAPOL;
-      else if (m_validate[secy] == `ORB_VAL_STRICT) outcome = `ORB_IRX_NO_TAG;
-      else outcome = `ORB_IRX_UNTAGGED;
-    end else begin
-      bad = v || (es && sc) || (sc && scb) || sl[7:6] != 0 || sl >= 48 || !len_ok || too_short;
-      if (pn == 0 && !(hit ? m_suite[m_sc_secy[sc_index]][1] : m_suite[secy][1])) bad = 1;
-      if (bad) outcome = `ORB_IRX_BAD_TAG;
-      else if (!hit) begin
-        if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NO_SCI;
-        else outcome = `ORB_IRX_UNKNOWN_SCI;
+    // The parser sees the length check only as the input stage made it at
+    // the frame's start. A frame that the stage may or may not have seen
+    // whole gets the descriptor of the other choice as well.
+    for (int pass = f.ambiguous ? 0 : 1; pass < 2; pass++) begin
+      bit len_bad_start;
+      len_bad_start = f.is_tagged && ((pass == 1) ? !f.in_cand : f.in_cand);
+      secy = m_port_secy[0];
+      gcm_en = 0;
+      if (!f.is_tagged) begin
+        if (etype == `ORB_ETYPE_EAPOL) outcome = `ORB_IRX_EAPOL;
+        else if (m_validate[secy] == `ORB_VAL_STRICT) outcome = `ORB_IRX_NO_TAG;
+        else outcome = `ORB_IRX_UNTAGGED;
       end else begin
-        secy = m_sc_secy[sc_index];
-        if (m_sa_in_use[4*sc_index+an]) begin
-          outcome = `ORB_IRX_PENDING;
-          gcm_en  = c || m_validate[secy] != `ORB_VAL_DISABLED;
-        end else if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NOT_USING_SA;
-        else outcome = `ORB_IRX_UNUSED_SA;
+        bad = v || (es && sc) || (sc && scb) || sl[7:6] != 0 || sl >= 48 || len_bad_start;
+        if (pn == 0 && !(hit ? m_suite[m_sc_secy[sc_index]][1] : m_suite[secy][1])) bad = 1;
+        if (bad) outcome = `ORB_IRX_BAD_TAG;
+        else if (!hit) begin
+          if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NO_SCI;
+          else outcome = `ORB_IRX_UNKNOWN_SCI;
+        end else begin
+          secy = m_sc_secy[sc_index];
+          if (m_sa_in_use[4*sc_index+an]) begin
+            outcome = `ORB_IRX_PENDING;
+            gcm_en  = c || m_validate[secy] != `ORB_VAL_DISABLED;
+          end else if (m_validate[secy] == `ORB_VAL_STRICT || c) outcome = `ORB_IRX_NOT_USING_SA;
+          else outcome = `ORB_IRX_UNUSED_SA;
+        end
+      end
+
+      describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
+               int'(m_port_secy[0]));
+      if (pass == 0) begin
+        f.alt_desc = f.desc;
+        f.alt_mask = f.mask;
+        f.alt_keep = f.keep;
       end
     end
-
-    describe(f, outcome, gcm_en, secy, f.is_tagged && !too_short, tci, sci, pn, sl, sc_index,
-             int'(m_port_secy[0]));
-    f.dlast_off = f.cand_off;
+    f.dlast_off = f.in_dlast;
   endfunction
 
   // Frame generator
@@ -722,6 +747,61 @@ module tb_irx_front;
     return f;
   endfunction
 
+  // Good tagged frame of an exact length, with or without an SCI
+  function automatic frame_t make_exact_sc(int len, bit sc);
+    frame_t f = make_exact(len);
+    f.bytes[14][6:4] = {1'b0, sc, 1'b0};
+    f.bytes[15] = 8'(len - 12 - (sc ? 16 : 8) - 16);
+    return f;
+  endfunction
+
+  function automatic void align_to(int seg);
+    while (q_data.size() % NUM_SEG != seg) queue_idle();
+  endfunction
+
+  // Directed beat over the end limit only through a frame finished with it:
+  // a 64-byte frame ends in segment 1, a whole one fills 2 to 5, and a
+  // 56-byte frame without SCI starts in 6 with its last data byte at byte 7
+  // of the next beat's segment 0
+  function automatic void queue_early_end_split();
+    align_to((NUM_SEG + NUM_SEG - 2) % NUM_SEG);
+    queue_frame(make_exact(64), 0);
+    queue_frame(make_exact(64), 0);
+    queue_frame(make_exact_sc(56, 0), 0);
+    queue_frame(make_frame(), 0);
+  endfunction
+
+  // Frames whose length disagrees with SL by one, a padded runt and a long
+  // frame with a small SL, each starting in every segment, with and without
+  // SCI, each followed by traffic
+  function automatic void queue_sl_cases();
+    for (int start = 0; start < NUM_SEG; start++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int sc = 0; sc < 2; sc++) begin
+          frame_t f;
+          int tag = sc ? 16 : 8;
+          case (kind)
+            0, 1: begin
+              f = make_exact_sc(rnd(12 + tag + 2 + 16, 12 + tag + 46 + 16), sc[0]);
+              f.bytes[15] = kind == 0 ? f.bytes[15] + 8'd1 : f.bytes[15] - 8'd1;
+            end
+            2: begin
+              f = make_exact_sc(rnd(12 + tag + 1 + 16, 59), sc[0]);
+              while (f.bytes.size() < 60) f.bytes.push_back(8'($urandom));
+            end
+            default: begin
+              f = make_exact_sc(rnd(100, 300), sc[0]);
+              f.bytes[15] = 8'(rnd(1, 20));
+            end
+          endcase
+          align_to(start);
+          queue_frame(f, 0);
+          queue_frame(make_frame(), 0);
+        end
+      end
+    end
+  endfunction
+
   // Directed beat with three frames finishing: A ends in segment 1, B fills 2 to 5, and C
   // starts in 6 with its last data byte in 7 and its ICV in the next beat
   function automatic void queue_three_ends();
@@ -837,6 +917,8 @@ module tb_irx_front;
   int next_bad_seen = 0;
   int end_bad_seen = 0;
   int skip_beats_seen = 0;
+  int wait_more_seen = 0;
+  int skip_through_seen = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -902,13 +984,25 @@ module tb_irx_front;
     int segs = (len + 15) / 16;
     bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
     bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
-    f.in_cand = f.is_tagged && !bad_start;
-    f.in_check = f.in_cand && !known;
-    f.finished = 0;
+    f.in_cand   = f.is_tagged && !bad_start;
+    f.in_check  = f.in_cand && !known;
+    f.finished  = 0;
+    f.start_seg = m;
+    f.ambiguous = f.truncated && f.is_tagged && sl6 < 48 && m + len / 16 == 2 * NUM_SEG;
     if (sl6 == 0) f.in_dlast = len - 17;
     else if (12 + tag + sl6 - 1 > len - 1) f.in_dlast = len - 1;
     else f.in_dlast = 12 + tag + sl6 - 1;
   endfunction
+
+  // Length decision of every start as the input stage gave it to the parser,
+  // for the frames whose decision depends on timing
+  bit len_bad_q[$];
+  bit start_len_bad;
+  always @(posedge clk) begin
+    if (rst) len_bad_q.delete();
+    else if (!CHAN_EN && CHECK_PARSER && adv && i_valid)
+      for (int k = 0; k < NUM_SEG; k++) if (i_sop[k]) len_bad_q.push_back(i_len_bad[k]);
+  end
 
   // Monitor
   frame_t cur;
@@ -943,7 +1037,7 @@ module tb_irx_front;
              want_dlast,
              f.bytes.size()
              ));
-      else if (CHECK_PARSER || !f.len_bad)
+      else if (!f.len_bad)
         for (int i = 0; i < 16; i++)
         if (got_icv[8*i+:8] != at(f, f.dlast_off + 1 + i)) begin
           fail($sformatf(
@@ -1164,7 +1258,10 @@ module tb_irx_front;
         // Record what the design took in this cycle, frames before the token
         if (s_valid && s_ready) begin
           for (int k = 0; k < NUM_SEG; k++)
-          if (beat_frames[k] != null) push_frame_event(beat_frames[k]);
+          if (beat_frames[k] != null) begin
+            beat_frames[k].start_seg = k;
+            push_frame_event(beat_frames[k]);
+          end
           segs_in += beat_used;
           s_valid <= 1'b0;
         end
@@ -1226,13 +1323,13 @@ module tb_irx_front;
                 ) > MAX_SOF)
               fail("beat over the start, end or dlast limit");
             // A frame finished with the beat counts as one of its ends
-            if (!CHECK_PARSER && ($countones(
+            if ($countones(
                     o_eop
-                ) + int'(i_next_end) > MAX_SOF || $countones(
+                ) + int'(o_next_end) > MAX_SOF || $countones(
                     o_dlast
-                ) + int'(i_next_end && i_next_dlast) > MAX_SOF))
+                ) + int'(o_next_end && o_next_dlast) > MAX_SOF)
               fail("beat over the end or dlast limit with its early end");
-            if (!CHECK_PARSER && i_skip != '0) skip_beats_seen++;
+            if (o_skip != '0) skip_beats_seen++;
             start_slot = 0;
             end_slot   = 0;
             for (int k = 0; k < NUM_SEG; k++) begin
@@ -1243,19 +1340,29 @@ module tb_irx_front;
                   cur = null;
                 end else begin
                   cur = expect_q.pop_front().frame;
+                  start_len_bad = 1'b0;
+                  if (CHECK_PARSER) begin
+                    if (len_bad_q.size() == 0) fail("start with no length decision recorded");
+                    else start_len_bad = len_bad_q.pop_front();
+                  end
                   got = {};
                   got_dlast = -1;
                   got_err = 0;
-                  if (!CHECK_PARSER) begin
-                    model_start(cur, k);
-                    // The length of a frame cut at the last segment of the
-                    // next beat is known only if the cutting start has
-                    // arrived, so the stage's choice is taken
-                    if (cur.truncated && cur.is_tagged && (at(cur, 15) & 8'h3f) < 48
-                        && k + cur.bytes.size() / 16 == 2 * NUM_SEG) begin
-                      cur.in_cand  = !i_len_bad[k];
-                      cur.in_check = cur.in_cand;
+                  if (!CHECK_PARSER) model_start(cur, k);
+                  // The length of a frame cut at the last segment of the
+                  // next beat is known only if the cutting start has arrived,
+                  // so the stage's choice is taken, and with the parser the
+                  // descriptor of that choice
+                  if (cur.ambiguous) begin
+                    bit took_good;
+                    took_good = CHECK_PARSER ? !start_len_bad : !i_len_bad[k];
+                    if (CHECK_PARSER && took_good != cur.in_cand) begin
+                      cur.desc = cur.alt_desc;
+                      cur.mask = cur.alt_mask;
+                      cur.keep = cur.alt_keep;
                     end
+                    cur.in_cand  = took_good;
+                    cur.in_check = cur.in_cand;
                   end
                   if (!CHECK_PARSER && o_sop[k] && i_len_bad[k] != (cur.is_tagged && !cur.in_cand))
                     fail($sformatf(
@@ -1299,15 +1406,23 @@ module tb_irx_front;
                 take = o_eop[k] ? 16 - int'(o_empty[4*k+:4]) : 16;
                 // Skip marks cover a frame finished with an earlier beat, and
                 // the SL check of a frame taken as good rides its end
-                if (!CHECK_PARSER) begin
+                begin
                   bit want_bad;
                   want_bad = o_eop[k] && !cur.finished && cur.in_check && cur.len_bad;
-                  if (i_skip[k] != cur.finished)
-                    fail($sformatf("frame %0d skip mark %0d, expected %0d", cur.id, i_skip[k],
-                                   cur.finished));
-                  if (i_end_bad[k] != want_bad)
-                    fail($sformatf("frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)", cur.id,
-                                   i_end_bad[k], want_bad, cur.bytes.size(), at(cur, 15)));
+                  if (o_skip[k] != cur.finished)
+                    fail($sformatf(
+                         "frame %0d skip mark %0d, expected %0d", cur.id, o_skip[k], cur.finished));
+                  if (o_end_bad[k] != want_bad)
+                    fail($sformatf(
+                         "frame %0d end_bad %0d, expected %0d (len %0d, SL %0d)",
+                         cur.id,
+                         o_end_bad[k],
+                         want_bad,
+                         cur.bytes.size(),
+                         at(
+                             cur, 15
+                         )
+                         ));
                   if (want_bad) end_bad_seen++;
                 end
                 if (o_dlast[k]) begin
@@ -1324,8 +1439,7 @@ module tb_irx_front;
                 end
               end else begin
                 if (o_eop[k] || o_dlast[k]) fail("end or dlast outside a frame");
-                if (!CHECK_PARSER && (i_skip[k] || i_end_bad[k]))
-                  fail("skip or end_bad mark outside a frame");
+                if (o_skip[k] || o_end_bad[k]) fail("skip or end_bad mark outside a frame");
               end
             end
             check_next();
@@ -1363,16 +1477,24 @@ module tb_irx_front;
              ));
         break;
       end
-      if (CHECK_PARSER) want_dlast = cur.keep && cur.dlast_off >= from && cur.dlast_off < from + 16;
-      else
-        want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from
-            && cur.in_dlast < from + 16;
+      want_dlast = cur.in_cand && !cur.finished && cur.in_dlast >= from && cur.in_dlast < from + 16;
+      // The parser keeps the mark only for a frame that keeps its tail
+      if (CHECK_PARSER) want_dlast = want_dlast && cur.keep;
       // A cut at the window's end is seen only once the start that cuts it has
       // arrived, which depends on timing, and the dlast copy then follows it
-      if (!CHECK_PARSER && open_cut(from)) want_dlast = o_next_dlast;
+      if (open_cut(from)) want_dlast = o_next_dlast;
       if (o_next_dlast != want_dlast)
-        fail($sformatf("frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       o_next_dlast, want_dlast, cur.bytes.size(), at(cur, 15), from));
+        fail($sformatf(
+             "frame %0d next dlast %0d, expected %0d (len %0d, SL %0d, at %0d)",
+             cur.id,
+             o_next_dlast,
+             want_dlast,
+             cur.bytes.size(),
+             at(
+                 cur, 15
+             ),
+             from
+             ));
       else if (want_dlast) begin
         next_dlast_seen++;
         if (int'(o_next_pos) != (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from)
@@ -1383,7 +1505,7 @@ module tb_irx_front;
                (CHECK_PARSER ? cur.dlast_off : cur.in_dlast) - from
                ));
       end
-      if (!CHECK_PARSER) check_next_end(from, want_dlast);
+      check_next_end(from, want_dlast);
     endfunction
 
     // Window after the beat in bytes, with the beat after next for a short
@@ -1412,30 +1534,45 @@ module tb_irx_front;
       bit want_end = cur.in_cand && !cur.finished && cur.in_dlast < from + tag;
       bit want_err = (cur.err || cur.truncated) && rem <= window_after(from);
       if (cur.finished) begin
-        if (i_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        if (o_next_end) fail($sformatf("frame %0d finished twice", cur.id));
+        skip_through_seen++;
         return;
       end
       if (open_cut(from)) begin
-        if (i_next_end && next_dlast) begin
+        if (o_next_end && next_dlast) begin
           got_dlast = from + int'(o_next_pos);
           got_icv   = o_icv[128*end_slot+:128];
         end
-        cur.finished = i_next_end;
+        cur.finished = o_next_end;
         return;
       end
-      if (i_next_end != want_end) begin
-        fail($sformatf("frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)", cur.id,
-                       i_next_end, want_end, cur.bytes.size(), sl6, from));
+      if (o_next_end != want_end) begin
+        fail($sformatf(
+             "frame %0d next_end %0d, expected %0d (len %0d, SL %0d, at %0d)",
+             cur.id,
+             o_next_end,
+             want_end,
+             cur.bytes.size(),
+             sl6,
+             from
+             ));
         return;
       end
       if (!want_end) return;
       next_end_seen++;
-      if (i_next_bad != cur.len_bad)
-        fail($sformatf("frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)", cur.id, i_next_bad,
-                       cur.len_bad, cur.bytes.size(), sl6));
+      if (window_after(from) > 16 * NUM_SEG) wait_more_seen++;
+      if (o_next_bad != cur.len_bad)
+        fail($sformatf(
+             "frame %0d next_bad %0d, expected %0d (len %0d, SL %0d)",
+             cur.id,
+             o_next_bad,
+             cur.len_bad,
+             cur.bytes.size(),
+             sl6
+             ));
       if (cur.len_bad) next_bad_seen++;
-      if (i_next_err != want_err)
-        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, i_next_err, want_err));
+      if (o_next_err != want_err)
+        fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, o_next_err, want_err));
       if (next_dlast) begin
         got_dlast = from + int'(o_next_pos);
         got_icv   = o_icv[128*end_slot+:128];
@@ -1497,6 +1634,8 @@ module tb_irx_front;
       do_reset();
       queue_three_ends();
       queue_three_ends();
+      queue_early_end_split();
+      queue_sl_cases();
       if (idle_tokens) run_idle_tokens();
       for (int r = 0; r < resets_wanted; r++) begin
         int target;
@@ -1529,7 +1668,11 @@ module tb_irx_front;
                next_dlast_seen);
       $display("%0d frames finished with an earlier beat, %0d of them bad, %0d beats with skips",
                next_end_seen, next_bad_seen, skip_beats_seen);
-      $display("%0d frames found bad at their end", end_bad_seen);
+      $display("%0d frames found bad at their end, %0d finished after the beat after next",
+               end_bad_seen, wait_more_seen);
+      $display("%0d beats skipped through by a frame finished earlier", skip_through_seen);
+      if (NUM_SEG < 4 && wait_more_seen == 0) fail("no frame waited for the beat after next");
+      if (NUM_SEG < 4 && skip_through_seen == 0) fail("no frame was skipped through a whole beat");
       if (next_end_seen == 0) fail("no frame finished with the beat before its end");
       if (NUM_SEG < 4 && end_bad_seen == 0 && frames_out >= 1000)
         fail("no frame found bad at its end");
@@ -1955,7 +2098,7 @@ module tb_irx_front;
           if (e.sop) begin
             frame_t f = sop_q[c].pop_front();
             open_long[c] = f.bytes[14][5];
-            dlast_open = 0;
+            dlast_open   = 0;
             model_frame(f);
             b.desc[sops] = f.desc;
             b.mask[sops] = f.mask;
@@ -2238,8 +2381,9 @@ module tb_irx_front;
       $display("%0d tails kept in a later beat than the frame start", n_kept_later);
       $display("%0d kept tails in the segment after a beat", n_next_dlast);
       if (n_next_dlast == 0) fail("no kept tail in the segment after a beat");
-      $display("%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
-               n_next_end, n_next_icv, n_skip, n_end_bad);
+      $display(
+          "%0d frames finished with the beat, %0d ICVs from the next segment, %0d beats with skip marks, %0d with an end found too long",
+          n_next_end, n_next_icv, n_skip, n_end_bad);
       if (n_next_end < 100 || n_next_icv < 100 || n_skip < 100 || n_end_bad < 100)
         fail("too few frames finished with the beat of some kind");
       for (int o = 0; o < 16; o++)
