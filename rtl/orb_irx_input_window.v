@@ -275,36 +275,33 @@ module orb_irx_input_window #(
   end
 
   // Cut the beat at the last frame boundary that keeps the limits, counting
-  // a frame finished with the beat as an end of its last part
+  // a frame finished with the beat as an end of its last part. The early end
+  // decides only the last boundary, in a select after the count, because it
+  // settles late.
   reg [PTR_W-1:0] count_sop;
   reg [PTR_W-1:0] count_eop;
   reg [PTR_W-1:0] count_dlast;
-  reg [PTR_W-1:0] end_eop;
-  reg [PTR_W-1:0] end_dlast;
+  reg [PTR_W-1:0] inner_cut;
+  reg whole_ok;
   integer c;
   always @* begin
-    cut = base_ptr + 1'b1;
-    count_sop = {PTR_W{1'b0}};
-    count_eop = {PTR_W{1'b0}};
+    inner_cut   = base_ptr + 1'b1;
+    count_sop   = {PTR_W{1'b0}};
+    count_eop   = {PTR_W{1'b0}};
     count_dlast = {PTR_W{1'b0}};
-    end_eop = {PTR_W{1'b0}};
-    end_dlast = {PTR_W{1'b0}};
     for (c = 1; c <= NUM_SEG; c = c + 1) begin
       if (c[PTR_W-1:0] > base_ptr) begin
         count_sop   = count_sop + {{(PTR_W - 1) {1'b0}}, win_sop[c-1]};
         count_eop   = count_eop + {{(PTR_W - 1) {1'b0}}, win_eop[c-1]};
         count_dlast = count_dlast + {{(PTR_W - 1) {1'b0}}, head_dlast[c-1]};
-        end_eop     = count_eop;
-        end_dlast   = count_dlast;
-        if (c == NUM_SEG) begin
-          end_eop   = count_eop + {{(PTR_W - 1) {1'b0}}, next_end};
-          end_dlast = count_dlast + {{(PTR_W - 1) {1'b0}}, next_end && next_dlast};
-        end
-        if ((c == NUM_SEG || !win_use[c] || win_sop[c])
-            && count_sop <= MAX_CNT && end_eop <= MAX_CNT && end_dlast <= MAX_CNT)
-          cut = c[PTR_W-1:0];
+        if (c < NUM_SEG && (!win_use[c] || win_sop[c])
+            && count_sop <= MAX_CNT && count_eop <= MAX_CNT && count_dlast <= MAX_CNT)
+          inner_cut = c[PTR_W-1:0];
       end
     end
+    whole_ok = count_sop <= MAX_CNT && (next_end ? count_eop < MAX_CNT : count_eop <= MAX_CNT)
+        && ((next_end && next_dlast) ? count_dlast < MAX_CNT : count_dlast <= MAX_CNT);
+    cut = whole_ok ? LAST_CUT : inner_cut;
   end
 
   // Pick the ICV of each end slot, counting dlast from the split pointer so
