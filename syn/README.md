@@ -450,7 +450,7 @@ Every input is held at 0 during reset. When reset is released, the testbench
 drives high the inputs that let the block advance, so that empty beats move
 through every pipeline stage during the 8 checked cycles. These are the
 inputs whose names end in `ready`, `_idle` or `_pop`, and the advance inputs
-`adv` and `adv_next` with their prefixed forms (`back_adv`,
+`adv`, `adv_next` and `adv_next_early` with their prefixed forms (`back_adv`,
 `mid_adv_next`). Valid inputs and every other input stay at 0. A control
 output that loads from a register without reset at the first advance is then
 unknown, which a testbench without advances cannot show. The advancing
@@ -831,8 +831,12 @@ build).
 | Core | Data to the tags | 10 | 256 | 1,024 |
 | Core | User bits to the tags | 10 | U | U |
 
-`adv_next` itself drives 227 copies in the small build and 340 in the large
-one.
+These copies now form the second level. The core, the farm and GHASH each
+register a first level of copies from `adv_next_early`, the owner's decision
+one cycle before `adv_next`, and each first-level copy drives the `adv_next`
+inputs of one group of at most 60 copies (`doc/internals.rst`, GCM core).
+Before that change, `adv_next` itself drove 227 copies in the small build and
+340 in the large one.
 
 #### Flip-flops of the small core
 
