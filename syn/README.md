@@ -375,6 +375,37 @@ channel), and the large ingress farm grew from 1,034,060 to 1,156,524 cells
 with its extra lane. The large packer took 27:44 and 2.3 GB to map, and the
 scan and the tail took the most memory to map (4.4 and 3.4 GB).
 
+### Results of the early enable decision
+
+The GCM cores now take their enable as `adv_next_early`, the owner's decision
+one cycle before `adv_next`. The core, the farm and GHASH register it into a
+first level of copies, and each first-level copy drives at most 60
+second-level copies (`doc/internals.rst`, GCM core). The decision net of the
+large ingress path therefore drives 12 flip-flops (11 first-level copies and
+the output buffer's own register) instead of the 492 enable copies of the
+core, and that of the large egress path 10 instead of 340. `m_irx_ready`
+and `m_etx_ready` reach no enable copy.
+
+`make synth` was started on commit `a259e84` as `scripts/synth_top.sh large`
+with `ORB_SYNTH_JOBS=4`, from an empty module store, on a machine shared with
+other builds and simulations at a load of 20 to 26 on 8 cores. The mapping
+ran at about a quarter of a core per module (28 min for the data pipe, 33 min
+for each farm, 31 min for the key store), so the run was stopped after 5 of
+its 43 modules, and it gives no figure for the large `u_irx`, the large
+`u_etx` or the small top. The owners' decision logic was timed in block runs
+of `scripts/run_synth.sh` on the same commit (flat, slow corner).
+
+| Block | Build | Cells | Flip-flops | Worst setup slack (ps) | Worst setup path | Path to `adv_next_early` |
+|---|---|---|---|---|---|---|
+| `orb_irx_outbuf` | large | 105,325 | 15,169 | +1,178.2 | `m_ready` to `overflow` | from `count[0]`, 323.4 ps, 5 cells |
+| `orb_etx_tail` | small | 20,843 | 2,637 | +1,500.2 | `skid_rd_reg[1]` to `m_etx_chan[0]` | from `skid_count_reg[1]`, 129.6 ps |
+
+The decision leaves the output buffer 323.4 ps after the clock, where the
+earlier rule arrived after 244 ps of logic and then took 2,495 ps in the gate
+that drove all 492 copies. The net from the buffer to the first level and the
+first-level copies themselves are timed only in the stitched `u_irx`, which
+this run did not reach.
+
 ## Layout
 
 Neither build top can be laid out whole on a 24 GB machine, because a layout
