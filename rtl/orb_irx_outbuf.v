@@ -3,12 +3,10 @@
 `include "orb_macsec_defs.vh"
 
 module orb_irx_outbuf #(
-    parameter NUM_SEG  = 8,
-    parameter NUM_CHAN = 1
+    parameter NUM_SEG = 8
 ) (
     input  wire                            clk,
     input  wire                            rst,
-    input  wire                            chan_en,
     output reg                             adv,
     output wire                            adv_next_early,
     input  wire                            in_valid,
@@ -18,12 +16,6 @@ module orb_irx_outbuf #(
     input  wire [             NUM_SEG-1:0] in_eop,
     input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] in_empty,
     input  wire [             NUM_SEG-1:0] in_err,
-    input  wire                            in2_valid,
-    input  wire [         128*NUM_SEG-1:0] in2_data,
-    input  wire [             NUM_SEG-1:0] in2_sop,
-    input  wire [             NUM_SEG-1:0] in2_eop,
-    input  wire [`ORB_EMPTY_W*NUM_SEG-1:0] in2_empty,
-    input  wire [             NUM_SEG-1:0] in2_err,
     output wire                            m_valid,
     input  wire                            m_ready,
     output wire [         `ORB_CHAN_W-1:0] m_chan,
@@ -35,21 +27,16 @@ module orb_irx_outbuf #(
     output wire                            overflow
 );
 
-  // Limits on the registered count. The decision of a cycle sets adv two
+  // Limit on the registered count. The decision of a cycle sets adv two
   // cycles later, and one beat leaves a cycle at most, so a limit two above
-  // that of a rule on the next count (2 and 6) never stops the pipeline in a
-  // state where that rule would advance.
-  localparam integer BASE_LIMIT = 4;
-  localparam integer CHAN_LIMIT = 8;
+  // that of a rule on the next count (2) never stops the pipeline in a state
+  // where that rule would advance.
+  localparam integer LIMIT = 4;
 
   // The pushes of the cycle of a decision, of the cycle after it and of the
-  // cycle it governs are not in the count, so the buffer holds the limit and
-  // three cycles of the most pushes of a cycle
-  localparam integer BASE_PUSH = 1;
-  localparam integer CHAN_PUSH = 2;
-  localparam integer BASE_DEPTH = BASE_LIMIT + 3 * BASE_PUSH;
-  localparam integer CHAN_DEPTH = CHAN_LIMIT + 3 * CHAN_PUSH;
-  localparam integer DEPTH = (NUM_CHAN > 1) ? CHAN_DEPTH : BASE_DEPTH;
+  // cycle it governs are not in the count, and the strip pushes one beat a
+  // cycle at most
+  localparam integer DEPTH = LIMIT + 3;
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = PTR_W + 1;
   localparam integer LAST = DEPTH - 1;
@@ -61,29 +48,20 @@ module orb_irx_outbuf #(
   reg [CNT_W-1:0] count;
 
   wire push = in_valid;
-  wire push2 = in_valid && in2_valid;
   wire pop = m_valid && m_ready;
-  wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} +
-      {{(CNT_W - 1) {1'b0}}, push2} - {{(CNT_W - 1) {1'b0}}, pop};
+  wire [CNT_W-1:0] count_next = count + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
   assign overflow = count_next > DEPTH[CNT_W-1:0];
 
   // Wrap the pointers at the last entry
-  wire [PTR_W-1:0] wr_ptr2 = (wr_ptr == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
-  wire [PTR_W-1:0] wr_ptr3 = (wr_ptr2 == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr2 + 1'b1;
+  wire [PTR_W-1:0] wr_ptr_inc = (wr_ptr == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
   wire [PTR_W-1:0] rd_ptr_inc = (rd_ptr == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
-
-  // Register the limit, because chan_en is static after reset
-  reg  [CNT_W-1:0] limit_reg;
-  always @(posedge clk) begin
-    limit_reg <= chan_en ? CHAN_LIMIT[CNT_W-1:0] : BASE_LIMIT[CNT_W-1:0];
-  end
 
   // Decide the advance of two cycles later from the registered count alone,
   // so that neither m_ready nor the strip's valid reaches the enable copies
   // of the GCM core. Hold the decision at the reset value of adv, because
   // the copies load it in reset too.
   reg adv_next_reg;
-  assign adv_next_early = !rst && (count <= limit_reg);
+  assign adv_next_early = !rst && (count <= LIMIT[CNT_W-1:0]);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -93,8 +71,7 @@ module orb_irx_outbuf #(
       adv_next_reg <= 1'b0;
       adv          <= 1'b0;
     end else begin
-      if (push2) wr_ptr <= wr_ptr3;
-      else if (push) wr_ptr <= wr_ptr2;
+      if (push) wr_ptr <= wr_ptr_inc;
       if (pop) rd_ptr <= rd_ptr_inc;
       count        <= count_next;
       adv_next_reg <= adv_next_early;
@@ -104,24 +81,16 @@ module orb_irx_outbuf #(
 
   // Clear empty and err away from frame ends
   reg [`ORB_EMPTY_W*NUM_SEG-1:0] eop_empty_mask;
-  reg [`ORB_EMPTY_W*NUM_SEG-1:0] eop_empty_mask2;
   always @* begin : side_mask
     integer k;
-    for (k = 0; k < NUM_SEG; k = k + 1) begin
-      eop_empty_mask[`ORB_EMPTY_W*k+:`ORB_EMPTY_W]  = {`ORB_EMPTY_W{in_eop[k]}};
-      eop_empty_mask2[`ORB_EMPTY_W*k+:`ORB_EMPTY_W] = {`ORB_EMPTY_W{in2_eop[k]}};
-    end
+    for (k = 0; k < NUM_SEG; k = k + 1)
+    eop_empty_mask[`ORB_EMPTY_W*k+:`ORB_EMPTY_W] = {`ORB_EMPTY_W{in_eop[k]}};
   end
 
-  // Both beats of a cycle belong to one channel, the held one first
+  // Store the beat
   always @(posedge clk) begin
     if (push) begin
       mem[wr_ptr] <= {in_chan, in_err & in_eop, in_empty & eop_empty_mask, in_eop, in_sop, in_data};
-    end
-    if (push2) begin
-      mem[wr_ptr2] <= {
-        in_chan, in2_err & in2_eop, in2_empty & eop_empty_mask2, in2_eop, in2_sop, in2_data
-      };
     end
   end
 

@@ -547,14 +547,12 @@ module orb_irx_validator #(
       .out_err          (strip_err)
   );
 
-  // The strip gives at most one beat a cycle, so the second push port is idle
+  // Output buffer
   orb_irx_outbuf #(
-      .NUM_SEG (NUM_SEG),
-      .NUM_CHAN(NUM_CHAN)
+      .NUM_SEG(NUM_SEG)
   ) u_outbuf (
       .clk           (clk),
       .rst           (rst),
-      .chan_en       (chan_en),
       .adv           (adv),
       .adv_next_early(adv_next_early),
       .in_valid      (strip_valid),
@@ -564,12 +562,6 @@ module orb_irx_validator #(
       .in_eop        (strip_eop),
       .in_empty      (strip_empty),
       .in_err        (strip_err),
-      .in2_valid     (1'b0),
-      .in2_data      ({128 * NUM_SEG{1'b0}}),
-      .in2_sop       ({NUM_SEG{1'b0}}),
-      .in2_eop       ({NUM_SEG{1'b0}}),
-      .in2_empty     ({`ORB_EMPTY_W * NUM_SEG{1'b0}}),
-      .in2_err       ({NUM_SEG{1'b0}}),
       .m_valid       (m_irx_valid),
       .m_ready       (m_irx_ready),
       .m_chan        (m_irx_chan),

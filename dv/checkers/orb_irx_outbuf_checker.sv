@@ -8,7 +8,6 @@ module orb_irx_outbuf_checker #(
     input logic adv,
     input logic adv_next_early,
     input logic in_valid,
-    input logic in2_valid,
     input logic m_valid,
     input logic m_ready,
     input logic overflow
@@ -19,7 +18,7 @@ module orb_irx_outbuf_checker #(
   int pushes;
   int most_held = 0;
   longint stopped = 0;
-  always_comb pushes = int'(in_valid) + int'(in_valid && in2_valid);
+  always_comb pushes = int'(in_valid);
   always @(posedge clk) begin
     if (rst) begin
       held <= 0;
@@ -33,8 +32,13 @@ module orb_irx_outbuf_checker #(
   // The enable follows the decision two cycles later, and the decision is
   // low while rst is high
   a_adv_early :
-  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !$past(rst, 2) |->
-      adv == $past(adv_next_early, 2))
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      rst, 2
+  ) |-> adv == $past(
+      adv_next_early, 2
+  ))
   else $error("%m: adv differs from the decision two cycles before");
   a_early_reset :
   assert property (@(posedge clk) rst |-> !adv_next_early)
@@ -44,9 +48,6 @@ module orb_irx_outbuf_checker #(
   a_push_adv :
   assert property (@(posedge clk) disable iff (rst) in_valid |-> adv)
   else $error("%m: beat pushed with adv low");
-  a_push2_pair :
-  assert property (@(posedge clk) disable iff (rst) in2_valid |-> in_valid)
-  else $error("%m: second beat without a first");
 
   // Entries never above the depth
   a_fits :
@@ -60,21 +61,25 @@ module orb_irx_outbuf_checker #(
   else $error("%m: m_valid %0b with %0d entries held", m_valid, held);
 
   // Report the stop cycles for comparison between advance rules
-  final $display("%m: %0d cycles with adv low outside reset, at most %0d of %0d entries held",
-                 stopped, most_held, DEPTH);
+  final
+    $display(
+        "%m: %0d cycles with adv low outside reset, at most %0d of %0d entries held",
+        stopped,
+        most_held,
+        DEPTH
+    );
 
 endmodule
 
 bind orb_irx_outbuf orb_irx_outbuf_checker #(
     .DEPTH(DEPTH)
 ) u_outbuf_checker (
-    .clk      (clk),
-    .rst      (rst),
-    .adv      (adv),
+    .clk           (clk),
+    .rst           (rst),
+    .adv           (adv),
     .adv_next_early(adv_next_early),
-    .in_valid (in_valid),
-    .in2_valid(in2_valid),
-    .m_valid  (m_valid),
-    .m_ready  (m_ready),
-    .overflow (overflow)
+    .in_valid      (in_valid),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .overflow      (overflow)
 );
