@@ -450,7 +450,9 @@ Review of the channelized mode
 
 The channelized mode of the large build was reviewed before its design work
 in the same way. Each finding below was shown with a failing case, and the
-design carries its fix.
+design carries its fix. C9 to C11 concern ingress frames finished with the
+beat, which replaced part of the fix of C6. N1 records a case that was
+examined and needs no change.
 
 .. list-table::
    :header-rows: 1
@@ -568,13 +570,14 @@ design carries its fix.
        with every beat that ends inside a frame, and the ingress GCM core
        decrypts it with the beat in one more AES lane, so the strip forms
        the beat's last output segment without the next beat. A frame whose
-       output ends in the beat but whose verdict comes with the next beat B
-       still holds the beat, so B's head (the segments before the frame open
-       at B's end) may leave the input stage without waiting for the beat
-       after B, in a cycle that no whole beat takes. Under four saturated
-       channels in runs no such cycle is free, and the latency target is
-       still missed there (README known issues). Finishing such a frame's
-       tag with the earlier beat would remove the hold.
+       output ends in the beat but whose verdict came with the next beat B
+       still held the beat, and the first design let B's head (the segments
+       before the frame open at B's end) leave the input stage alone in a
+       cycle that no whole beat took. Under four saturated channels in runs
+       no such cycle was free (C9). That part of the fix is superseded: such
+       a frame is now finished with the beat (C9), no beat waits for the
+       verdict of a later beat, and the head of a held beat no longer leaves
+       alone.
      - * ``tb_chan_release_latency`` (``tb_chan.list``): the sequence above
          with F starting in A's last and sixth segment, each layout of B,
          with and without an SCI, offsets 0, 30 and 50, GCM-AES-128 and
@@ -582,16 +585,12 @@ design carries its fix.
          cycles before C.
        * ``tb_release_gap_400g`` and ``tb_release_gap_100g`` (``tb_400g.list``,
          ``tb_100g.list``): the same in the base mode with ``s_irx`` idle for
-         40 cycles between B and C. The small build still fails in the
-         layouts whose first beat waits for the SL lookahead, and is listed
-         in ``dv/lists/known_failures.tsv``.
+         40 cycles between B and C (see N1 for the latency they report).
        * ``tb_chan_smoke``, ``tb_chan_latency`` and ``tb_chan_perf_by_chan``
-         (``tb_chan.list``). The last two fail in runs of up to eight beats
-         and are listed in ``dv/lists/known_failures.tsv``.
+         (``tb_chan.list``), and the cases of C9.
        * Unit cases of the attached segment: the ``*_next*`` rows of the GCM
-         and farm lists, ``irx_input_chan_late_next`` (which fails on the
-         same hold and is listed), and the next-segment checks of
-         ``tb_irx_front`` and the validator testbench.
+         and farm lists, ``irx_input_chan_late_next``, and the next-segment
+         checks of ``tb_irx_front`` and the validator testbench.
    * - C7
      - Channel 1 stops in mid-frame while software commits five rules of
        channel 1. Its ingress token queue fills at four, ``tok_ready`` falls
@@ -632,3 +631,74 @@ design carries its fix.
          other channels start every beat with a due token of their own. The
          engine's token sources cannot keep that up, which is read from the
          RTL and not shown by a test (README, Known issues).
+   * - C9
+     - Frames of 65 bytes with an SCI on four saturated channels in runs of eight beats. A
+       frame F opens at the end of channel 0's beat A and its secure data
+       ends in the first segment of the channel's next beat B, so all of F's
+       output lies in A's output. A waits at the strip stage for F's
+       verdict, which comes with B's pass, and B waits in the input stage
+       for the channel's next beat C. Such frames leave 124 to 146 cycles
+       after their first segment, against the 96 of the target.
+     - Serious
+     - The input stage attaches B's first two segments to A, and A's pass
+       finishes F's tag. GHASH folds the last secure-data bytes from the
+       first attached segment and then the length block, in a finishing
+       chain with H, H^2 and H^3, and the verdict takes the ICV from both
+       segments. F's PN checks, replay update, counters and ``err`` go with
+       A, and B's pass treats F's segments as consumed (idle). The head of a
+       held beat no longer leaves alone. In the small build the SL check of
+       a frame moves to its end, so no first beat waits for more than the
+       next beat of its stream (C11 gives the one exception).
+       ``doc/internals.rst`` (Frames finished with the beat) describes it.
+     - * ``tb_chan_perf_by_chan`` and ``tb_chan_latency``
+         (``tb_chan.list``), and ``tb_chan_perf_65`` (``long.list``): the
+         saturated runs above, against 96 cycles.
+       * ``tb_finish_with_beat_*``: directed top-level cases of a frame
+         whose secure data ends at every byte of the last segment of A and
+         of the first segment of B.
+       * ``irx_input_chan_late_next`` (``irx_input.list``): the held beat
+         leaves with the channel's next beat.
+       * GCM and validator unit cases of the finishing chain and of the
+         consumed segments.
+   * - C10
+     - Large build, no SCI, one SA. A 64-byte frame E from the previous beat
+       ends in A, a 64-byte frame X fills A2 to A5, and a 56-byte frame F
+       starts in A6 with its secure data ending at byte 7 of B0. Finished
+       with the beat (C9), F makes three frames complete in A's pass, where
+       every unit after the input stage has room for two.
+     - Serious
+     - A pass completes at most ``MAX_SOF`` frames, counting a frame
+       finished with the beat, and the input stage spreads the beat over two
+       cycles when it would complete more (``doc/internals.rst``, Limits of
+       a pass). This needs a frame shorter than the 64-byte plain minimum of
+       the throughput targets, so it costs no throughput there.
+     - * ``tb_finish_three_ends_*``: a directed top-level case of the three
+         frames above completing in one pass.
+       * The per-part limit check of the input-stage unit testbench
+         (``irx_input.list``).
+   * - C11
+     - Small build, SCI, SL 4. A frame F starts in A1 and, by its SL, its
+       output lies in A1. F is 96 bytes long and has a good ICV. Finishing F
+       from the ICV position its SL gives would pass it as good and move
+       ``lowestPN``, where its length disagrees with its SL.
+     - Serious
+     - Whether a frame is finished with the beat is decided from its actual
+       end, and the input stage checks SL against that length. A frame of
+       the small build with a nonzero SL whose padded end lies beyond the
+       next beat holds its beat for at most one beat more, which the
+       interface specification lists (Performance).
+     - * ``tb_sl_at_end_*``: directed top-level SL cases.
+       * The SL cases of the input-stage unit testbench
+         (``irx_input.list``).
+   * - N1
+     - Base mode. A 1,518-byte frame starts in segment 0 of beat A, and the
+       MAC leaves ``s_irx`` idle for 40 cycles before B. The frame leaves
+       about 101 cycles after its first segment.
+     - Minor
+     - None. The last segments of a beat take bytes of the next beat, so no
+       beat can leave before the next one arrives unless it is split. The
+       latency of such a frame is counted from the arrival of the next beat,
+       as the interface specification states (Performance).
+     - * ``tb_release_gap_400g`` and ``tb_release_gap_100g``
+         (``tb_400g.list``, ``tb_100g.list``), which report the latency from
+         the first segment and from the next beat.
