@@ -39,6 +39,46 @@ def read_tsv(path):
     return rows
 
 
+def task_options(sby, task):
+    """Mode and depth of one task, from the task's tags in the sby file."""
+    tags = {task}
+    options = {}
+    section = ""
+    with open(os.path.join(HERE, sby)) as handle:
+        for raw in handle:
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            if line.startswith("["):
+                section = line
+                continue
+            if section == "[tasks]":
+                words = line.split()
+                if words[0] == task:
+                    tags.update(words[1:])
+            elif section == "[options]":
+                guard, colon, rest = line.partition(":")
+                if colon:
+                    names = guard.split()
+                    if not any(n[1:] not in tags if n.startswith("~") else n in tags for n in names):
+                        continue
+                    line = rest.strip()
+                key, _, value = line.partition(" ")
+                options[key] = value.strip()
+    return options
+
+
+def depth_stated(row):
+    """A bounded row has to give its depth in its property, as sby runs it."""
+    options = task_options(row[1], row[2])
+    if options.get("mode") != "bmc":
+        return ""
+    stated = f"bounded to {options.get('depth', '?')} steps"
+    if stated not in row[3]:
+        return f"the row does not say '{stated}'"
+    return ""
+
+
 def make_tree(name, fault=None):
     tree = os.path.join(WORK, name)
     shutil.rmtree(tree, ignore_errors=True)
@@ -83,6 +123,9 @@ def run_proof(row):
     name, sby, task = row[:3]
     limit = LONG_TIMEOUT_S if row[4] == "long" else TIMEOUT_S
     print(f"formal: proof {name} started", flush=True)
+    wrong = depth_stated(row)
+    if wrong:
+        return False, f"FAIL proof {name}: {wrong}"
     tree, note = make_tree("proof_" + name)
     status, seconds, note, _ = run_sby(tree, sby, task, limit)
     if status == "PASS":

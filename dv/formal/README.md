@@ -16,6 +16,10 @@ run), an error or an undecided proof is a failure.
 `dv/formal/run_formal.py proofs` or `faults` runs one half, and proof names
 after it select rows.
 
+A bounded row (an sby task in `bmc` mode) gives its depth in its property
+as `bounded to N steps`, and the script fails the row when N is not the
+depth of its task in the `.sby` file.
+
 A proof whose last column in `proofs.tsv` reads `long` is left out of
 `make formal` and CI, because one run takes longer than the 300 s that CI
 gives it or leaves CI no room for its time. You run it with `dv/formal/run_formal.py long` (time-out
@@ -295,13 +299,13 @@ The harness tags each beat with a 5-bit count of its channel's accepted beats
 (`s_etx_data[4:0]`) and each token with a count of its channel's tokens
 (`tok[20:16]`), and it reads the output register in the cycle after `adv`.
 
-| Proof | Rule | Assertions |
-|---|---|---|
-| `etx_input_order` | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
-| `etx_input_once` | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
-| `etx_input_token` | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
-| `etx_input_live` | The first sub-beat of a beat is on the output at most 14 cycles after the beat becomes releasable while `adv` stays high, plus one cycle for every later sub-beat of another beat and every cycle after the first in which its channel is held for a second due token (`doc/internals.rst`, Egress front) | The watched beat's wait count stays at or below 14 plus its allowance |
-| `etx_input_live_large` | As `etx_input_live`, at `NUM_SEG` 8 and `MAX_SOF` 2 | As `etx_input_live` |
+| Proof | Method | Rule | Assertions |
+|---|---|---|---|
+| `etx_input_order` | k-induction, depth 1 | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
+| `etx_input_once` | k-induction, depth 1 | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
+| `etx_input_token` | k-induction, depth 1 | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
+| `etx_input_live` | bounded from reset, 25 steps | The first sub-beat of a beat is on the output at most 14 cycles after the beat becomes releasable while `adv` stays high, plus one cycle for every later sub-beat of another beat and every cycle after the first in which its channel is held for a second due token (`doc/internals.rst`, Egress front) | The watched beat's wait count stays at or below 14 plus its allowance |
+| `etx_input_live_large` | bounded from reset, 26 steps | As `etx_input_live`, at `NUM_SEG` 8 and `MAX_SOF` 2 | As `etx_input_live` |
 
 A beat is releasable, as the harness computes it from the bus, in the cycle it
 is accepted when every start in it ends or is cut inside the beat or has 64
@@ -361,13 +365,16 @@ tasks, because Yosys took over a minute to map the token invariants.
 The order, once and token proofs closed by induction on the RTL of this
 version, run one at a time with `run_formal.py proofs` on commit `d1805d5`
 at a load of 12 to 15 on 8 cores. Their planted faults were each caught from
-reset within 11 s. The times include Yosys, which takes about 10 s.
+reset within 11 s. The times include Yosys, which takes about 10 s. The
+two bounded rows were timed in the runs given at the end of this section.
 
 | Proof | Method | Result | Time |
 |---|---|---|---|
 | `etx_input_order` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 145 s |
 | `etx_input_once` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 144 s |
 | `etx_input_token` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 20 s |
+| `etx_input_live` | bounded from reset, 25 steps, `abc bmc3` | PASS | 94 s |
+| `etx_input_live_large` | bounded from reset, 26 steps, `abc bmc3` | PASS | 130 s |
 
 In every run of the order and once proofs at loads of 12 to 18, with these
 invariants or a form that left the sub-beat invariants out of the once proof,
