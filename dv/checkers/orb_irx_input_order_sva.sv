@@ -13,6 +13,7 @@ module orb_irx_input_order_sva #(
     input logic [1:0] arr_chan,
     input logic [128*NUM_SEG-1:0] s_irx_data,
     input logic [NUM_SEG-1:0] s_irx_sop,
+    input logic [NUM_SEG-1:0] s_irx_eop,
     input logic [1:0] i_chan,
     input logic [128*NUM_SEG-1:0] i_data,
     input logic [NUM_SEG-1:0] i_sop,
@@ -157,6 +158,57 @@ module orb_irx_input_order_sva #(
     end
   end
 
+  // Release bound of the large build, where a beat waits for one beat of its
+  // channel at most. A channel's oldest beat may leave once its next beat is
+  // held or no frame is open at its newest beat. Count the advancing cycles
+  // until it has left, and the parts of split beats that left meanwhile,
+  // because the unit tests send beats with more than MAX_SOF starts, which
+  // the proof's environment leaves out.
+  localparam int RELEASE_DEPTH = (5 + NUM_SEG - 1) / NUM_SEG + 1;
+  localparam int RELEASE_LIMIT = 16;
+  logic [NUM_CHAN-1:0] newest_open;
+  logic [NUM_CHAN-1:0] may_leave;
+  int release_wait[NUM_CHAN];
+  int release_parts[NUM_CHAN];
+  logic release_ok;
+  int release_late_chan;
+  logic arr_open;
+  always_comb begin
+    arr_open = newest_open[int'(arr_chan)%NUM_CHAN];
+    for (int k = 0; k < NUM_SEG; k++) arr_open = (s_irx_sop[k] || arr_open) && !s_irx_eop[k];
+    release_ok = 1'b1;
+    release_late_chan = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      may_leave[c] = beats_in[c] != beats_out[c]
+          && (beats_in[c] - beats_out[c] >= RELEASE_DEPTH || !newest_open[c]);
+      if (NUM_SEG >= 5 && release_wait[c] > RELEASE_LIMIT + release_parts[c]) begin
+        release_ok = 1'b0;
+        release_late_chan = c;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      newest_open <= '0;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        release_wait[c]  <= 0;
+        release_parts[c] <= 0;
+      end
+    end else begin
+      if (push) newest_open[int'(arr_chan)%NUM_CHAN] <= arr_open;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (!may_leave[c] || (last_reg && out_chan == c)) begin
+          release_wait[c]  <= 0;
+          release_parts[c] <= 0;
+        end else begin
+          if (adv) release_wait[c] <= release_wait[c] + 1;
+          if (part_reg && !last_reg) release_parts[c] <= release_parts[c] + 1;
+        end
+      end
+    end
+  end
+
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst) part_reg |-> order_ok)
   else $error("%m: a part of channel %0d is not its oldest held beat", out_chan);
@@ -178,6 +230,17 @@ module orb_irx_input_order_sva #(
   else
     $error(
         "%m: due token of channel %0d waited %0d advancing cycles, more than %0d", due_late_chan, due_wait[due_late_chan], NUM_CHAN
+    );
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (rst) release_ok)
+  else
+    $error(
+        "%m: channel %0d's oldest beat waited %0d advancing cycles after it could leave, more than %0d plus %0d split parts",
+        release_late_chan,
+        release_wait[release_late_chan],
+        RELEASE_LIMIT,
+        release_parts[release_late_chan]
     );
 
 endmodule

@@ -6,11 +6,11 @@ module orb_irx_input_formal #(
     parameter integer NUM_SEG    = 8,
     parameter integer MAX_SOF    = 2,
     parameter integer NUM_CHAN   = 4,
-    // 0 order, 1 exactly once, 2 tokens, 3 progress, 4 token wait
+    // 0 order, 1 exactly once, 2 tokens, 3 release wait, 4 token wait
     parameter integer CHECK      = 0,
     parameter integer INVARIANTS = 1,
     parameter integer WAIT_LIMIT = 16,
-    // Progress only: no two tokens taken in back-to-back cycles
+    // Release wait only: no two tokens taken in back-to-back cycles
     parameter integer TOK_GAP    = 1
 ) (
     input wire                         clk,
@@ -25,8 +25,7 @@ module orb_irx_input_formal #(
     input wire [         NUM_SEG-1:0]  s_irx_err,
     input wire                         tok_valid,
     input wire [       `ORB_TOK_W-1:0] tok,
-    input wire                         watch_mark,
-    input wire                         stall_start
+    input wire                         watch_mark
 );
 
   // Sizes of the unit, from its own rules
@@ -114,10 +113,6 @@ module orb_irx_input_formal #(
       .i_tok           (i_tok)
   );
 
-  // Stalled channel, arbitrary and constant
-  reg [CHAN_W-1:0] stop_chan;
-  always @(posedge clk) stop_chan <= stop_chan;
-
   // Per-channel counts of beats and tokens taken and shown
   reg [NUM_CHAN*SEQ_W-1:0] in_seq_reg;
   reg [NUM_CHAN*SEQ_W-1:0] out_seq_reg;
@@ -128,7 +123,6 @@ module orb_irx_input_formal #(
   reg [NUM_CHAN*WAIT_W-1:0] wait_reg;
   reg watch_in_reg;
   reg watch_out_reg;
-  reg stall_reg;
   reg tok_taken_reg;
   reg [NUM_CHAN*WAIT_W-1:0] due_wait_reg;
 
@@ -150,9 +144,8 @@ module orb_irx_input_formal #(
   end
 
   // Environment: channels within the build, tags and tokens as the harness
-  // numbers them, and for progress a channel that stops inside a frame
+  // numbers them, and for the release wait at most MAX_SOF starts a beat
   always @(*) begin
-    assume (stop_chan < NUM_CHAN);
     if (s_irx_valid) begin
       assume (s_irx_chan < NUM_CHAN);
       assume (s_irx_data[TAG_SEQ+:SEQ_W] == arr_in_seq);
@@ -167,7 +160,6 @@ module orb_irx_input_formal #(
       assume (tok[TOK_NEED+:SEQ_W] == tok_in_need);
     end
     if (CHECK == 3) begin
-      if (stall_reg) assume (!(s_irx_valid && s_irx_chan == stop_chan));
       if (s_irx_valid) assume ($countones(s_irx_sop) <= MAX_SOF);
       if (TOK_GAP != 0 && tok_taken_reg) assume (!tok_valid);
     end
@@ -246,7 +238,6 @@ module orb_irx_input_formal #(
       wait_reg <= {NUM_CHAN * WAIT_W{1'b0}};
       watch_in_reg <= 1'b0;
       watch_out_reg <= 1'b0;
-      stall_reg <= 1'b0;
       tok_taken_reg <= 1'b0;
       due_wait_reg <= {NUM_CHAN * WAIT_W{1'b0}};
     end else begin
@@ -260,8 +251,6 @@ module orb_irx_input_formal #(
       tok_out_seq_reg <= tok_out_seq_next;
       seen_reg <= seen_next;
       if (last_reg && shown_mark) watch_out_reg <= 1'b1;
-      if (stall_start && open_reg[stop_chan] && !(push && s_irx_chan == stop_chan))
-        stall_reg <= 1'b1;
       tok_taken_reg <= tok_take;
 
       // Count the advancing cycles that each channel's releasable oldest
@@ -300,8 +289,7 @@ module orb_irx_input_formal #(
         assert (tok_margin <= 1);
       end
       if (CHECK == 3) begin
-        for (c = 0; c < NUM_CHAN; c = c + 1)
-        if (stall_reg && c != stop_chan) assert (wait_reg[WAIT_W*c+:WAIT_W] <= WAIT_LIMIT);
+        for (c = 0; c < NUM_CHAN; c = c + 1) assert (wait_reg[WAIT_W*c+:WAIT_W] <= WAIT_LIMIT);
       end
       if (CHECK == 4) begin
         for (c = 0; c < NUM_CHAN; c = c + 1) assert (due_wait_reg[WAIT_W*c+:WAIT_W] <= NUM_CHAN);

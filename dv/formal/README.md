@@ -68,6 +68,7 @@ the tasks are in `irx_input.sby`.
 | `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
 | `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
 | `irx_input_token_wait` | as above | bounded from reset, 40 steps | The due token at the head of a channel's queue leaves within `NUM_CHAN + 1` (5) advancing cycles after it becomes due, whatever the other channels send |
+| `irx_input_release_wait` | as above, at most `MAX_SOF` starts a beat and no tokens in back-to-back cycles | bounded from reset, 24 steps | A channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat or no frame is open at its newest beat, whatever the other channels send |
 
 The harness numbers the beats and tokens of each channel. It writes the
 beat's number, its `sop` bits and a watch mark into the low bits of its
@@ -87,7 +88,8 @@ no due token.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
-segments and `tok_valid` are free.
+segments and `tok_valid` are free. The release wait rule adds two
+assumptions, given with it below.
 
 Invariants (`INVARIANTS=1`) tie the harness counts to the pool and the token
 queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
@@ -110,29 +112,52 @@ passed. The bounded run from reset passed 20 steps in 26 s and 40 steps in
 runs 40 steps in `make formal`. Its planted fault, which drops the class of
 tokens that have waited two cycles, failed at step 10 in 16 s.
 
-The progress rule (a releasable beat of another channel leaves within N
-advancing cycles while one channel is stopped inside a frame) is written in
-the harness as `CHECK=3` with the task `progress_bmc`. It has no row, and no
-bound for it is proved. Its bounded run from reset with N = 8 found a fault
-that is now fixed. The stage sent the due token of the released beat's
-channel and otherwise that of the lowest channel, so a channel held for two
-due tokens waited for as long as a lower channel had a token due in every
-cycle. Receive SC commits of one channel written back to back give such a
-stream. The directed test `irx_input_chan_token_wait` connects
-`orb_regs_commit` to the stage, queues two lowestPN commits of channel 3
-behind a beat and writes 100 receive SC commits of channel 0. Channel 3's
-next beat left 204 cycles after it was accepted with the old token choice and
-leaves after 4 with the present one, which `doc/internals.rst` (Channelized
-input) describes.
+The release wait rule is the task `release_wait_bmc` (`CHECK=3`). For each
+channel the harness counts the advancing cycles in which the channel's
+oldest beat may leave and has not left. A beat may leave once its channel
+holds its next beat, or once no frame is open at the channel's newest beat,
+which the harness reads from the `sop` and `eop` bits of the accepted beats.
+The count ends when the beat's last part is on `i_*`, and it may not pass 16
+(`WAIT_LIMIT`). The other channels may send beats and tokens in any order,
+stop inside a frame or send nothing. Two assumptions are added to those
+above. A beat holds at most `MAX_SOF` starts, as with frames of 64 bytes or
+more, and no tokens are taken in two back-to-back cycles, because the
+register block writes at most one commit in every other cycle
+(`orb_regs_commit`). Without the second assumption the run did not finish
+step 24 within 13 minutes at a load of about 25 on 8 cores, so that form has
+no result.
 
-With the present grant the bounded run used N = 16 (`WAIT_LIMIT`, the
-harness default). The figure is a sum read from the RTL and not a proved
-bound: five cycles for the beat's own due token, two parts for each of the
-at most four older beats of running channels in the pool of six, one for the
-head of the stopped channel's beat, and one spare. `progress_bmc`, set to depth 40 in a copy of `irx_input.sby`,
-checked steps 0 to 25 without a counterexample and was still on step 26 when
-it was stopped at 300 s, beside one other run at a load of about 7. It
-therefore stays without a row, in neither `ci` nor `long`.
+The 16 cycles are a sum read from the RTL and not a proved bound: five for
+the beat's own due token, two parts for each of the at most four older beats
+of other channels in the pool of six, one for the head of a held beat of
+another channel, and one spare.
+
+The row is bounded and not proved. Its run from reset checks steps 0 to 23.
+A counterexample needs 17 advancing cycles after the beat may leave, and the
+first beat can be accepted in step 1, so 24 steps cover a beat that may
+leave by step 6 with up to four beats of other channels ahead of it, not a
+pool filled from any state. With `run_formal.py all irx_input_release_wait`
+at a load of 20 to 26 on 8 cores, the row passed in 201 s. Steps 0 to 24
+also passed, in about 100 s at a load of about 6, but step 25 had not finished
+after more than three minutes, and at a load of 24 the run to step 24 alone
+took more than 300 s. The row therefore runs 24 steps and stays in `ci`.
+Its planted fault makes a beat that ends inside a frame wait for two beats
+of its channel instead of one, and the run caught it at step 22 in
+187 s. The task writes no VCD, because writing the trace of that
+counterexample took more than two minutes under load. Its Yosys witness
+(`trace.yw`) is kept.
+
+An earlier form of the rule, asserted only while another channel was stopped
+inside a frame, ran with a bound of 8 cycles and found a fault that is now
+fixed. The stage sent the due token of the released beat's channel and
+otherwise that of the lowest channel, so a channel held for two due tokens
+waited for as long as a lower channel had a token due in every cycle.
+Receive SC commits of one channel written back to back give such a stream.
+The directed test `irx_input_chan_token_wait` connects `orb_regs_commit` to
+the stage, queues two lowestPN commits of channel 3 behind a beat and writes
+100 receive SC commits of channel 0. Channel 3's next beat left 204 cycles
+after it was accepted with the old token choice and leaves after 4 with the
+present one, which `doc/internals.rst` (Channelized input) describes.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
@@ -140,6 +165,7 @@ therefore stays without a row, in neither `ci` nor `long`.
 | `irx_input_once` | The rest of a held beat leaves again from its first segment | `rtl/orb_irx_input.v` |
 | `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input.v` |
 | `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input.v` |
+| `irx_input_release_wait` | A beat that ends inside a frame waits for two beats of its channel behind it instead of one | `rtl/orb_irx_input.v` |
 
 The concurrent twins are in `dv/checkers/orb_irx_input_order_sva.sv`, bound
 to `orb_irx_input`. The checker keeps its own queue of every accepted beat
@@ -164,6 +190,24 @@ does `irx_parser` (24 passed). The top-level tests were not run again with it. O
 `irx_input` (23 passed, `irx_input_chan_late_next` skipped as a known
 failure) and `irx_parser` (24 passed) and the top-level tests `tb_chan_smoke`
 and `tb_ingress_errors_100g` pass with the checker compiled in.
+
+`a_release_bound` in the same checker is the twin of
+`irx_input_release_wait`. It keeps its own count of each channel's beats
+accepted and left and whether a frame is open at the newest beat, counts the
+advancing cycles in which the oldest beat may leave and has not left, and
+checks the count against 16 plus one for every part of a split beat that
+left meanwhile. The allowance is there because the unit tests send beats with
+more than `MAX_SOF` starts, which the proof's environment leaves out. It
+checks the large build only (`NUM_SEG` 5 or more), where a beat waits for
+at most one beat of its channel. With the fault of its row planted in a copy
+of the unit, `irx_input_chan_mix_random` and `irx_input_chan_stop` first
+stop on `a_ready_pool` of `orb_irx_input_checker`, because the beats held
+longer fill the pool. With that assertion also left out of the copy,
+`a_release_bound` stopped `irx_input_chan_mix_random` at 345 ns and
+`irx_input_chan_stop` at 365 ns, each with a beat that had waited 17
+advancing cycles. On the product RTL the lists `irx_input` (24 passed,
+`irx_input_chan_late_next` skipped as a known failure, which still fails on
+its testbench's own check only) and `irx_parser` (24 passed) pass with it.
 
 ### Results
 
