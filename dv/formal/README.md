@@ -81,7 +81,10 @@ split part ends. That is the only internal signal the rules use.
 
 On the RTL of this version the three proofs closed by induction in 40 s,
 38 s and 24 s with `run_formal.py proofs`, two runs at a time, and each
-planted fault was caught from reset within 11 s. The token
+planted fault was caught from reset within 11 s. Run again with the
+release wait row added, two at a time at a load of 20 to 26, they took
+121 s, 122 s and 94 s, `irx_input_token_wait` took 275 s, close to the
+300 s of a run, and the planted faults were caught within 36 s. The token
 grant needs one invariant more than the older token choice did: a channel
 whose oldest beat has begun to leave (its head sent or a split under way) has
 no due token.
