@@ -24,20 +24,22 @@ release_wait_bmc: vcd off
 smtbmc bitwuzla
 
 [script]
-order: read_slang -I . -G CHECK=0 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-once: read_slang -I . -G CHECK=1 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-tokens: read_slang -I . -G CHECK=2 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-release_wait: read_slang -I . -G CHECK=3 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-order_bmc: read_slang -I . -G CHECK=0 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-once_bmc: read_slang -I . -G CHECK=1 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-tokens_bmc: read_slang -I . -G CHECK=2 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-release_wait_bmc: read_slang -I . -G CHECK=3 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-token_wait: read_slang -I . -G CHECK=4 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
-token_wait_bmc: read_slang -I . -G CHECK=4 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+order: read_slang -I . -G CHECK=0 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+once: read_slang -I . -G CHECK=1 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+tokens: read_slang -I . -G CHECK=2 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+release_wait: read_slang -I . -G CHECK=3 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+order_bmc: read_slang -I . -G CHECK=0 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+once_bmc: read_slang -I . -G CHECK=1 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+tokens_bmc: read_slang -I . -G CHECK=2 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+release_wait_bmc: read_slang -I . -G CHECK=3 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+token_wait: read_slang -I . -G CHECK=4 -G INVARIANTS=1 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
+token_wait_bmc: read_slang -I . -G CHECK=4 -G INVARIANTS=0 orb_copy_reg.v orb_irx_input_tok.v orb_irx_input_window.v orb_irx_input.v orb_irx_input_formal.sv --top orb_irx_input_formal
 prep -top orb_irx_input_formal
 
 [files]
 ../../rtl/orb_copy_reg.v
+../../rtl/orb_irx_input_tok.v
+../../rtl/orb_irx_input_window.v
 ../../rtl/orb_irx_input.v
 ../../rtl/orb_macsec_defs.vh
 orb_irx_input_formal.sv

@@ -29,8 +29,7 @@ module orb_irx_input_formal #(
 );
 
   // Sizes of the unit, from its own rules
-  localparam integer LOOK = (5 + NUM_SEG - 1) / NUM_SEG;
-  localparam integer DEPTH = LOOK + 1;
+  localparam integer DEPTH = (NUM_SEG < 4) ? 3 : 2;
   localparam integer SLOTS = DEPTH + 1;
   localparam integer POOL = (NUM_CHAN > 1 && NUM_CHAN + 2 > SLOTS) ? NUM_CHAN + 2 : SLOTS;
   localparam integer TOK_SLOTS = (NUM_CHAN > 1) ? 4 : 1;
@@ -70,6 +69,11 @@ module orb_irx_input_formal #(
   wire [       NUM_SEG-1:0] i_err;
   wire [       NUM_SEG-1:0] i_dlast;
   wire [     4*NUM_SEG-1:0] i_dlast_pos;
+  wire                      i_next_end;
+  wire                      i_next_bad;
+  wire                      i_next_err;
+  wire [       NUM_SEG-1:0] i_skip;
+  wire [       NUM_SEG-1:0] i_end_bad;
   wire [   128*MAX_SOF-1:0] i_icv;
   wire [       NUM_SEG-1:0] i_len_bad;
   wire [         TOK_W-1:0] i_tok;
@@ -102,12 +106,17 @@ module orb_irx_input_formal #(
       .i_next_valid    (i_next_valid),
       .i_next_dlast    (i_next_dlast),
       .i_next_dlast_pos(i_next_dlast_pos),
+      .i_next_end      (i_next_end),
+      .i_next_bad      (i_next_bad),
+      .i_next_err      (i_next_err),
       .i_sop           (i_sop),
       .i_eop           (i_eop),
       .i_empty         (i_empty),
       .i_err           (i_err),
       .i_dlast         (i_dlast),
       .i_dlast_pos     (i_dlast_pos),
+      .i_skip          (i_skip),
+      .i_end_bad       (i_end_bad),
       .i_icv           (i_icv),
       .i_len_bad       (i_len_bad),
       .i_tok           (i_tok)
@@ -328,19 +337,19 @@ module orb_irx_input_formal #(
       if (tok_in_seq_reg[SEQ_W*c+:SEQ_W] - tok_gone != dut.tok_count_reg[TCNT_W*c+:TCNT_W])
         inv_bad[2] = 1'b1;
       if (dut.tok_count_reg[TCNT_W*c+:TCNT_W] > TOK_SLOTS) inv_bad[3] = 1'b1;
-      if (dut.tok_credit_reg[c] != (dut.tok_count_reg[TCNT_W*c+:TCNT_W] < TOK_SLOTS)) inv_bad[4] = 1'b1;
+      if (dut.tok_queue.tok_credit_reg[c] != (dut.tok_count_reg[TCNT_W*c+:TCNT_W] < TOK_SLOTS)) inv_bad[4] = 1'b1;
       if (held == 0 && seen_next[NUM_SEG*c+:NUM_SEG] != {NUM_SEG{1'b0}}) inv_bad[5] = 1'b1;
 
       // Each queued token: its tag, channel, and the beats still ahead of it
       for (q = 0; q < TOK_SLOTS; q = q + 1) begin
         if (q < dut.tok_count_reg[TCNT_W*c+:TCNT_W]) begin
-          tok_q  = dut.tok_slot_reg[TOK_W*(TOK_SLOTS*c+q)+:TOK_W];
-          wait_q = dut.tok_wait_reg[CNT_W*(TOK_SLOTS*c+q)+:CNT_W];
+          tok_q  = dut.tok_queue.tok_slot_reg[TOK_W*(TOK_SLOTS*c+q)+:TOK_W];
+          wait_q = dut.tok_queue.tok_wait_reg[CNT_W*(TOK_SLOTS*c+q)+:CNT_W];
           if (!tok_q[`ORB_T_VALID] || tok_q[`ORB_T_CHAN] != c) inv_bad[6] = 1'b1;
           if (tok_q[TOK_SEQ+:SEQ_W] != SEQ_W'(tok_gone + q)) inv_bad[7] = 1'b1;
           if (wait_q > held) inv_bad[8] = 1'b1;
           if (tok_q[TOK_NEED+:SEQ_W] - gone != wait_q[SEQ_W-1:0]) inv_bad[9] = 1'b1;
-          if (q > 0 && wait_q < dut.tok_wait_reg[CNT_W*(TOK_SLOTS*c+q-1)+:CNT_W]) inv_bad[10] = 1'b1;
+          if (q > 0 && wait_q < dut.tok_queue.tok_wait_reg[CNT_W*(TOK_SLOTS*c+q-1)+:CNT_W]) inv_bad[10] = 1'b1;
         end
       end
     end
@@ -348,8 +357,8 @@ module orb_irx_input_formal #(
 
     // Age of each due token against the harness wait count
     for (c = 0; c < NUM_CHAN; c = c + 1) if (CHECK == 4) begin
-      if (!dut.tok_due[c] && dut.tok_age_reg[2*c+:2] != 0) inv_bad[40] = 1'b1;
-      if (dut.tok_due[c] && dut.tok_age_reg[2*c+:2] !=
+      if (!dut.tok_due[c] && dut.tok_queue.tok_age_reg[2*c+:2] != 0) inv_bad[40] = 1'b1;
+      if (dut.tok_due[c] && dut.tok_queue.tok_age_reg[2*c+:2] !=
           (due_wait_reg[WAIT_W*c+:WAIT_W] > 2 ? 2 : due_wait_reg[WAIT_W*c+:WAIT_W]))
         inv_bad[40] = 1'b1;
       if (due_wait_reg[WAIT_W*c+:WAIT_W] > NUM_CHAN) inv_bad[41] = 1'b1;
@@ -380,35 +389,22 @@ module orb_irx_input_formal #(
             inv_bad[19] = 1'b1;
         end
 
-        if (dut.slot_last_reg[PTR_W*s+:PTR_W] > NUM_SEG) inv_bad[33] = 1'b1;
-        if (dut.slot_sent_reg[s] && (dut.slot_last_reg[PTR_W*s+:PTR_W] == 0 ||
-                                     dut.slot_last_reg[PTR_W*s+:PTR_W] >= NUM_SEG))
-          inv_bad[34] = 1'b1;
-        if (dut.slot_sent_reg[s] && dut.head_ptr_reg != 0 && dut.split_slot_reg[s] &&
-            dut.head_ptr_reg <= dut.slot_last_reg[PTR_W*s+:PTR_W])
-          inv_bad[35] = 1'b1;
-
-        if (dut.head_ptr_reg != 0 && dut.split_slot_reg[s] && !dut.slot_ready[s] &&
-            !(dut.slot_early[s] && dut.head_ptr_reg < dut.slot_last_reg[PTR_W*s+:PTR_W]))
-          inv_bad[37] = 1'b1;
-
-        if (dut.slot_split_reg[s] != (dut.slot_last_reg[PTR_W*s+:PTR_W] != 0)) inv_bad[38] = 1'b1;
+        if (dut.head_ptr_reg != 0 && dut.split_slot_reg[s] && !dut.slot_ready[s]) inv_bad[37] = 1'b1;
 
         // No due token of a channel whose oldest beat has begun to leave
-        if ((dut.slot_sent_reg[s] || (dut.head_ptr_reg != 0 && dut.split_slot_reg[s])) &&
+        if (dut.head_ptr_reg != 0 && dut.split_slot_reg[s] &&
             dut.tok_count_reg[TCNT_W*chan_s+:TCNT_W] != 0 &&
-            dut.tok_wait_reg[CNT_W*TOK_SLOTS*chan_s+:CNT_W] == 0)
+            dut.tok_queue.tok_wait_reg[CNT_W*TOK_SLOTS*chan_s+:CNT_W] == 0)
           inv_bad[39] = 1'b1;
 
         // Starts already shown of the channel's oldest beat
         sent_ptr = {PTR_W{1'b0}};
         if (dut.head_ptr_reg != {PTR_W{1'b0}} && dut.split_slot_reg[s]) sent_ptr = dut.head_ptr_reg;
-        else if (dut.slot_sent_reg[s]) sent_ptr = dut.slot_last_reg[PTR_W*s+:PTR_W];
         for (k = 0; k < NUM_SEG; k = k + 1) sent_mask[k] = k < sent_ptr;
         if (rank_s == 0 &&
             seen_next[NUM_SEG*chan_s+:NUM_SEG] != (dut.slot_sop_reg[NUM_SEG*s+:NUM_SEG] & sent_mask))
           inv_bad[20] = 1'b1;
-        if (rank_s != 0 && (dut.slot_sent_reg[s] || (dut.head_ptr_reg != 0 && dut.split_slot_reg[s])))
+        if (rank_s != 0 && dut.head_ptr_reg != 0 && dut.split_slot_reg[s])
           inv_bad[21] = 1'b1;
       end else begin
         if (dut.head_ptr_reg != 0 && dut.split_slot_reg[s]) inv_bad[22] = 1'b1;
