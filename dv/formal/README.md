@@ -57,14 +57,15 @@ has not been timed at a load of 25.
 The input stage proofs run `orb_irx_input` at the size of the large build
 (`NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4, a pool of six beats and four tokens
 per channel) with `chan_en` high. A smaller `NUM_SEG` would not cover the
-channelized mode, because below five segments the stage holds more than one
-beat behind the head and four channels can then fill the pool with beats
-that wait for their next beat. The harness is `orb_irx_input_formal.sv` and
-the tasks are in `irx_input.sby`.
+channelized mode, because below four segments the stage can hold a beat for
+two beats of its channel, and four channels can then fill the pool with
+beats that wait. The harness is `orb_irx_input_formal.sv` and the tasks are
+in `irx_input.sby`. They read `orb_irx_input.v` with its token queues
+(`orb_irx_input_tok.v`) and window (`orb_irx_input_window.v`).
 
 | Proof | Unit and size | Method | Rule |
 |---|---|---|---|
-| `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part, the head of a held beat or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
+| `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
 | `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
 | `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
 | `irx_input_token_wait` | as above | bounded from reset, 40 steps | The due token at the head of a channel's queue leaves within `NUM_CHAN + 1` (5) advancing cycles after it becomes due, whatever the other channels send |
@@ -79,15 +80,28 @@ the unit's own hold enable, copied in the harness, and the last part of a
 beat is marked from the unit's `pop`, because the ports do not show where a
 split part ends. That is the only internal signal the rules use.
 
-On the RTL of this version the three proofs closed by induction in 40 s,
+Before the stage finished frames with the beat, the three proofs closed by induction in 40 s,
 38 s and 24 s with `run_formal.py proofs`, two runs at a time, and each
 planted fault was caught from reset within 11 s. Run again with the
 release wait row added, two at a time at a load of 20 to 26, they took
 121 s, 122 s and 94 s, `irx_input_token_wait` took 275 s, close to the
 300 s of a run, and the planted faults were caught within 36 s. The token
 grant needs one invariant more than the older token choice did: a channel
-whose oldest beat has begun to leave (its head sent or a split under way) has
-no due token.
+whose oldest beat has begun to leave (a split under way) has no due token.
+
+On the split stage of commit `ac33531`, Yosys (`read_slang`) stops on
+`orb_irx_input_window.v` with a signal driven twice. Its functions `end_len`
+and `len_mismatch` are not declared `automatic` and are called from three
+`always` blocks, so the reader gives their variables one driver per block.
+Every input-stage row therefore ends with ERROR in `make formal` until the
+two functions are declared `automatic`. With that change made in a copy of
+the RTL, and three runs at a time at a load of about 25 on 8 cores,
+`irx_input_order`, `irx_input_once` and `irx_input_tokens` closed by
+induction in 178 s, 189 s and 188 s, `irx_input_release_wait` passed its 24
+steps in 200 s, and the planted faults were caught from reset within 169 s.
+`irx_input_token_wait` did not finish within 300 s, and run alone at a
+load of about 28 it passed its 40 steps in 358 s, past the 300 s of a run.
+At the load of about 7 of its earlier figure it took 122 s.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
@@ -97,9 +111,9 @@ assumptions, given with it below.
 Invariants (`INVARIANTS=1`) tie the harness counts to the pool and the token
 queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
 `slot_chan_reg`, `slot_rank_reg`, `slot_older_reg`, `slot_data_reg`,
-`slot_sop_reg`, `slot_last_reg`, `slot_split_reg`, `slot_sent_reg`,
-`head_ptr_reg`, `split_slot_reg`, `slot_ready`, `slot_early`, `adv`,
-`tok_count_reg`, `tok_credit_reg`, `tok_slot_reg` and `tok_wait_reg`. The
+`slot_sop_reg`, `head_ptr_reg`, `split_slot_reg`, `slot_ready`, `adv`,
+`tok_count_reg`, and in the token queues (`tok_queue`) `tok_credit_reg`,
+`tok_slot_reg`, `tok_wait_reg` and, for the token wait, `tok_age_reg`. The
 invariants include the rules of all three proofs, so each induction proves
 them together, while each bounded task of `faults.tsv` checks its own rule.
 
@@ -132,8 +146,9 @@ no result.
 
 The 16 cycles are a sum read from the RTL and not a proved bound: five for
 the beat's own due token, two parts for each of the at most four older beats
-of other channels in the pool of six, one for the head of a held beat of
-another channel, and one spare.
+of other channels in the pool of six, and three spare. One of the spare
+cycles was the head of a held beat of another channel, which left alone
+before the stage finished frames with the beat.
 
 The row is bounded and not proved. Its run from reset checks steps 0 to 23.
 A counterexample needs 17 advancing cycles after the beat may leave, and the
@@ -165,9 +180,9 @@ present one, which `doc/internals.rst` (Channelized input) describes.
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
 | `irx_input_order` | A released beat lowers the rank of the held beats of every channel | `rtl/orb_irx_input.v` |
-| `irx_input_once` | The rest of a held beat leaves again from its first segment | `rtl/orb_irx_input.v` |
-| `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input.v` |
-| `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input.v` |
+| `irx_input_once` | Every part of a split beat starts again from its first segment | `rtl/orb_irx_input.v` |
+| `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input_tok.v` |
+| `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input_tok.v` |
 | `irx_input_release_wait` | A beat that ends inside a frame waits for two beats of its channel behind it instead of one | `rtl/orb_irx_input.v` |
 
 The concurrent twins are in `dv/checkers/orb_irx_input_order_sva.sv`, bound
@@ -208,9 +223,11 @@ stop on `a_ready_pool` of `orb_irx_input_checker`, because the beats held
 longer fill the pool. With that assertion also left out of the copy,
 `a_release_bound` stopped `irx_input_chan_mix_random` at 345 ns and
 `irx_input_chan_stop` at 365 ns, each with a beat that had waited 17
-advancing cycles. On the product RTL the lists `irx_input` (24 passed,
-`irx_input_chan_late_next` skipped as a known failure, which still fails on
-its testbench's own check only) and `irx_parser` (24 passed) pass with it.
+advancing cycles. Before the stage finished frames with the beat, the lists
+`irx_input` (24 passed, `irx_input_chan_late_next` skipped as a known
+failure, which still failed on its testbench's own check only) and
+`irx_parser` (24 passed) passed with it. On the split stage it fired in no
+test of `irx_input`.
 
 ### Results
 
