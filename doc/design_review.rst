@@ -656,8 +656,8 @@ examined and needs no change.
        * ``tb_finish_with_beat_*``: directed top-level cases of a frame
          whose secure data ends at every byte of the last segment of A and
          of the first segment of B.
-       * ``irx_input_chan_late_next`` (``irx_input.list``): the held beat
-         leaves with the channel's next beat.
+       * ``irx_input_chan_late_next`` (``irx_input.list``): frame ends of
+         held beats against 16 cycles.
        * GCM and validator unit cases of the finishing chain and of the
          consumed segments.
    * - C10
