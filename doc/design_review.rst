@@ -632,13 +632,13 @@ examined and needs no change.
          engine's token sources cannot keep that up, which is read from the
          RTL and not shown by a test (README, Known issues).
    * - C9
-     - Frames of 65 bytes with an SCI on four saturated channels in runs of eight beats. A
-       frame F opens at the end of channel 0's beat A and its secure data
-       ends in the first segment of the channel's next beat B, so all of F's
-       output lies in A's output. A waits at the strip stage for F's
-       verdict, which comes with B's pass, and B waits in the input stage
-       for the channel's next beat C. Such frames leave 124 to 146 cycles
-       after their first segment, against the 96 of the target.
+     - Frames of 65 bytes with an SCI on four saturated channels in runs
+       of eight beats. A frame F opens at the end of channel 0's beat A and
+       its secure data ends in the first segment of the channel's next
+       beat B, so all of F's output lies in A's output. A waits at the strip
+       stage for F's verdict, which comes with B's pass, and B waits in the
+       input stage for the channel's next beat C. Such frames leave 124 to
+       146 cycles after their first segment, against the 96 of the target.
      - Serious
      - The input stage attaches B's first two segments to A, and A's pass
        finishes F's tag. GHASH folds the last secure-data bytes from the
