@@ -89,19 +89,28 @@ release wait row added, two at a time at a load of 20 to 26, they took
 grant needs one invariant more than the older token choice did: a channel
 whose oldest beat has begun to leave (a split under way) has no due token.
 
-On the split stage of commit `ac33531`, Yosys (`read_slang`) stops on
-`orb_irx_input_window.v` with a signal driven twice. Its functions `end_len`
-and `len_mismatch` are not declared `automatic` and are called from three
-`always` blocks, so the reader gives their variables one driver per block.
-Every input-stage row therefore ends with ERROR in `make formal` until the
-two functions are declared `automatic`. With that change made in a copy of
-the RTL, and three runs at a time at a load of about 25 on 8 cores,
-`irx_input_order`, `irx_input_once` and `irx_input_tokens` closed by
-induction in 178 s, 189 s and 188 s, `irx_input_release_wait` passed its 24
-steps in 200 s, and the planted faults were caught from reset within 169 s.
-`irx_input_token_wait` did not finish within 300 s, and run alone at a
-load of about 28 it passed its 40 steps in 358 s, past the 300 s of a run.
-At the load of about 7 of its earlier figure it took 122 s.
+On the split stage (commit `ac33531` and its reformatting in `b20c030`),
+Yosys (`read_slang`) stops on `orb_irx_input_window.v` with a signal driven
+twice. Its functions `end_len` and `len_mismatch` are not declared
+`automatic` and are called from three `always` blocks, so the reader gives
+their variables one driver per block. Every input-stage row therefore ends
+with ERROR in `make formal` until the two functions are declared
+`automatic`. With that change made in a copy of the RTL, every row passes
+on both commits, but not always within the 300 s of a run on a machine
+loaded by other work. The times below are from `run_formal.py` at loads of
+about 20 to 30 on 8 cores, with two or three runs at a time.
+
+| Proof | `ac33531` | `b20c030` |
+|---|---|---|
+| `irx_input_order` | 178 s | 264 s |
+| `irx_input_once` | 189 s | 173 s (300 s limit passed in a run beside unit tests) |
+| `irx_input_tokens` | 188 s | 167 s (300 s limit passed in a run beside unit tests) |
+| `irx_input_token_wait` | 358 s alone (300 s limit passed at three at a time) | 334 s alone |
+| `irx_input_release_wait` | 200 s | 278 s |
+
+Every planted fault was caught from reset, within 169 s on `ac33531` and
+245 s on `b20c030`. At the load of about 7 of its earlier figure,
+`irx_input_token_wait` took 122 s.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
@@ -154,8 +163,8 @@ The row is bounded and not proved. Its run from reset checks steps 0 to 23.
 A counterexample needs 17 advancing cycles after the beat may leave, and the
 first beat can be accepted in step 1, so 24 steps cover a beat that may
 leave by step 6 with up to four beats of other channels ahead of it, not a
-pool filled from any state. With `run_formal.py all irx_input_release_wait`
-at a load of 20 to 26 on 8 cores, the row passed in 201 s. Steps 0 to 24
+pool filled from any state. With `run_formal.py all irx_input_release_wait`,
+on the stage before its split, at a load of 20 to 26 on 8 cores, the row passed in 201 s. Steps 0 to 24
 also passed, in about 100 s at a load of about 6, but step 25 had not finished
 after more than three minutes, and at a load of 24 the run to step 24 alone
 took more than 300 s. The row therefore runs 24 steps and stays in `ci`.
@@ -226,8 +235,10 @@ longer fill the pool. With that assertion also left out of the copy,
 advancing cycles. Before the stage finished frames with the beat, the lists
 `irx_input` (24 passed, `irx_input_chan_late_next` skipped as a known
 failure, which still failed on its testbench's own check only) and
-`irx_parser` (24 passed) passed with it. On the split stage it fired in no
-test of `irx_input`.
+`irx_parser` (24 passed) passed with it, and so did the top-level tests
+`tb_chan_smoke`, `tb_chan_perf_64`, `tb_chan_corners`, `tb_chan_stall_tokens`
+and `tb_chan_isolation`. On the split stage (`b20c030`) the list
+`irx_input` passes with it (25 passed).
 
 ### Results
 
