@@ -80,9 +80,9 @@ the unit's own hold enable, copied in the harness, and the last part of a
 beat is marked from the unit's `pop`, because the ports do not show where a
 split part ends. That is the only internal signal the rules use.
 
-Before the stage finished frames with the beat, the three proofs closed by induction in 40 s,
-38 s and 24 s with `run_formal.py proofs`, two runs at a time, and each
-planted fault was caught from reset within 11 s. Run again with the
+Before the stage finished frames with the beat, the three proofs closed by
+induction in 40 s, 38 s and 24 s with `run_formal.py proofs`, two runs at a
+time, and each planted fault was caught from reset within 11 s. Run again with the
 release wait row added, two at a time at a load of 20 to 26, they took
 121 s, 122 s and 94 s, `irx_input_token_wait` took 275 s, close to the
 300 s of a run, and the planted faults were caught within 36 s. The token
@@ -103,9 +103,9 @@ about 20 to 30 on 8 cores, with two or three runs at a time.
 | Proof | `ac33531` | `b20c030` |
 |---|---|---|
 | `irx_input_order` | 178 s | 264 s |
-| `irx_input_once` | 189 s | 173 s (300 s limit passed in a run beside unit tests) |
-| `irx_input_tokens` | 188 s | 167 s (300 s limit passed in a run beside unit tests) |
-| `irx_input_token_wait` | 358 s alone (300 s limit passed at three at a time) | 334 s alone |
+| `irx_input_once` | 189 s | 173 s (over 300 s in a run beside unit tests) |
+| `irx_input_tokens` | 188 s | 167 s (over 300 s in a run beside unit tests) |
+| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone |
 | `irx_input_release_wait` | 200 s | 278 s |
 
 Every planted fault was caught from reset, within 169 s on `ac33531` and
