@@ -89,28 +89,28 @@ release wait row added, two at a time at a load of 20 to 26, they took
 grant needs one invariant more than the older token choice did: a channel
 whose oldest beat has begun to leave (a split under way) has no due token.
 
-On the split stage (commit `ac33531` and its reformatting in `b20c030`),
-Yosys (`read_slang`) stops on `orb_irx_input_window.v` with a signal driven
-twice. Its functions `end_len` and `len_mismatch` are not declared
-`automatic` and are called from three `always` blocks, so the reader gives
-their variables one driver per block. Every input-stage row therefore ends
-with ERROR in `make formal` until the two functions are declared
-`automatic`. With that change made in a copy of the RTL, every row passes
-on both commits, but not always within the 300 s of a run on a machine
-loaded by other work. The times below are from `run_formal.py` at loads of
-about 20 to 30 on 8 cores, with two or three runs at a time.
+On the first two commits of the split stage (`ac33531` and its reformatting
+in `b20c030`), Yosys (`read_slang`) stopped on `orb_irx_input_window.v` with
+a signal driven twice, because its functions `end_len` and `len_mismatch`
+were not declared `automatic` and were called from three `always` blocks.
+Those runs used a copy of the RTL with the two functions made `automatic`,
+which commit `7f07c46` then made in the RTL. The times below are from
+`run_formal.py`, three runs at a time unless marked. The first two columns
+ran at loads of about 20 to 30 on 8 cores, beside other work, and the last
+on the merged RTL of commit `eaa945d` at a load of about 5.
 
-| Proof | `ac33531` | `b20c030` |
-|---|---|---|
-| `irx_input_order` | 178 s | 264 s |
-| `irx_input_once` | 189 s | 173 s (over 300 s in a run beside unit tests) |
-| `irx_input_tokens` | 188 s | 167 s (over 300 s in a run beside unit tests) |
-| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone |
-| `irx_input_release_wait` | 200 s | 278 s |
+| Proof | `ac33531` | `b20c030` | `eaa945d` |
+|---|---|---|---|
+| `irx_input_order` | 178 s | 264 s | 52 s |
+| `irx_input_once` | 189 s | 173 s, two at a time (over 300 s beside unit tests) | 50 s |
+| `irx_input_tokens` | 188 s | 167 s, two at a time (over 300 s beside unit tests) | 58 s |
+| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone | 252 s |
+| `irx_input_release_wait` | 200 s | 278 s | 56 s |
 
-Every planted fault was caught from reset, within 169 s on `ac33531` and
-245 s on `b20c030`. At the load of about 7 of its earlier figure,
-`irx_input_token_wait` took 122 s.
+Every planted fault was caught from reset, within 169 s on `ac33531`, 245 s
+on `b20c030` and 47 s on `eaa945d`. `irx_input_token_wait` is the row
+closest to the 300 s of a run. It took 122 s at a load of about 7, two runs
+at a time, before the split.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
