@@ -468,7 +468,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed. M41 left the table when the ingress token grant was rewritten, because its line is gone, so the table holds 35 rows and nine of the draw. The run of `.ci/run` on commit `ce59d74` reported M41 as gone, which failed it before this change. M24, which hangs the simulator, is the only waiver in `dv/mutants/waivers.tsv`. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
-| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its release wait rule (a channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat, whatever the other channels send) is not proved. It holds in a bounded run of 24 steps from reset (`irx_input_release_wait` in `make formal`, for beats of at most `MAX_SOF` starts and tokens no closer than every other cycle), and in the large-build simulations (`a_release_bound`). Step 25 did not finish within three minutes, so a deeper run does not fit CI. On the input stage split into pool, window and token files, Yosys stops on the two functions of `orb_irx_input_window.v`, which are not declared `automatic`, so every input-stage row ends with ERROR until they are. With that change in a copy of the RTL every row passes, but `irx_input_token_wait` took 334 s to 358 s run alone at a load of about 28, past the 300 s of a run (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
+| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its release wait rule (a channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat, whatever the other channels send) is not proved. It holds in a bounded run of 24 steps from reset (`irx_input_release_wait` in `make formal`, for beats of at most `MAX_SOF` starts and tokens no closer than every other cycle), and in the large-build simulations (`a_release_bound`). Step 25 did not finish within three minutes, so a deeper run does not fit CI. On the input stage split into pool, window and token files every input-stage row passes. `irx_input_token_wait` is the closest to the 300 s of a run, at 252 s with three runs at a time at a load of about 5, and it ran past 300 s on a loaded machine (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
 | An ingress channel held for a second due token could wait without limit (fixed) | `orb_irx_input` sent the due token of the released beat's channel and otherwise that of the lowest channel, so a channel held for two due tokens waited while a lower channel had a token due in every cycle, which receive SC commits written back to back give. The formal progress rule found the wait, and `irx_input_chan_token_wait` saw 204 cycles. The stage now grants its token from registered state, a token late by two cycles first and a channel with two tokens due next, so a due token leaves within five cycles and the test passes with 4 (`doc/internals.rst`, Channelized input). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
