@@ -238,7 +238,8 @@ failure, which still failed on its testbench's own check only) and
 `irx_parser` (24 passed) passed with it, and so did the top-level tests
 `tb_chan_smoke`, `tb_chan_perf_64`, `tb_chan_corners`, `tb_chan_stall_tokens`
 and `tb_chan_isolation`. On the split stage (`b20c030`) the list
-`irx_input` passes with it (25 passed).
+`irx_input` passes with it (25 passed), and so it does on the merged RTL
+of commit `eaa945d`.
 
 ### Results
 
