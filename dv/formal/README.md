@@ -16,6 +16,10 @@ run), an error or an undecided proof is a failure.
 `dv/formal/run_formal.py proofs` or `faults` runs one half, and proof names
 after it select rows.
 
+A bounded row (an sby task in `bmc` mode) gives its depth in its property
+as `bounded to N steps`, and the script fails the row when N is not the
+depth of its task in the `.sby` file.
+
 A proof whose last column in `proofs.tsv` reads `long` is left out of
 `make formal` and CI, because one run takes longer than the 300 s that CI
 gives it or leaves CI no room for its time. You run it with `dv/formal/run_formal.py long` (time-out
@@ -53,17 +57,19 @@ has not been timed at a load of 25.
 The input stage proofs run `orb_irx_input` at the size of the large build
 (`NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4, a pool of six beats and four tokens
 per channel) with `chan_en` high. A smaller `NUM_SEG` would not cover the
-channelized mode, because below five segments the stage holds more than one
-beat behind the head and four channels can then fill the pool with beats
-that wait for their next beat. The harness is `orb_irx_input_formal.sv` and
-the tasks are in `irx_input.sby`.
+channelized mode, because below four segments the stage can hold a beat for
+two beats of its channel, and four channels can then fill the pool with
+beats that wait. The harness is `orb_irx_input_formal.sv` and the tasks are
+in `irx_input.sby`. They read `orb_irx_input.v` with its token queues
+(`orb_irx_input_tok.v`) and window (`orb_irx_input_window.v`).
 
 | Proof | Unit and size | Method | Rule |
 |---|---|---|---|
-| `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part, the head of a held beat or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
+| `irx_input_order` | `orb_irx_input`, `NUM_SEG` 8, `MAX_SOF` 2, `NUM_CHAN` 4 | k-induction, depth 8 | Every part that leaves (a split part or a last part) belongs to its channel's oldest beat not yet left, so the beats of one channel leave in the order they were accepted, none skipped and none twice |
 | `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
 | `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
 | `irx_input_token_wait` | as above | bounded from reset, 40 steps | The due token at the head of a channel's queue leaves within `NUM_CHAN + 1` (5) advancing cycles after it becomes due, whatever the other channels send |
+| `irx_input_release_wait` | as above, at most `MAX_SOF` starts a beat and no tokens in back-to-back cycles | bounded from reset, 24 steps | A channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat or no frame is open at its newest beat, whatever the other channels send |
 
 The harness numbers the beats and tokens of each channel. It writes the
 beat's number, its `sop` bits and a watch mark into the low bits of its
@@ -74,23 +80,49 @@ the unit's own hold enable, copied in the harness, and the last part of a
 beat is marked from the unit's `pop`, because the ports do not show where a
 split part ends. That is the only internal signal the rules use.
 
-On the RTL of this version the three proofs closed by induction in 40 s,
-38 s and 24 s with `run_formal.py proofs`, two runs at a time, and each
-planted fault was caught from reset within 11 s. The token
+Before the stage finished frames with the beat, the three proofs closed by
+induction in 40 s, 38 s and 24 s with `run_formal.py proofs`, two runs at a
+time, and each planted fault was caught from reset within 11 s. Run again with the
+release wait row added, two at a time at a load of 20 to 26, they took
+121 s, 122 s and 94 s, `irx_input_token_wait` took 275 s, close to the
+300 s of a run, and the planted faults were caught within 36 s. The token
 grant needs one invariant more than the older token choice did: a channel
-whose oldest beat has begun to leave (its head sent or a split under way) has
-no due token.
+whose oldest beat has begun to leave (a split under way) has no due token.
+
+On the first two commits of the split stage (`ac33531` and its reformatting
+in `b20c030`), Yosys (`read_slang`) stopped on `orb_irx_input_window.v` with
+a signal driven twice, because its functions `end_len` and `len_mismatch`
+were not declared `automatic` and were called from three `always` blocks.
+Those runs used a copy of the RTL with the two functions made `automatic`,
+which commit `7f07c46` then made in the RTL. The times below are from
+`run_formal.py`, three runs at a time unless marked. The first two columns
+ran at loads of about 20 to 30 on 8 cores, beside other work, and the last
+on the merged RTL of commit `eaa945d` at a load of about 5.
+
+| Proof | `ac33531` | `b20c030` | `eaa945d` |
+|---|---|---|---|
+| `irx_input_order` | 178 s | 264 s | 52 s |
+| `irx_input_once` | 189 s | 173 s, two at a time (over 300 s beside unit tests) | 50 s |
+| `irx_input_tokens` | 188 s | 167 s, two at a time (over 300 s beside unit tests) | 58 s |
+| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone | 252 s |
+| `irx_input_release_wait` | 200 s | 278 s | 56 s |
+
+Every planted fault was caught from reset, within 169 s on `ac33531`, 245 s
+on `b20c030` and 47 s on `eaa945d`. `irx_input_token_wait` is the row
+closest to the 300 s of a run. It took 122 s at a load of about 7, two runs
+at a time, before the split.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
-segments and `tok_valid` are free.
+segments and `tok_valid` are free. The release wait rule adds two
+assumptions, given with it below.
 
 Invariants (`INVARIANTS=1`) tie the harness counts to the pool and the token
 queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
 `slot_chan_reg`, `slot_rank_reg`, `slot_older_reg`, `slot_data_reg`,
-`slot_sop_reg`, `slot_last_reg`, `slot_split_reg`, `slot_sent_reg`,
-`head_ptr_reg`, `split_slot_reg`, `slot_ready`, `slot_early`, `adv`,
-`tok_count_reg`, `tok_credit_reg`, `tok_slot_reg` and `tok_wait_reg`. The
+`slot_sop_reg`, `head_ptr_reg`, `split_slot_reg`, `slot_ready`, `adv`,
+`tok_count_reg`, and in the token queues (`tok_queue`) `tok_credit_reg`,
+`tok_slot_reg`, `tok_wait_reg` and, for the token wait, `tok_age_reg`. The
 invariants include the rules of all three proofs, so each induction proves
 them together, while each bounded task of `faults.tsv` checks its own rule.
 
@@ -106,36 +138,61 @@ passed. The bounded run from reset passed 20 steps in 26 s and 40 steps in
 runs 40 steps in `make formal`. Its planted fault, which drops the class of
 tokens that have waited two cycles, failed at step 10 in 16 s.
 
-The progress rule (a releasable beat of another channel leaves within N
-advancing cycles while one channel is stopped inside a frame) is written in
-the harness as `CHECK=3` with the task `progress_bmc`. It has no row, and no
-bound for it is proved. Its bounded run from reset with N = 8 found a fault
-that is now fixed. The stage sent the due token of the released beat's
-channel and otherwise that of the lowest channel, so a channel held for two
-due tokens waited for as long as a lower channel had a token due in every
-cycle. Receive SC commits of one channel written back to back give such a
-stream. The directed test `irx_input_chan_token_wait` connects
-`orb_regs_commit` to the stage, queues two lowestPN commits of channel 3
-behind a beat and writes 100 receive SC commits of channel 0. Channel 3's
-next beat left 204 cycles after it was accepted with the old token choice and
-leaves after 4 with the present one, which `doc/internals.rst` (Channelized
-input) describes.
+The release wait rule is the task `release_wait_bmc` (`CHECK=3`). For each
+channel the harness counts the advancing cycles in which the channel's
+oldest beat may leave and has not left. A beat may leave once its channel
+holds its next beat, or once no frame is open at the channel's newest beat,
+which the harness reads from the `sop` and `eop` bits of the accepted beats.
+The count ends when the beat's last part is on `i_*`, and it may not pass 16
+(`WAIT_LIMIT`). The other channels may send beats and tokens in any order,
+stop inside a frame or send nothing. Two assumptions are added to those
+above. A beat holds at most `MAX_SOF` starts, as with frames of 64 bytes or
+more, and no tokens are taken in two back-to-back cycles, because the
+register block writes at most one commit in every other cycle
+(`orb_regs_commit`). Without the second assumption the run did not finish
+step 24 within 13 minutes at a load of about 25 on 8 cores, so that form has
+no result.
 
-With the present grant the bounded run used N = 16 (`WAIT_LIMIT`, the
-harness default). The figure is a sum read from the RTL and not a proved
-bound: five cycles for the beat's own due token, two parts for each of the
-at most four older beats of running channels in the pool of six, one for the
-head of the stopped channel's beat, and one spare. `progress_bmc`, set to depth 40 in a copy of `irx_input.sby`,
-checked steps 0 to 25 without a counterexample and was still on step 26 when
-it was stopped at 300 s, beside one other run at a load of about 7. It
-therefore stays without a row, in neither `ci` nor `long`.
+The 16 cycles are a sum read from the RTL and not a proved bound: five for
+the beat's own due token, two parts for each of the at most four older beats
+of other channels in the pool of six, and three spare. One of the spare
+cycles was the head of a held beat of another channel, which left alone
+before the stage finished frames with the beat.
+
+The row is bounded and not proved. Its run from reset checks steps 0 to 23.
+A counterexample needs 17 advancing cycles after the beat may leave, and the
+first beat can be accepted in step 1, so 24 steps cover a beat that may
+leave by step 6 with up to four beats of other channels ahead of it, not a
+pool filled from any state. With `run_formal.py all irx_input_release_wait`,
+on the stage before its split, at a load of 20 to 26 on 8 cores, the row passed in 201 s. Steps 0 to 24
+also passed, in about 100 s at a load of about 6, but step 25 had not finished
+after more than three minutes, and at a load of 24 the run to step 24 alone
+took more than 300 s. The row therefore runs 24 steps and stays in `ci`.
+Its planted fault makes a beat that ends inside a frame wait for two beats
+of its channel instead of one, and the run caught it at step 22 in
+187 s. The task writes no VCD, because writing the trace of that
+counterexample took more than two minutes under load. Its Yosys witness
+(`trace.yw`) is kept.
+
+An earlier form of the rule, asserted only while another channel was stopped
+inside a frame, ran with a bound of 8 cycles and found a fault that is now
+fixed. The stage sent the due token of the released beat's channel and
+otherwise that of the lowest channel, so a channel held for two due tokens
+waited for as long as a lower channel had a token due in every cycle.
+Receive SC commits of one channel written back to back give such a stream.
+The directed test `irx_input_chan_token_wait` connects `orb_regs_commit` to
+the stage, queues two lowestPN commits of channel 3 behind a beat and writes
+100 receive SC commits of channel 0. Channel 3's next beat left 204 cycles
+after it was accepted with the old token choice and leaves after 4 with the
+present one, which `doc/internals.rst` (Channelized input) describes.
 
 | Proof | Planted fault (deliberate test bug) | File |
 |---|---|---|
 | `irx_input_order` | A released beat lowers the rank of the held beats of every channel | `rtl/orb_irx_input.v` |
-| `irx_input_once` | The rest of a held beat leaves again from its first segment | `rtl/orb_irx_input.v` |
-| `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input.v` |
-| `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input.v` |
+| `irx_input_once` | Every part of a split beat starts again from its first segment | `rtl/orb_irx_input.v` |
+| `irx_input_tokens` | A token leaves without waiting for the beats ahead of it | `rtl/orb_irx_input_tok.v` |
+| `irx_input_token_wait` | A due token that has waited two cycles no longer goes ahead of the blocked class | `rtl/orb_irx_input_tok.v` |
+| `irx_input_release_wait` | A beat that ends inside a frame waits for two beats of its channel behind it instead of one | `rtl/orb_irx_input.v` |
 
 The concurrent twins are in `dv/checkers/orb_irx_input_order_sva.sv`, bound
 to `orb_irx_input`. The checker keeps its own queue of every accepted beat
@@ -160,6 +217,29 @@ does `irx_parser` (24 passed). The top-level tests were not run again with it. O
 `irx_input` (23 passed, `irx_input_chan_late_next` skipped as a known
 failure) and `irx_parser` (24 passed) and the top-level tests `tb_chan_smoke`
 and `tb_ingress_errors_100g` pass with the checker compiled in.
+
+`a_release_bound` in the same checker is the twin of
+`irx_input_release_wait`. It keeps its own count of each channel's beats
+accepted and left and whether a frame is open at the newest beat, counts the
+advancing cycles in which the oldest beat may leave and has not left, and
+checks the count against 16 plus one for every part of a split beat that
+left meanwhile. The allowance is there because the unit tests send beats with
+more than `MAX_SOF` starts, which the proof's environment leaves out. It
+checks the large build only (`NUM_SEG` 5 or more), where a beat waits for
+at most one beat of its channel. With the fault of its row planted in a copy
+of the unit, `irx_input_chan_mix_random` and `irx_input_chan_stop` first
+stop on `a_ready_pool` of `orb_irx_input_checker`, because the beats held
+longer fill the pool. With that assertion also left out of the copy,
+`a_release_bound` stopped `irx_input_chan_mix_random` at 345 ns and
+`irx_input_chan_stop` at 365 ns, each with a beat that had waited 17
+advancing cycles. Before the stage finished frames with the beat, the lists
+`irx_input` (24 passed, `irx_input_chan_late_next` skipped as a known
+failure, which still failed on its testbench's own check only) and
+`irx_parser` (24 passed) passed with it, and so did the top-level tests
+`tb_chan_smoke`, `tb_chan_perf_64`, `tb_chan_corners`, `tb_chan_stall_tokens`
+and `tb_chan_isolation`. On the split stage (`b20c030`) the list
+`irx_input` passes with it (25 passed), and so it does on the merged RTL
+of commit `eaa945d`.
 
 ### Results
 
@@ -295,13 +375,13 @@ The harness tags each beat with a 5-bit count of its channel's accepted beats
 (`s_etx_data[4:0]`) and each token with a count of its channel's tokens
 (`tok[20:16]`), and it reads the output register in the cycle after `adv`.
 
-| Proof | Rule | Assertions |
-|---|---|---|
-| `etx_input_order` | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
-| `etx_input_once` | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
-| `etx_input_token` | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
-| `etx_input_live` | The first sub-beat of a beat is on the output at most 14 cycles after the beat becomes releasable while `adv` stays high, plus one cycle for every later sub-beat of another beat and every cycle after the first in which its channel is held for a second due token (`doc/internals.rst`, Egress front) | The watched beat's wait count stays at or below 14 plus its allowance |
-| `etx_input_live_large` | As `etx_input_live`, at `NUM_SEG` 8 and `MAX_SOF` 2 | As `etx_input_live` |
+| Proof | Method | Rule | Assertions |
+|---|---|---|---|
+| `etx_input_order` | k-induction, depth 1 | Every sub-beat on the output comes from the oldest beat of its channel that has not left, and the sub-beats of one beat go from its first segment to its last | `out_tag` equals the channel's next tag, the lowest live segment is not below the previous sub-beat's highest |
+| `etx_input_once` | k-induction, depth 1 | Every beat leaves once, with its last sub-beat, none skipped or repeated | A leaving beat carries the next tag of its channel, and its channel has a beat outstanding |
+| `etx_input_token` | k-induction, depth 1 | Every token leaves once, in order, after exactly the beats of its channel accepted up to and including its own cycle | The token's tag is the channel's next, and the channel's beats left equal the token's mark |
+| `etx_input_live` | bounded from reset, 25 steps | The first sub-beat of a beat is on the output at most 14 cycles after the beat becomes releasable while `adv` stays high, plus one cycle for every later sub-beat of another beat and every cycle after the first in which its channel is held for a second due token (`doc/internals.rst`, Egress front) | The watched beat's wait count stays at or below 14 plus its allowance |
+| `etx_input_live_large` | bounded from reset, 26 steps | As `etx_input_live`, at `NUM_SEG` 8 and `MAX_SOF` 2 | As `etx_input_live` |
 
 A beat is releasable, as the harness computes it from the bus, in the cycle it
 is accepted when every start in it ends or is cut inside the beat or has 64
@@ -361,13 +441,16 @@ tasks, because Yosys took over a minute to map the token invariants.
 The order, once and token proofs closed by induction on the RTL of this
 version, run one at a time with `run_formal.py proofs` on commit `d1805d5`
 at a load of 12 to 15 on 8 cores. Their planted faults were each caught from
-reset within 11 s. The times include Yosys, which takes about 10 s.
+reset within 11 s. The times include Yosys, which takes about 10 s. The
+two bounded rows were timed in the runs given at the end of this section.
 
 | Proof | Method | Result | Time |
 |---|---|---|---|
 | `etx_input_order` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 145 s |
 | `etx_input_once` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 144 s |
 | `etx_input_token` | k-induction, depth 1, `smtbmc bitwuzla` | PASS | 20 s |
+| `etx_input_live` | bounded from reset, 25 steps, `abc bmc3` | PASS | 94 s |
+| `etx_input_live_large` | bounded from reset, 26 steps, `abc bmc3` | PASS | 130 s |
 
 In every run of the order and once proofs at loads of 12 to 18, with these
 invariants or a form that left the sub-beat invariants out of the once proof,
