@@ -1385,32 +1385,22 @@ Output buffer and advance
 
 ``orb_irx_outbuf`` owns the validator's hold domain. In every cycle it
 decides the enable of two cycles later and gives it to the GCM core as
-``adv_next_early``. The decision comes from two registers only, its count of
-held beats and a limit loaded from ``chan_en`` in every cycle, so neither
-``m_irx_ready`` nor the strip's valid reaches the enable copies of the core.
-``adv_next_early`` is high while the count is at most the limit, and low while
-``rst`` is high. The buffer registers it twice, into its own next-cycle value
-and then into ``adv``, which the other units of the validator take.
+``adv_next_early``. The decision comes from one register, its count of held
+beats, compared with a fixed limit of 4, so neither ``m_irx_ready`` nor the
+strip's valid reaches the enable copies of the core. ``adv_next_early`` is
+high while the count is at most the limit, and low while ``rst`` is high. The
+buffer registers it twice, into its own next-cycle value and then into
+``adv``, which the other units of the validator take.
 
-The strip pushes beats only in a cycle in which ``adv`` is high. The decision
-of cycle ``t`` governs the pushes of cycle ``t + 2``, and the pushes of cycles
-``t`` and ``t + 1`` are not in the count of cycle ``t``, so the buffer holds
-the limit plus three cycles of the most pushes of a cycle. At most one beat
-leaves in a cycle, so the count of a cycle is at most two above that of two
-cycles later. The limit is therefore two above that of a rule on the next
-cycle's count (2 and 6), and the pipeline never stops in a state in which
-such a rule would let it advance. With ``m_irx_ready`` high, a cycle pushes
-two beats only after a cycle that pushed none for the same channel, so the
-count stays below the limit and the pipeline does not stop.
-
-========= =========== ================== ===== =======
-Build     Mode        Beats pushed       Limit Entries
-                      in a cycle, most
-========= =========== ================== ===== =======
-Small     Base        1                  4     7
-Large     Base        1                  4     14
-Large     Channelized 2                  8     14
-========= =========== ================== ===== =======
+The strip pushes at most one beat, and only in a cycle in which ``adv`` is
+high. The decision of cycle ``t`` governs the push of cycle ``t + 2``, and
+the pushes of cycles ``t`` and ``t + 1`` are not in the count of cycle ``t``,
+so the buffer holds the limit plus three beats, 7 entries in both builds and
+modes. At most one beat leaves in a cycle, so the count of a cycle is at most
+two above that of two cycles later. The limit is therefore two above that of
+a rule on the next cycle's count (2), and the pipeline never stops in a state
+in which such a rule would let it advance. With ``m_irx_ready`` high the
+count never rises, so the pipeline does not stop.
 
 ``overflow`` is high when a cycle's pushes would take the buffer beyond its
 entries, which the limit rules out. The bound checker
