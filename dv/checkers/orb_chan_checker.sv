@@ -34,13 +34,18 @@ module orb_chan_checker #(
   longint etx_beats[4];
   longint irx_beats[4];
 
-  // Ingress beats that start frames, in arrival order per channel. Each one
-  // leaves with its channel and its starts in place, in one output beat or,
-  // where the input stage splits it, in several.
+  // Ingress beats that start frames, in arrival order per channel (channel 0
+  // with the mode off). Each one leaves in exactly one output beat, with its
+  // channel and its starts in place, because an s_irx beat is never split
+  // over two m_irx beats.
   logic [NUM_SEG-1:0] start_sop[4][FIFO_DEPTH];
   int head[4];
   int tail[4];
   int count[4];
+
+  // Ingress beats per channel, so that no channel ever has more m_irx beats than s_irx beats
+  longint irx_in_beats[4];
+  longint irx_out_beats[4];
 
   function automatic void fail(string text);
     failures++;
@@ -50,13 +55,19 @@ module orb_chan_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int c = 0; c < 4; c++) begin
-        head[c]  <= 0;
-        tail[c]  <= 0;
+        head[c] <= 0;
+        tail[c] <= 0;
         count[c] <= 0;
+        irx_in_beats[c] <= 0;
+        irx_out_beats[c] <= 0;
       end
     end else begin
       int next_count[4];
+      int in_chan;
+      int out_chan;
       for (int c = 0; c < 4; c++) next_count[c] = count[c];
+      in_chan = mode ? int'(s_irx_chan) : 0;
+      out_chan = mode ? int'(m_irx_chan) : 0;
 
       // Outputs carry channel 0 with the mode off
       if (m_etx_valid && !mode && m_etx_chan !== 2'd0)
@@ -70,29 +81,32 @@ module orb_chan_checker #(
       if (m_etx_valid && m_etx_ready && !$isunknown(m_etx_chan)) etx_beats[m_etx_chan] <= etx_beats[m_etx_chan] + 1;
       if (m_irx_valid && m_irx_ready && !$isunknown(m_irx_chan)) irx_beats[m_irx_chan] <= irx_beats[m_irx_chan] + 1;
 
-      // Keep each ingress beat with a start, then match its starts with the output beats of its channel
-      if (mode && s_irx_valid && s_irx_ready && s_irx_sop != '0) begin
-        if (count[s_irx_chan] >= FIFO_DEPTH) fail("more ingress beats with starts in flight than the checker holds");
+      // Compare the ingress beats of each channel in and out
+      if (s_irx_valid && s_irx_ready && !(mode && $isunknown(s_irx_chan))) irx_in_beats[in_chan] <= irx_in_beats[in_chan] + 1;
+      if (m_irx_valid && m_irx_ready && !$isunknown(m_irx_chan)) begin
+        irx_out_beats[out_chan] <= irx_out_beats[out_chan] + 1;
+        if (irx_out_beats[out_chan] >= irx_in_beats[out_chan])
+          fail($sformatf("m_irx beat %0d of channel %0d with only %0d s_irx beats of that channel accepted",
+                         irx_out_beats[out_chan] + 1, out_chan, irx_in_beats[out_chan]));
+      end
+
+      // Keep each ingress beat with a start, then match its starts with the output beat of its channel
+      if (s_irx_valid && s_irx_ready && s_irx_sop != '0 && !(mode && $isunknown(s_irx_chan))) begin
+        if (count[in_chan] >= FIFO_DEPTH) fail("more ingress beats with starts in flight than the checker holds");
         else begin
-          start_sop[s_irx_chan][tail[s_irx_chan]] <= s_irx_sop;
-          tail[s_irx_chan] <= (tail[s_irx_chan] + 1) % FIFO_DEPTH;
-          next_count[s_irx_chan]++;
+          start_sop[in_chan][tail[in_chan]] <= s_irx_sop;
+          tail[in_chan] <= (tail[in_chan] + 1) % FIFO_DEPTH;
+          next_count[in_chan]++;
         end
       end
-      if (mode && m_irx_valid && m_irx_ready && m_irx_sop != '0 && !$isunknown(m_irx_chan)) begin
-        if (count[m_irx_chan] == 0) fail($sformatf("m_irx beat of channel %0d with a start that no s_irx beat of that channel had", m_irx_chan));
+      if (m_irx_valid && m_irx_ready && m_irx_sop != '0 && !$isunknown(m_irx_chan)) begin
+        if (count[out_chan] == 0) fail($sformatf("m_irx beat of channel %0d with a start that no s_irx beat of that channel had", out_chan));
         else begin
-          logic [NUM_SEG-1:0] left;
-          left = start_sop[m_irx_chan][head[m_irx_chan]];
-          if ((m_irx_sop & ~left) != '0)
+          if (m_irx_sop != start_sop[out_chan][head[out_chan]])
             fail($sformatf("m_irx beat of channel %0d with starts %b, its input beat had starts %b",
-                           m_irx_chan, m_irx_sop, left));
-          left = left & ~m_irx_sop;
-          start_sop[m_irx_chan][head[m_irx_chan]] <= left;
-          if (left == '0) begin
-            head[m_irx_chan] <= (head[m_irx_chan] + 1) % FIFO_DEPTH;
-            next_count[m_irx_chan]--;
-          end
+                           out_chan, m_irx_sop, start_sop[out_chan][head[out_chan]]));
+          head[out_chan] <= (head[out_chan] + 1) % FIFO_DEPTH;
+          next_count[out_chan]--;
         end
       end
       for (int c = 0; c < 4; c++) count[c] <= next_count[c];

@@ -19,7 +19,6 @@
   function void set_order(chan_order_t order);
     env.etx_source.order = order;
     env.irx_source.order = order;
-    env.latency_from_release = order != ORDER_ROUND_ROBIN;
     env.cov.chan_order(int'(order));
   endfunction
 

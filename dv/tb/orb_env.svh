@@ -71,7 +71,6 @@ class orb_env extends orb_stream_hook;
   int latency_max[2];
   int latency_limit_hits[2];
   int latency_chan_max[2][NUM_CHAN];
-  bit latency_from_release;
   longint last_progress;
   int dump_fd;
 
@@ -109,6 +108,8 @@ class orb_env extends orb_stream_hook;
     irx_source.hook = this;
     etx_sink.hook = this;
     irx_sink.hook = this;
+    irx_sink.reject_idle_beats = 1;
+    irx_source.sl_far_wait = num_seg == 2;
     axil = new(axil_if);
     base_model = new(name, num_secy, num_rxsc, num_rule);
     chan_model = new(name, num_secy, num_rxsc, num_rule);
@@ -319,8 +320,8 @@ class orb_env extends orb_stream_hook;
           etx_log_in.push_back(in_cycle);
           etx_log_out.push_back(frame.end_cycle);
         end
-        note_latency(0, frame.chan, frame.start_cycle - latency_base(in_frame));
-        if (frame.start_cycle - latency_base(in_frame) > 96 && latency_limit_hits[0] <= 3)
+        note_latency(0, frame.chan, frame.start_cycle - latency_base(in_frame, 0));
+        if (frame.start_cycle - latency_base(in_frame, 0) > 96 && latency_limit_hits[0] <= 3)
           $display("[%0d] %s: m_etx frame of channel %0d over the latency limit: first segment in %0d, proceeds %0d, out %0d, %0d bytes",
                    frame.start_cycle, test_name, frame.chan, in_frame.start_cycle, in_frame.release_cycle,
                    frame.start_cycle, in_frame.data.size());
@@ -353,8 +354,8 @@ class orb_env extends orb_stream_hook;
           irx_log_in.push_back(in_cycle);
           irx_log_out.push_back(frame.end_cycle);
         end
-        note_latency(1, frame.chan, frame.start_cycle - latency_base(in_frame));
-        if (frame.start_cycle - latency_base(in_frame) > 96 && latency_limit_hits[1] <= 3)
+        note_latency(1, frame.chan, frame.start_cycle - latency_base(in_frame, 1));
+        if (frame.start_cycle - latency_base(in_frame, 1) > 96 && latency_limit_hits[1] <= 3)
           $display("[%0d] %s: m_irx frame of channel %0d over the latency limit: first segment in %0d, proceeds %0d, out %0d, %0d bytes",
                    frame.start_cycle, test_name, frame.chan, in_frame.start_cycle, in_frame.release_cycle,
                    frame.start_cycle, in_frame.data.size());
@@ -426,9 +427,15 @@ class orb_env extends orb_stream_hook;
     return text;
   endfunction
 
-  // Latency counts from the first segment, or in the channelized mode from the beat that lets the first beat proceed
-  function longint latency_base(orb_frame frame);
-    return latency_from_release && frame.release_cycle >= 0 ? frame.release_cycle : frame.start_cycle;
+  // Cycle from which a frame's first-segment latency counts. The channelized mode counts from the
+  // beat that lets the frame's first beat proceed. The base mode counts from the first segment,
+  // except on ingress when the beat that the first beat waits for came after an idle input, or
+  // when that beat is the one after the next.
+  function longint latency_base(orb_frame frame, int direction);
+    if (frame.release_cycle < 0) return frame.start_cycle;
+    if (chan_mode) return frame.release_cycle;
+    if (direction == 1 && frame.release_cycle > frame.start_cycle + 1) return frame.release_cycle;
+    return frame.start_cycle;
   endfunction
 
   function void note_latency(int direction, int chan, longint cycles);

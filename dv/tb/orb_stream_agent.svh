@@ -83,6 +83,18 @@ class orb_stream_source;
   orb_frame release_wait[4][$];
   orb_frame beat_release[$];
 
+  // Small build on ingress: a frame with a nonzero SL that opens in a beat, whose output ends in
+  // that beat and whose end, padded by the MAC to 60 bytes, lies beyond the next beat, holds the
+  // beat until the one after the next
+  bit sl_far_wait;
+  orb_frame release_far[4][$];
+  longint far_frames;
+
+  // Cycle and channel of every accepted beat while asked, for the directed cases
+  bit log_beats;
+  longint beat_log_cycle[$];
+  int beat_log_chan[$];
+
   // Measurements
   longint beats;
   longint frames;
@@ -104,6 +116,9 @@ class orb_stream_source;
     num_chan = 1;
     order = ORDER_ROUND_ROBIN;
     release_on_64 = 0;
+    sl_far_wait = 0;
+    far_frames = 0;
+    log_beats = 0;
     chan_noise = 0;
     max_starts = 0;
     foreach (lanes[c]) lanes[c] = new();
@@ -132,6 +147,7 @@ class orb_stream_source;
       stalled[c] = 0;
       stall_request[c] = 0;
       release_wait[c].delete();
+      release_far[c].delete();
     end
     clear_stats();
   endfunction
@@ -224,6 +240,16 @@ class orb_stream_source;
     cut_open = 0;
   endfunction
 
+  // Cycle of the count-th logged beat of a channel after a cycle, or -1
+  function longint beat_after(int chan, longint cycle, int count = 1);
+    foreach (beat_log_cycle[i])
+      if (beat_log_chan[i] == chan && beat_log_cycle[i] > cycle) begin
+        count--;
+        if (count == 0) return beat_log_cycle[i];
+      end
+    return -1;
+  endfunction
+
   function bit idle();
     for (int c = 0; c < num_chan; c++) if (c != active && pending(c) > 0) return 0;
     return queue.size() == 0 && current == null && !beat_valid;
@@ -280,15 +306,37 @@ class orb_stream_source;
     end
   endfunction
 
+  // Whether the frame left open by this beat makes the beat wait for the one after the next
+  function bit waits_two_beats();
+    int sl;
+    int tag_len;
+    int padded;
+    int beat_bytes = 16 * num_seg;
+    if (!sl_far_wait || current == null || beat_starts.size() == 0 || beat_starts[$] != current) return 0;
+    if (current.data.size() < 16 || current.data[12] != 8'h88 || current.data[13] != 8'hE5) return 0;
+    sl = current.data[15];
+    if (sl == 0 || sl >= 48) return 0;
+    tag_len = current.data[14][5] ? 16 : 8;
+    padded = 12 + tag_len + sl + 16;
+    if (padded < 60) padded = 60;
+    return 12 + sl <= current_pos && padded > current_pos + beat_bytes &&
+        current.data.size() > current_pos + beat_bytes;
+  endfunction
+
   // Frames whose first beat can proceed once this beat is accepted
   function void note_release();
     bit wait_next;
+    bit wait_far = waits_two_beats();
     if (release_on_64) wait_next = current != null && beat_starts.size() > 0 &&
         beat_starts[$] == current && current_pos < 64;
     else wait_next = current != null || cut_open;
     beat_release = release_wait[active];
-    release_wait[active].delete();
-    if (wait_next) release_wait[active] = beat_starts;
+    release_wait[active] = release_far[active];
+    release_far[active].delete();
+    if (wait_far) begin
+      release_far[active] = beat_starts;
+      far_frames++;
+    end else if (wait_next) foreach (beat_starts[i]) release_wait[active].push_back(beat_starts[i]);
     else foreach (beat_starts[i]) beat_release.push_back(beat_starts[i]);
   endfunction
 
@@ -322,6 +370,10 @@ class orb_stream_source;
         if (first_cycle < 0) first_cycle = vif.source_cb.cycle;
         last_cycle = vif.source_cb.cycle;
         chan_beats[beat_chan]++;
+        if (log_beats) begin
+          beat_log_cycle.push_back(vif.source_cb.cycle);
+          beat_log_chan.push_back(active);
+        end
         if (hook != null) hook.beat_event(name, beat_starts.size(), $countones(beat_eop));
         if (hook != null && num_chan > 1)
           hook.chan_beat_event(name, int'(beat_chan), beat_scripted ? -1 : int'(order), beat_sop, beat_eop,
@@ -372,6 +424,11 @@ class orb_stream_sink;
   int max_starts;
   int max_ends;
 
+  // An m_irx beat must carry a segment of some frame, because an s_irx beat with nothing left
+  // to deliver gives no output beat
+  bit reject_idle_beats;
+  longint idle_beats;
+
   // Measurements
   longint beats;
   longint frames;
@@ -393,6 +450,8 @@ class orb_stream_sink;
     max_starts = 0;
     max_ends = 0;
     num_chan = 1;
+    reject_idle_beats = 0;
+    idle_beats = 0;
     drop_open();
     clear_stats();
   endfunction
@@ -422,6 +481,7 @@ class orb_stream_sink;
   function void take_beat();
     int starts = 0;
     int ends = 0;
+    int used = 0;
     int chan = num_chan > 1 ? int'(vif.monitor_cb.chan) : 0;
     orb_frame open_frame = open_frames[chan];
     chan_beats[chan]++;
@@ -443,6 +503,7 @@ class orb_stream_sink;
         continue;
       end
       segments++;
+      used++;
       if (eop) begin
         int count = 16 - int'(vif.monitor_cb.empty[4*k+:4]);
         for (int b = 0; b < count; b++) open_frame.data.push_back(vif.monitor_cb.data[128*k+8*b+:8]);
@@ -464,6 +525,10 @@ class orb_stream_sink;
       end
     end
     open_frames[chan] = open_frame;
+    if (used == 0) begin
+      idle_beats++;
+      if (reject_idle_beats) protocol_error($sformatf("beat of channel %0d with every segment idle", chan));
+    end
     if (hook != null) hook.beat_event(name, starts, ends);
     if (starts > max_starts) max_starts = starts;
     if (ends > max_ends) max_ends = ends;

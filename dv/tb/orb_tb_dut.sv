@@ -169,7 +169,30 @@ module orb_tb_dut #(
         .s_axil_rresp(axil.rresp),
         .irq(sys.irq)
     );
-    assign sys.chan_failures = 0;
+
+    // Beat rules of m_irx, with the channel inputs of a build that has none tied to 0
+    orb_chan_checker #(
+        .NUM_SEG(NUM_SEG)
+    ) u_chan_check (
+        .clk(sys.clk),
+        .rst(sys.rst),
+        .chan_mode(1'b0),
+        .s_etx_valid(s_etx.valid),
+        .s_etx_ready(s_etx.ready),
+        .s_etx_chan(2'd0),
+        .m_etx_valid(m_etx.valid),
+        .m_etx_ready(m_etx.ready),
+        .m_etx_chan(2'd0),
+        .s_irx_valid(s_irx.valid),
+        .s_irx_ready(s_irx.ready),
+        .s_irx_sop(s_irx.sop[NUM_SEG-1:0]),
+        .s_irx_chan(2'd0),
+        .m_irx_valid(m_irx.valid),
+        .m_irx_ready(m_irx.ready),
+        .m_irx_sop(m_irx.sop[NUM_SEG-1:0]),
+        .m_irx_chan(2'd0)
+    );
+    assign sys.chan_failures = u_chan_check.failures;
   end
 
   // Bus rules on the four streams
