@@ -138,6 +138,9 @@ class orb_tests;
       "outcomes": test_outcomes();
       "short_ends": test_short_ends();
       "release_gap": test_release_gap();
+      "finish_beat": test_finish_beat();
+      "three_ends": test_three_ends();
+      "sl_length": test_sl_length();
       default: run_chan_test();
     endcase
     finish();
@@ -165,6 +168,7 @@ class orb_tests;
       "chan_mode": test_chan_mode();
       "chan_pair": test_chan_pair();
       "chan_release_latency": test_chan_release_latency();
+      "chan_finish_beat": test_finish_beat();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask
@@ -1869,4 +1873,5 @@ class orb_tests;
   endtask
 `include "orb_chan_tests.svh"
 `include "orb_release_tests.svh"
+`include "orb_finish_tests.svh"
 endclass
