@@ -422,7 +422,7 @@
     end
     foreach (sl_kind_count[i])
       $display("%s: %s: %0d frames", env.test_name, sl_kind_names[i], sl_kind_count[i]);
-    $display("%s: %0d frames waited for the beat after the next, latency up to %0d cycles", env.test_name,
+    $display("%s: %0d first beats waited for the beat after the next, latency up to %0d cycles", env.test_name,
              env.irx_source.far_frames, env.latency_max[1]);
     check(env.latency_limit_hits[1] == 0, "ingress frames over the latency limit");
   endtask
