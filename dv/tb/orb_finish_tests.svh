@@ -132,6 +132,9 @@
       behind = env.make_secured(env.sc_of_secy(secy ^ 1), 0, $urandom_range(40, 90), IRX_GOOD, $urandom_range(1));
     else behind = env.make_secured(sc, 1, $urandom_range(40, 90), IRX_GOOD, $urandom_range(1));
     queue_frame(behind);
+
+    // A frame behind G, so that the channel has a beat after B
+    if (env.chan_mode) queue_frame(env.make_secured(sc, 0, $urandom_range(40, 90), IRX_GOOD, $urandom_range(1)));
     finish_firsts.push_back(first);
     finish_cases++;
     if (!env.chan_mode) return;
@@ -159,6 +162,7 @@
       while (!env.irx_source.idle() || env.irx_source.script.size() > 0 || env.irx_source.pause_left > 0)
         @(sys.cb);
       c_cycle = env.irx_source.beat_after(chan, first.end_cycle, 1);
+      check(c_cycle >= 0, "no beat of the channel after B");
       check(behind.start_cycle == first.end_cycle,
             $sformatf("G started in cycle %0d, B came in %0d", behind.start_cycle, first.end_cycle));
       check(c_cycle - first.end_cycle > 64, $sformatf("C came %0d cycles after B", c_cycle - first.end_cycle));
