@@ -653,12 +653,19 @@ examined and needs no change.
      - * ``tb_chan_perf_by_chan`` and ``tb_chan_latency``
          (``tb_chan.list``), and ``tb_chan_perf_65`` (``long.list``): the
          saturated runs above, against 96 cycles.
-       * ``tb_finish_with_beat_*``: directed top-level cases of a frame
-         whose secure data ends at every byte of the last segment of A and
-         of the first segment of B.
+       * ``tb_finish_beat_400g`` and ``tb_finish_beat_100g`` (``tb_400g.list``,
+         ``tb_100g.list``) and the four ``tb_chan_finish_beat_*`` entries of
+         ``tb_chan.list``: directed top-level cases of a frame whose secure
+         data ends at every byte of the last segment of A and of the first
+         segment of B, the channelized ones with F's latency counted from
+         B against 96 cycles.
        * ``irx_input_chan_late_next`` (``irx_input.list``): frame ends of
          held beats against 16 cycles.
-       * GCM and validator unit cases of the finishing chain and of the
+       * ``gcm_core_8x2_next_end``, ``gcm_core_2x1_next_end`` and their
+         channelized, runt and reset variants (``gcm_large_dec.list``,
+         ``gcm_small_dec.list``), with every tag from OpenSSL, and
+         ``irx_validator_finish_l``, ``irx_validator_finish_s`` and
+         ``irx_validator_chan_finish_l`` (``irx_validator.list``) for the
          consumed segments.
    * - C10
      - Large build, no SCI, one SA. A 64-byte frame E from the previous beat
@@ -672,10 +679,11 @@ examined and needs no change.
        cycles when it would complete more (``doc/internals.rst``, Limits of
        a pass). This needs a frame shorter than the 64-byte plain minimum of
        the throughput targets, so it costs no throughput there.
-     - * ``tb_finish_three_ends_*``: a directed top-level case of the three
-         frames above completing in one pass.
-       * The per-part limit check of the input-stage unit testbench
-         (``irx_input.list``).
+     - * ``tb_three_ends_400g`` and ``tb_three_ends_100g``: a directed
+         top-level case of the three frames above completing in one pass.
+       * The directed beats that start every ``irx_input_large_*`` and
+         ``irx_input_small_*`` entry of ``irx_input.list``, with the
+         testbench's per-part limit check.
    * - C11
      - Small build, SCI, SL 4. A frame F starts in A1 and, by its SL, its
        output lies in A1. F is 96 bytes long and has a good ICV. Finishing F
@@ -687,9 +695,11 @@ examined and needs no change.
        the small build with a nonzero SL whose padded end lies beyond the
        next beat holds its beat for at most one beat more, which the
        interface specification lists (Performance).
-     - * ``tb_sl_at_end_*``: directed top-level SL cases.
-       * The SL cases of the input-stage unit testbench
-         (``irx_input.list``).
+     - * ``tb_sl_length_400g`` and ``tb_sl_length_100g``: directed
+         top-level SL cases in every start segment under each validateFrames
+         mode.
+       * The SL cases that start every ``irx_input_large_*`` and
+         ``irx_input_small_*`` entry of ``irx_input.list``.
    * - N1
      - Base mode. A 1,518-byte frame starts in segment 0 of beat A, and the
        MAC leaves ``s_irx`` idle for 40 cycles before B. The frame leaves
