@@ -1108,7 +1108,8 @@ because the pre-check may not finish the frame early.
 
 The parser passes the five signals on with the beat (``p_*``), and the front
 buffer stores them. The pre-check decides: it finishes F with A only when F
-is stripped (``q_strip`` of its slot). It then gives the GCM core
+is stripped (``q_strip`` of its slot) and ``i_next_bad`` is clear. It then
+gives the GCM core
 ``in_next_end`` and the walk the same flag, and in the channel's following
 beats it turns every segment marked in ``i_skip`` into an idle segment (no
 ``sop``, ``eop``, ``err``, ``dlast`` or frame), until the first segment that
@@ -1116,6 +1117,14 @@ is not marked. A frame that is not stripped (an unknown SCI passed
 unchanged, or a frame found bad at its start) is not finished early. Its
 skip marks are ignored and it ends at its ``eop`` as any other frame, which
 needs no early verdict because its output continues into B.
+
+A frame with ``i_next_bad`` is discarded, but its counter depends on the
+``err`` of its last segment, which may arrive several beats later. The
+pre-check therefore declines it as well and the walk leaves it unstripped
+from A on, so its output runs to its own ``eop`` with ``err`` set there, and
+its lane comes at that ``eop`` with ``i_end_bad``. A discarded frame's
+length and content are undefined, so its output may keep the SecTAG removal
+of the beats before A.
 
 A segment's ``i_end_bad`` decides the frame at its ``eop`` in the same way
 as ``i_next_bad`` does for a frame finished early. Such a frame is discarded

@@ -385,9 +385,12 @@ module orb_irx_precheck #(
   end
 
   // Finish the frame open at the beat's end with this beat only when it is
-  // stripped
-  wire finish = look_next_end && open_strip;
-  wire decline_bad_next = decline_bad || (look_next_end && !open_strip && look_next_bad);
+  // stripped and its length agrees with its SL. A frame found too long can
+  // still have err on its last segment, which decides its counter, so it
+  // leaves unstripped and is judged at its own end.
+  wire known_bad = look_next_end && look_next_bad;
+  wire finish = look_next_end && open_strip && !look_next_bad;
+  wire decline_bad_next = decline_bad || (look_next_end && !finish && look_next_bad);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -397,7 +400,7 @@ module orb_irx_precheck #(
       decline_bad_reg <= {NUM_CHAN{1'b0}};
     end else if (adv && look_valid) begin
       open_gcm_reg[look_index] <= open_gcm;
-      open_strip_reg[look_index] <= open_strip;
+      open_strip_reg[look_index] <= open_strip && !known_bad;
       skip_reg[look_index] <= skip_on || finish;
       decline_bad_reg[look_index] <= decline_bad_next;
     end
@@ -433,7 +436,7 @@ module orb_irx_precheck #(
       q_gcm_next_dlast <= look_next_dlast && open_gcm;
       q_next_end <= finish;
       q_gcm_next_end <= finish && open_gcm;
-      q_next_bad <= finish && look_next_bad;
+      q_next_bad <= known_bad;
       q_next_err <= finish && look_next_err;
       q_end_bad <= (look_end_bad | decline_mark) & kept_eop;
     end

@@ -303,10 +303,13 @@ module orb_irx_walk #(
         lane_valid[end_rank] = 1'b1;
         lane_slot[end_rank*SLOT_W+:SLOT_W] = frame[SLOT_W-1:0];
         lane_in_err[end_rank] = a_next_err || walk_desc[`ORB_D_IN_ERR];
-        lane_bad[end_rank] = a_next_bad;
       end
       open_end = 1'b0;
     end
+
+    // Leave a frame found too long unstripped from this beat on. It is judged
+    // at its own end, where end_bad marks it.
+    if (a_valid && a_next_bad && open_end) slot_strip[frame] = 1'b0;
   end
 
   wire [CTX_W-1:0] ctx_next = {

@@ -16,6 +16,7 @@ module orb_chan_checker #(
     input logic s_irx_valid,
     input logic s_irx_ready,
     input logic [NUM_SEG-1:0] s_irx_sop,
+    input logic [NUM_SEG-1:0] s_irx_eop,
     input logic [1:0] s_irx_chan,
     input logic m_irx_valid,
     input logic m_irx_ready,
@@ -24,6 +25,7 @@ module orb_chan_checker #(
 );
 
   localparam int REPORT_LIMIT = 5;
+  localparam int MAX_SOF = (NUM_SEG > 2) ? 2 : 1;
   int failures = 0;
 
   // Mode in effect, from the last cycle of reset
@@ -35,17 +37,40 @@ module orb_chan_checker #(
   longint irx_beats[4];
 
   // Ingress beats that start frames, in arrival order per channel (channel 0
-  // with the mode off). Each one leaves in exactly one output beat, with its
-  // channel and its starts in place, because an s_irx beat is never split
-  // over two m_irx beats.
+  // with the mode off). Their starts leave in place and in order, in one
+  // m_irx beat, or in several when the input stage spreads a beat with more
+  // than MAX_SOF starts or completions over extra cycles.
   logic [NUM_SEG-1:0] start_sop[4][FIFO_DEPTH];
   int head[4];
   int tail[4];
   int count[4];
 
-  // Ingress beats per channel, so that no channel ever has more m_irx beats than s_irx beats
+  // Ingress beats per channel, so that no channel has more m_irx beats than
+  // s_irx beats and the extra parts that the limits allow
   longint irx_in_beats[4];
   longint irx_out_beats[4];
+
+  // Parts a beat may take: its starts, and its ends with one frame finished
+  // from the next beat, each MAX_SOF to a part
+  function automatic int parts_of(logic [NUM_SEG-1:0] sop, logic [NUM_SEG-1:0] eop);
+    int by_starts;
+    int by_ends;
+    by_starts = ($countones(sop) + MAX_SOF - 1) / MAX_SOF;
+    by_ends = ($countones(eop) + 1 + MAX_SOF - 1) / MAX_SOF;
+    return (by_starts > by_ends) ? ((by_starts > 1) ? by_starts : 1) : ((by_ends > 1) ? by_ends : 1);
+  endfunction
+
+  // Starts of an output beat: a nonempty set of the lowest starts still due
+  function automatic bit starts_in_order(logic [NUM_SEG-1:0] out_sop, logic [NUM_SEG-1:0] due);
+    logic seen_gap;
+    if ((out_sop & ~due) != '0) return 0;
+    seen_gap = 0;
+    for (int k = 0; k < NUM_SEG; k++) begin
+      if (due[k] && !out_sop[k]) seen_gap = 1;
+      else if (out_sop[k] && seen_gap) return 0;
+    end
+    return 1;
+  endfunction
 
   function automatic void fail(string text);
     failures++;
@@ -82,11 +107,12 @@ module orb_chan_checker #(
       if (m_irx_valid && m_irx_ready && !$isunknown(m_irx_chan)) irx_beats[m_irx_chan] <= irx_beats[m_irx_chan] + 1;
 
       // Compare the ingress beats of each channel in and out
-      if (s_irx_valid && s_irx_ready && !(mode && $isunknown(s_irx_chan))) irx_in_beats[in_chan] <= irx_in_beats[in_chan] + 1;
+      if (s_irx_valid && s_irx_ready && !(mode && $isunknown(s_irx_chan)))
+        irx_in_beats[in_chan] <= irx_in_beats[in_chan] + longint'(parts_of(s_irx_sop, s_irx_eop));
       if (m_irx_valid && m_irx_ready && !$isunknown(m_irx_chan)) begin
         irx_out_beats[out_chan] <= irx_out_beats[out_chan] + 1;
         if (irx_out_beats[out_chan] >= irx_in_beats[out_chan])
-          fail($sformatf("m_irx beat %0d of channel %0d with only %0d s_irx beats of that channel accepted",
+          fail($sformatf("m_irx beat %0d of channel %0d with only %0d s_irx beats and parts of that channel accepted",
                          irx_out_beats[out_chan] + 1, out_chan, irx_in_beats[out_chan]));
       end
 
@@ -102,11 +128,15 @@ module orb_chan_checker #(
       if (m_irx_valid && m_irx_ready && m_irx_sop != '0 && !$isunknown(m_irx_chan)) begin
         if (count[out_chan] == 0) fail($sformatf("m_irx beat of channel %0d with a start that no s_irx beat of that channel had", out_chan));
         else begin
-          if (m_irx_sop != start_sop[out_chan][head[out_chan]])
-            fail($sformatf("m_irx beat of channel %0d with starts %b, its input beat had starts %b",
+          if (!starts_in_order(m_irx_sop, start_sop[out_chan][head[out_chan]]))
+            fail($sformatf("m_irx beat of channel %0d with starts %b, its input beat has starts %b still due",
                            out_chan, m_irx_sop, start_sop[out_chan][head[out_chan]]));
-          head[out_chan] <= (head[out_chan] + 1) % FIFO_DEPTH;
-          next_count[out_chan]--;
+          if ((start_sop[out_chan][head[out_chan]] & ~m_irx_sop) != '0) begin
+            start_sop[out_chan][head[out_chan]] <= start_sop[out_chan][head[out_chan]] & ~m_irx_sop;
+          end else begin
+            head[out_chan] <= (head[out_chan] + 1) % FIFO_DEPTH;
+            next_count[out_chan]--;
+          end
         end
       end
       for (int c = 0; c < 4; c++) count[c] <= next_count[c];

@@ -494,7 +494,7 @@ module tb_irx_validator;
       beats[fin].next_end = 1'b1;
       beats[fin].next_bad = f.too_long;
       beats[fin].next_err = f.in_err;
-      beats[fin].fin = f.strip;
+      beats[fin].fin = f.strip && !f.too_long;
       beats[fin].neop++;
       if (f.strip && next_dl) begin
         beats[fin].next_dlast = 1'b1;
@@ -502,8 +502,10 @@ module tb_irx_validator;
         beats[fin].icv[beats[fin].ndlast*128+:128] = to_bus(icv_of(f));
         beats[fin].ndlast++;
       end
-      f.finished = f.strip;
-      f.declined = !f.strip;
+      // A frame found too long is left unstripped and judged at its end
+      f.finished = f.strip && !f.too_long;
+      f.declined = !f.finished;
+      if (f.strip && f.too_long) f.octets = f.bytes.size() - 12;
       if (next_dl) cov_fin_next++;
       if ((g0 + nseg - 1) / NS - fin >= 2) cov_skip_multi++;
     end
@@ -1338,8 +1340,8 @@ module tb_irx_validator;
       if (dut.u_precheck.look_valid && dut.u_precheck.finish) begin
         cov_finish++;
         if (dut.u_precheck.look_next_dlast) cov_finish_from_next++;
-        if (dut.u_precheck.look_next_bad) cov_next_bad++;
       end
+      if (dut.u_precheck.look_valid && dut.u_precheck.known_bad) cov_next_bad++;
       if (dut.u_precheck.look_valid && dut.u_precheck.look_next_end && !dut.u_precheck.finish)
         cov_decline++;
       if (dut.u_precheck.q_end_bad != '0) cov_end_bad++;
@@ -1541,7 +1543,9 @@ module tb_irx_validator;
       int n_fin;
       int n_decl;
       int n_decl_unknown;
+      int n_decl_long;
       n_fin = 0;
+      n_decl_long = 0;
       n_decl = 0;
       n_decl_unknown = 0;
       for (int c = 0; c < chans; c++)
@@ -1553,6 +1557,7 @@ module tb_irx_validator;
         if (chan_frames[c][i].declined) begin
           n_decl++;
           if (chan_frames[c][i].outcome == `ORB_IRX_UNKNOWN_SCI) n_decl_unknown++;
+          if (chan_frames[c][i].too_long) n_decl_long++;
         end
       end
       $display("output beats %0d, expected %0d", out_beats, expect_beats);
@@ -1563,7 +1568,7 @@ module tb_irx_validator;
           n_fin, fin_out[1], fin_out[2], fin_out[4], fin_out[5], fin_out[6], fin_out[3],
           fin_out[15], fin_out[11], cov_fin_next, n_decl, n_decl_unknown, cov_skip_multi);
       $display(
-          "coverage: finished at the pre-check %0d (from the next segment %0d, too long %0d), declined %0d, ends too long %0d, beats wholly consumed %0d",
+          "coverage: finished at the pre-check %0d (from the next segment %0d), found too long %0d, declined %0d, ends too long %0d, beats wholly consumed %0d",
           cov_finish, cov_finish_from_next, cov_next_bad, cov_decline, cov_end_bad,
           cov_consumed_beat);
       if (scen == "mixed" && (cov_finish == 0 || cov_finish_from_next == 0))
@@ -1574,7 +1579,7 @@ module tb_irx_validator;
           fail("no frame finished early with a bad ICV under Check and under Strict");
         if (fin_out[4] == 0) fail("no frame finished early below lowestPN");
         if (fin_out[15] == 0) fail("no frame finished early with an input error");
-        if (fin_out[11] == 0 || cov_next_bad == 0) fail("no frame finished early too long");
+        if (n_decl_long == 0 || cov_next_bad == 0) fail("no frame found too long at the pre-check and left unstripped");
         if (cov_end_bad == 0) fail("no frame found too long at its end");
         if (n_decl_unknown == 0 || cov_decline == 0) fail("no candidate with an unknown SCI declined");
         if (cov_skip_multi == 0) fail("no frame consumed over two beats or more");
