@@ -124,7 +124,7 @@ none gone. Each row ended as follows:
 | M39 | `etx_input_s_base_tokens` | killed | input checker `a_token_credit` |
 | M40 | `etx_input_l_tokens` | killed | input checker `a_beat_after` |
 | M41 | `irx_input_chan_tokens` | killed, then left the table (below) | input checker `a_tok_credit` |
-| M42 | `irx_validator_chan_rr_l` | killed | frame start and length compare |
+| M42 | `irx_validator_chan_rr_l` | killed, then left the table (below) | frame start and length compare |
 | M43 | `irx_validator_chan_reset_mid_l` | killed | replay checker `a_no_fall` |
 | M44 | `install_large_chan` | killed | cycle watchdog |
 | M45 | `regs_large_chan` | killed | cycle watchdog |
@@ -176,3 +176,8 @@ The row M41 left the table when the ingress input stage's token choice was
 rewritten as a grant by class and turn, because its line (`emit_found`) is
 gone. It had been killed. Nine rows of the draw on the channelized lines
 remain.
+
+The row M42 left the table when the ingress strip stopped holding a beat for
+the verdict of a later beat, because the line of its output select is gone.
+`units.tsv` now also names the files split out of the ingress input stage
+(`orb_irx_input_window.v` and `orb_irx_input_tok.v`) for later draws.
