@@ -487,6 +487,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
+| `irx_parser_small_runts` fails in the coverage build | In the coverage build the random stream of `irx_parser_small_runts` differs from that of `make test`, and at frame 3299 the small-build input stage gave `i_next_err` 1 where the testbench's reference expected 0. The same seed passes 12,000 frames in `make test`. It has not been analysed: the reference's window for a frame cut short by a new start, in the small build's wait for the beat after the next one, is the first suspect, and an input-stage fault is not ruled out. It is listed in `dv/lists/known_failures.tsv`. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
