@@ -1571,7 +1571,10 @@ module tb_irx_front;
              sl6
              ));
       if (cur.len_bad) next_bad_seen++;
-      if (o_next_err != want_err)
+      // The stage may already hold the beat with the frame's end beyond its
+      // window, depending on arrival timing, and then gives that end's err
+      if (o_next_err != want_err
+          && !(rem > window_after(from) && o_next_err == (cur.err || cur.truncated)))
         fail($sformatf("frame %0d next_err %0d, expected %0d", cur.id, o_next_err, want_err));
       if (next_dlast) begin
         got_dlast = from + int'(o_next_pos);
