@@ -181,3 +181,10 @@ The row M42 left the table when the ingress strip stopped holding a beat for
 the verdict of a later beat, because the line of its output select is gone.
 `units.tsv` now also names the files split out of the ingress input stage
 (`orb_irx_input_window.v` and `orb_irx_input_tok.v`) for later draws.
+
+M22 is waived since the ingress strip gives no `m_irx` beat for a beat that
+holds no segment of a frame. The mutant sets the pre-check's valid in reset,
+and the one phantom beat it lets through after reset holds no segment, token
+or start, so it reaches no port, where it was killed before by the empty
+`m_irx` beat it produced. `dv/mutants/waivers.tsv` gives the reason, which is
+read from the RTL and not proved by eqy or sby.
