@@ -177,7 +177,8 @@ with ``ready`` low. A stripped frame whose output ends in a beat counts as an
 end in that beat, also when its input ends in the next beat. Only a beat that
 holds a frame of less than 49 bytes on ``s_irx``, or of at most 48 bytes
 (large build) or 16 bytes (small build) on ``m_irx``, can cause the extra
-cycle.
+cycle. An ``m_irx`` beat therefore never holds more than ``MAX_SOF``
+frame ends.
 
 ``m_etx`` never has more than ``MAX_SOF`` starts or ``MAX_SOF`` ends in one
 beat, and packs frames into consecutive segments where it can. On ``m_irx``

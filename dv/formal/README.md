@@ -110,7 +110,9 @@ on the merged RTL of commit `eaa945d` at a load of about 5.
 Every planted fault was caught from reset, within 169 s on `ac33531`, 245 s
 on `b20c030` and 47 s on `eaa945d`. `irx_input_token_wait` is the row
 closest to the 300 s of a run. It took 122 s at a load of about 7, two runs
-at a time, before the split.
+at a time, before the split. On the split stage it ran past 300 s in a CI run beside other
+work, so it now runs in the `long` class with `dv/formal/run_formal.py
+long`, while its planted fault still runs in `make formal`.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
