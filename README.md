@@ -480,11 +480,11 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
-| Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The egress enable of the large `u_etx` (+183.8 ps from `m_etx_ready` into 340 enable copies of the egress farm) and the ingress enable that misses (above) are such nets, and only a layout's repair decides their real margin. Neither build top is laid out. |
+| Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The GCM cores' enables now fan out through a first level of kept copies (above), but other wide nets are still unbuffered before placement, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
-| CI time on 2 cores | The CI run of commit `a58af47` took 34 min 42 s and 165 processor-minutes on 8 cores, inside the aims of 40 minutes and about 180 processor-minutes, after the egress input-stage order and once proofs (125 s to 194 s each) moved to the `long` class. The run of commit `ce59d74` had taken 40 min 41 s and 195 processor-minutes with a layout beside it. A 2-core run has not been made; from the processor time it would take at least 83 minutes, inside CI's 120 minutes. |
+| CI time on 2 cores | A full `.ci/run` on two cores (`taskset -c 0,1`) has not been measured. Two runs were started beside other work on this machine and stopped before their end, because at that pace they would have run past the time left, so they give no figure. From the processor time of the 8-core runs it would take at least 85 minutes, inside CI's 120 minutes. The ingress token-wait proof moved to the `long` class, because it ran past its 300 s beside other work. |
 | Channelized mode closed with misses | Release 1.1 was marked with these misses of the mode's closure. The ingress latency in channelized runs of several beats is now met, because a frame whose output ends in a beat is finished with that beat (`doc/internals.rst`, Frames finished with the beat), and the ingress input stage's release wait is a bounded proof (Input-stage proofs incomplete). Still open: the layouts not passed or not made (`make pnr` row above) and the egress release bound with bounded runs only, each in its own row. |
-| `make synth` misses on the ingress enable in the large build | The ingress output buffer now decides the advance from its registered count against a registered limit, so no port reaches the enable copies through logic, and the small top meets 2,500 ps (+193.9 ps). The large `u_irx` still misses by 743.5 ps on that net: 244 ps of logic, then one gate driving all 492 enable copies of the ingress GCM core's delay lines, with no buffer tree before placement. Four buffer rules were tried (`syn/README.md`, Results of the channelized RTL). The fix left is a first level of kept copies in the GCM core, loaded from the buffer's decision one cycle earlier, which changes the port that both directions' GCM cores share. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
+| `make synth` not yet run on the two-level enable | The last `make synth` (commit `a259831`) missed 2,500 ps in the large `u_irx` by 743.5 ps: 244 ps of logic, then one gate driving the 492 enable copies of the ingress GCM core. The GCM core now takes the hold decision two cycles ahead (`adv_next_early`) and registers a first level of copies in the core, farm and GHASH, each feeding at most about 60 second-level copies, and the ingress output buffer and egress tail decide from registers alone (`doc/internals.rst`, GCM core and Hold domains). The decision net drives 12 loads in the large ingress and 10 in egress. Block runs of the two owners give +1,178.2 ps (large `orb_irx_outbuf`) and +1,500.2 ps (small `orb_etx_tail`), with the decision 323.4 and 129.6 ps after the clock (`syn/README.md`). `make synth` of both tops on this RTL has not finished: a run beside simulations mapped 22 of its parts and was stopped to leave the machine to the final CI run, so the slack of the stitched `u_irx`, `u_etx` and small top, and of the input stage's new window logic, is not known. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
