@@ -487,6 +487,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `make synth` not yet run on the two-level enable | The last `make synth` (commit `a259831`) missed 2,500 ps in the large `u_irx` by 743.5 ps: 244 ps of logic, then one gate driving the 492 enable copies of the ingress GCM core. The GCM core now takes the hold decision two cycles ahead (`adv_next_early`) and registers a first level of copies in the core, farm and GHASH, each feeding at most about 60 second-level copies, and the ingress output buffer and egress tail decide from registers alone (`doc/internals.rst`, GCM core and Hold domains). The decision net drives 12 loads in the large ingress and 10 in egress. Block runs of the two owners give +1,178.2 ps (large `orb_irx_outbuf`) and +1,500.2 ps (small `orb_etx_tail`), with the decision 323.4 and 129.6 ps after the clock (`syn/README.md`). `make synth` of both tops on this RTL has not finished: a run beside simulations mapped 22 of its parts and was stopped to leave the machine to the final CI run, so the slack of the stitched `u_irx`, `u_etx` and small top, and of the input stage's new window logic, is not known. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
+| Frames finished with the beat: gaps | The GHASH and farm unit testbenches tie `in_next_end` to 0, so the finishing of a tag from the next segment is tested in the GCM core testbench (`gcm_core_*_next_end*`) and at the top, not in those units alone. `i_next_err` of a frame found too long whose last segment lies beyond the input stage's window is 0 or that segment's `err`, as arrival timing gives, and the input-stage testbench accepts both. Only a frame finished early uses it, and its end always lies inside the window. The input stage's window logic (the end search and SL checks that decide `i_next_end`) has not been timed, because `make synth` has not run on this RTL. |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
