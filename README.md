@@ -216,10 +216,10 @@ outputs never held, every frame and counter matched the model of its channel:
 | Egress output segment use, 64 bytes | at least 98% | 100.00% | 99.96% | 99.42% | `tb_chan_perf_64` |
 | Egress output segment use, sizes by channel | at least 98% | 100.00% | 100.00% | 99.82% | `tb_chan_perf_by_chan` |
 | First-segment latency, egress, 64 bytes and sizes by channel | 96 cycles | 75 to 88 | 76 to 90 | 78 to 92 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
-| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 66 | 57 to 86 | 57 to 120 (missed) | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
+| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 60 | 57 to 60 | 57 to 60 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` (frames finished with the beat, run by hand on the RTL of this version) |
 | `s_irx_ready` low, 65, 1,518, 9,216 bytes and mix on every channel | never | 0 beats | 0 beats | 0 beats | `tb_chan_perf_65`, `_1518`, `_9216`, `_mix` (`long.list`) |
 | Egress output segment use, same runs | at least 98% | 99.84 to 100.00% | 99.92 to 100.00% | 99.96 to 100.00% | same |
-| First-segment latency, egress and ingress, same runs | 96 cycles | 72 to 89 and 61 to 68 | 73 to 91 and 58 to 77 | 70 to 84 and 58 to 146 (ingress missed at 65 bytes) | same (`dv/tb/README.rst`, Long runs of the mode) |
+| First-segment latency, egress and ingress, same runs | 96 cycles | 72 to 89 and 61 to 68 | 73 to 91 and 58 to 77 | 70 to 84 and 58 to 146 (ingress missed at 65 bytes, before frames were finished with the beat; not run again on this RTL) | same (`dv/tb/README.rst`, Long runs of the mode) |
 
 The ingress latency is counted from the beat that lets a frame's first beat
 proceed (`doc/interface.rst`, Latency of the mode), and its misses are in
