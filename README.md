@@ -483,7 +483,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The GCM cores' enables now fan out through a first level of kept copies (above), but other wide nets are still unbuffered before placement, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI time on 2 cores | A full `.ci/run` on two cores (`taskset -c 0,1`) has not been measured. Two runs were started beside other work on this machine and stopped before their end, because at that pace they would have run past the time left, so they give no figure. From the processor time of the 8-core runs it would take at least 85 minutes, inside CI's 120 minutes. The ingress token-wait proof moved to the `long` class, because it ran past its 300 s beside other work. |
-| CI time on this RTL not measured cleanly | The new top-level tests (`tb_finish_beat_*`, four `tb_chan_finish_beat_*`, `tb_three_ends_*`, `tb_sl_length_*`) and the longer lists (`tb_chan.list` now about 17 minutes in its coverage build) make CI longer. A run of commit `647094b` beside a 2-core run and other work took 5,158 s (86 min) and 386 processor-minutes by `/usr/bin/time -v`, past the aims of 40 minutes and about 180 processor-minutes. A run of commit `249a634` with the machine to itself had passed 99 tests without a failure after 29 minutes, with three lists at a time, and was still running when the session ended, so its time is not known. If CI stays past the aims, the channelized directed cases are the first candidates for `long.list`. |
+| CI time on this RTL not measured cleanly | The new top-level tests (`tb_finish_beat_*`, four `tb_chan_finish_beat_*`, `tb_three_ends_*`, `tb_sl_length_*`) and the longer lists (`tb_chan.list` now about 17 minutes in its coverage build) make CI longer. A run of commit `647094b` beside a 2-core run and other work took 5,158 s (86 min) and 386 processor-minutes by `/usr/bin/time -v`, past the aims of 40 minutes and about 180 processor-minutes. A run of commit `249a634` with the machine to itself had passed 145 tests without a failure after 46 minutes, with three lists at a time, and was still running when the session ended, so its time is not known. If CI stays past the aims, the channelized directed cases are the first candidates for `long.list`. |
 | Channelized mode closed with misses | Release 1.1 was marked with these misses of the mode's closure. The ingress latency in channelized runs of several beats is now met, because a frame whose output ends in a beat is finished with that beat (`doc/internals.rst`, Frames finished with the beat), and the ingress input stage's release wait is a bounded proof (Input-stage proofs incomplete). Still open: the layouts not passed or not made (`make pnr` row above) and the egress release bound with bounded runs only, each in its own row. |
 | `make synth` not yet run on the two-level enable | The last `make synth` (commit `a259831`) missed 2,500 ps in the large `u_irx` by 743.5 ps: 244 ps of logic, then one gate driving the 492 enable copies of the ingress GCM core. The GCM core now takes the hold decision two cycles ahead (`adv_next_early`) and registers a first level of copies in the core, farm and GHASH, each feeding at most about 60 second-level copies, and the ingress output buffer and egress tail decide from registers alone (`doc/internals.rst`, GCM core and Hold domains). The decision net drives 12 loads in the large ingress and 10 in egress. Block runs of the two owners give +1,178.2 ps (large `orb_irx_outbuf`) and +1,500.2 ps (small `orb_etx_tail`), with the decision 323.4 and 129.6 ps after the clock (`syn/README.md`). `make synth` of both tops on this RTL has not finished: a run beside simulations mapped 22 of its parts and was stopped to leave the machine to the final CI run, so the slack of the stitched `u_irx`, `u_etx` and small top, and of the input stage's new window logic, is not known. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
