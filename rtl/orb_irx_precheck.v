@@ -390,7 +390,7 @@ module orb_irx_precheck #(
   // leaves unstripped and is judged at its own end.
   wire known_bad = look_next_end && look_next_bad;
   wire finish = look_next_end && open_strip && !look_next_bad;
-  wire decline_bad_next = decline_bad || (look_next_end && !finish && look_next_bad);
+  wire decline_bad_next = decline_bad || known_bad;
 
   always @(posedge clk) begin
     if (rst) begin
