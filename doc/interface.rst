@@ -374,7 +374,8 @@ made in this order, and the first that decides the frame gives its outcome.
    include the updates of the SA's frames still in flight. This can differ
    from recovery in strict frame order only for a frame whose PN is 2^32 or
    more above that value, which then fails its ICV check (step 8). A sender
-   cannot skip that many PNs within the frames in flight.
+   cannot skip that many PNs within the frames in flight. If such a frame
+   passes (E set, C clear, Check), its secure data is undefined.
 6. With ``replayProtect`` set, a PN below ``lowestPN`` discards the frame
    with ``InPktsLate``.
 7. With ``validateFrames`` Disabled and C clear the frame is not checked. It
@@ -411,9 +412,10 @@ E       C       Received frame
 ``nextPN`` and ``lowestPN`` change only in step 9, by a ``lowestPN`` commit
 and by an install. A frame that arrives with ``err`` set on its last segment
 is processed as above except that it never changes ``nextPN`` or
-``lowestPN``. It leaves with ``err`` set and counts ``InPktsInErr`` on its
-SecY (the default SecY where it has no SC) in place of every counter of its
-outcome, octets included. The exception is an EAPOL frame with ``err``, which
+``lowestPN``. It leaves with ``err`` set and counts ``InPktsInErr`` on the
+SecY on which its outcome would count (the default SecY for the outcomes
+marked (default) in `Outcomes and counters`_) in place of every counter of
+its outcome, octets included. The exception is an EAPOL frame with ``err``, which
 passes with ``err`` and counts nothing.
 
 A ``sop`` on ``s_irx`` while a frame is still open breaks the bus rules. The
@@ -586,8 +588,9 @@ Commits per channel
 Every commit belongs to one channel: the channel of the part that holds the
 entry it names. A ``PORT`` commit names its channel in bits 1:0 of its
 ``INDEX`` and copies the one set of ``PORT_*`` staging registers into that
-channel's port settings. With the mode off, ``INDEX`` of a ``PORT`` commit is
-ignored.
+channel's port settings. With the mode on, a ``PORT`` commit whose ``INDEX``
+is 4 or more is answered SLVERR. With the mode off, ``INDEX`` of a ``PORT``
+commit is ignored.
 
 The commit rule holds per channel. A frame of channel ``c`` whose first
 segment is accepted in or before the cycle in which ``bvalid`` of a commit of
@@ -609,8 +612,10 @@ channel already has an install of that direction pending. In that case the
 write waits until that install has set its ``INSTALL_DONE`` bit. The engine
 expands the keys of the pending installs in turn, and each install then waits
 only for the frames of its own slot, so a stopped channel never delays the
-install of another channel. ``STATUS`` of the install block gains one bit
-per channel.
+install of another channel. An install of a channel that is stopped in the
+middle of a frame completes only after the channel moves, also when its slot
+has no frame in flight. ``STATUS`` of the install block gains one bit per
+channel.
 
 ======= =============== ==========================================================
 Bits    Field of STATUS Meaning
@@ -628,7 +633,10 @@ second token, as it normally can. As in `Ordering`_, the frames of its
 channel accepted after the write and up to the response find no SC, and
 later frames use the new SC. When ingress is busy in the response cycle, the
 new values enter in the first cycle in which it can take the token, and
-frames of the channel accepted before then also find no SC.
+frames of the channel accepted before then also find no SC. When the SC's
+channel is stopped in the middle of a frame, the new values enter after the
+channel's beat that ends that frame, and frames that start in that beat also
+find no SC.
 
 Writes of a stopped channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1147,7 +1155,8 @@ Op   Name          Index                         Staged values committed
                    ``4*NUM_RXSC``
 7    ``RXSC``      Receive SC, below             ``RXSC_CTRL``, ``RXSC_SCI_*``
                    ``NUM_RXSC``
-9    ``PORT``      Ignored                       ``PORT_*``
+9    ``PORT``      Ignored; the channel, below   ``PORT_*``
+                   4, in the channelized mode
 ==== ============= ============================= ================================
 
 Every other op answers SLVERR. A ``LOWPN`` commit sets the SA's
@@ -1175,8 +1184,10 @@ where ingress can take a token, and in that cycle the SC stops matching. The
 commit then waits until no frame of the SC's four SAs is in flight, which
 takes as long as ``m_irx`` needs to deliver them. The new SCI, SecY and valid
 bit then enter with the write response, which comes at most 100 cycles after
-the last frame of the SC accepted before the commit has left ``m_irx``. A
-``RXSC`` commit with valid clear leaves the SC not matching.
+the last frame of the SC accepted before the commit has left ``m_irx``,
+while ``m_irx_ready`` stays high. While it is held low, the response waits as
+the other tokens of `SA state`_ do. A ``RXSC`` commit with valid clear leaves
+the SC not matching.
 
 You can write the staging registers again as soon as a commit has its
 response.
@@ -1267,7 +1278,10 @@ outside the build gives a snapshot of zeros. Every field of a snapshot is
 taken in one cycle between the acceptance of the read and its response, so
 under traffic the snapshot is consistent but the frames it includes are not
 defined. A commit or install shows in the snapshot at most 100 cycles after
-its write response or its ``INSTALL_DONE``, also when no traffic flows.
+its write response or its ``INSTALL_DONE``, also when no traffic flows. A
+frame's update of ``nextPN`` or ``lowestPN`` shows in every snapshot taken 100
+cycles or more after the frame has left the output. The ``nextPN`` and
+``lowestPN`` of an SA that is not in use are undefined.
 
 Commit and install tokens travel with the frames of their direction and need
 no traffic to move. On an idle link a commit takes effect, and an install
@@ -1385,7 +1399,9 @@ those of the SC's SecY.
 A frame's counters are updated a few cycles after its outcome is final, so a
 read under traffic can come before the update of a frame that has already
 left. Once no frame has been in flight in either direction for 20 cycles,
-the counters include every frame accepted so far.
+the counters include every frame accepted so far. A dropped egress frame
+counts as in flight until a later egress frame leaves ``m_etx``, or for 200
+cycles after its last segment is accepted.
 
 Performance
 -----------
@@ -1408,7 +1424,8 @@ Ingress throughput           ``s_irx_ready`` stays high while ``m_irx_ready`` is
 Egress throughput            With ``s_etx`` always valid and ``m_etx_ready``
                              high, the segments occupied by output frames are at
                              least 98% of ``NUM_SEG`` times the cycles from the
-                             first output beat to the last, at fixed sizes of 64,
+                             first output beat to the cycle in which ``s_etx``
+                             takes its last beat, at fixed sizes of 64,
                              65, 1,518 and 9,216 bytes and for random mixes.
 Key install                  ``INSTALL_DONE`` is set within 600 cycles of the
                              cycle the ``CMD`` write is accepted, when the engine
