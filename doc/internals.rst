@@ -1307,7 +1307,8 @@ Unit                 Work
 ==================== ==========================================================
 
 The validator keeps ``lowestPN`` and ``nextPN`` of every receive SA in two
-``orb_regfile`` instances and checks replay twice. The pre-check, before the GCM core, recovers the
+``orb_regfile`` instances, with an in-use bit per SA beside them, and checks
+replay twice. The pre-check, before the GCM core, recovers the
 XPN upper half and marks a frame late against its view of ``lowestPN``.
 After the core, the frames that end in a beat (one per lane, at most
 ``MAX_SOF``, a frame finished with the beat included) pass three stages.
@@ -1323,8 +1324,9 @@ Evaluate      Takes the state from the write-back stage when that holds a
               write of the same SA, and the read otherwise. Applies the token
               of the beat, or parks it. Confirms the recovery of the PN,
               gives each frame its outcome and computes the new state.
-Write-back    Writes the table at the next advance, the token first and
-              then the lanes in order.
+Write-back    Writes the tables at the next advance, the token first and
+              then the lanes in order, and sets or clears the SA's in-use
+              bit in the same edge.
 ============= ===============================================================
 
 A frame's outcome is known one cycle after the read stage, so the beat
@@ -1347,6 +1349,31 @@ The pre-check takes the newest of these views of an SA's ``lowestPN``:
 The token mark that rides the GCM core's sideband is reset in the core and
 in the register that takes the core's output, so a token can enter in the
 first cycle after reset.
+
+The pre-check queues every ``LOWPN``, ``SA_VALID`` and ``SA_INVAL`` token in
+the order of the beats that carry them, and each takes one of the
+``TOK_DEPTH`` places (64). A beat carries at most one token, so the queue
+holds no more tokens than there are beats between the pre-check and the
+final stage. An ``SA_INVAL`` entry is marked as such and carries no PN. It
+is left out of the pre-check's ``lowestPN`` view and of every PN bypass of
+the replay stages, and it writes no PN table.
+
+The in-use bit of an SA is set by the write-back of its ``SA_VALID`` and
+cleared by that of its ``SA_INVAL``. A ``SA_VALID`` parked behind an open
+frame sets the bit when the frame closes, in the edge that writes the parked
+PNs. An ``SA_INVAL`` is never parked, so that a disable shows one pipeline
+latency after the token, even while a long frame of the SA is open. When it
+meets the open frame of its SA it withdraws the in-use mark of a
+``SA_VALID`` parked there, which would otherwise be applied after it. The
+PNs of that park are still written, with the SA out of use.
+
+The state read port (``sa_rd_addr``) reads the in-use bits and both PN tables
+in the same cycle and registers all three (``sa_rd_in_use``,
+``sa_rd_next_pn`` and ``sa_rd_lowest_pn``), so a snapshot shows the SA either
+before or after a token's write-back. Between an ``INSTALL`` and its
+``INSTALL_DONE`` the SA reads out of use with its earlier PNs, and it reads
+in use only with ``nextPN`` and ``lowestPN`` equal to the staged PN, or with
+what frames and commits made of them since.
 
 Channels in the validator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,7 +1398,7 @@ Walk                The open frame's descriptor, strip, replay and ICV
                     the next beat's channel is loaded a cycle early, and is
                     forwarded when it follows a beat of its own channel.
 Replay              The parked token (``lowestPN`` and ``nextPN`` with their
-                    set flags, and its SA)
+                    set flags, whether it puts the SA in use, and its SA)
 =================== =========================================================
 
 The walk gives the final stage the open frame of every channel, and the read

@@ -48,17 +48,13 @@ module orb_irx #(
     output wire [             MAX_SOF-1:0] rec_valid,
     output wire [  MAX_SOF*`ORB_REC_W-1:0] rec,
     output wire [             MAX_SOF-1:0] rec_conf,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Index bits above the table size are zero in the small build
     input  wire [           `ORB_SA_W-1:0] sa_rd_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg                             sa_rd_in_use,
+    output wire                            sa_rd_in_use,
     output wire [                    63:0] sa_rd_next_pn,
     output wire [                    63:0] sa_rd_lowest_pn
 );
 
   localparam NUM_RXSA = 4 * NUM_RXSC;
-  localparam SA_IDX_W = $clog2(NUM_RXSA);
   localparam USER_W = 13 * NUM_SEG + MAX_SOF * (`ORB_DESC_W + 130) + 10;
 
   wire adv;
@@ -291,26 +287,6 @@ module orb_irx #(
       .p_end_bad       (p_end_bad)
   );
 
-  // SA in use, kept from the parser's own tokens for the register read
-  reg  [ NUM_RXSA-1:0] in_use;
-  // Index bits above the table size are zero in the small build
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`ORB_SA_W-1:0] tok_index = p_tok[`ORB_T_INDEX];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ SA_IDX_W-1:0] tok_sa = tok_index[SA_IDX_W-1:0];
-  always @(posedge clk) begin
-    if (rst) begin
-      in_use <= {NUM_RXSA{1'b0}};
-    end else if (adv && p_tok[`ORB_T_VALID]) begin
-      if (p_tok[`ORB_T_OP] == `ORB_TOK_SA_VALID) in_use[tok_sa] <= 1'b1;
-      if (p_tok[`ORB_T_OP] == `ORB_TOK_SA_INVAL) in_use[tok_sa] <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    sa_rd_in_use <= in_use[sa_rd_addr[SA_IDX_W-1:0]];
-  end
-
   // Validator around the GCM core
   wire g_in_valid;
   wire [`ORB_SEG_W*NUM_SEG-1:0] g_in_data;
@@ -401,6 +377,7 @@ module orb_irx #(
       .ret_valid           (ret_valid),
       .ret_sa              (ret_sa),
       .sa_rd_addr          (sa_rd_addr),
+      .sa_rd_in_use        (sa_rd_in_use),
       .sa_rd_next_pn       (sa_rd_next_pn),
       .sa_rd_lowest_pn     (sa_rd_lowest_pn)
   );

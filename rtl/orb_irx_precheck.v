@@ -54,6 +54,7 @@ module orb_irx_precheck #(
     input  wire                            tok_pop,
     output wire                            tok_head_valid,
     output wire                            tok_head_set_next,
+    output wire                            tok_head_inval,
     output wire [           `ORB_SA_W-1:0] tok_head_sa,
     output wire [                    63:0] tok_head_pn,
     output wire [         `ORB_CHAN_W-1:0] tok_head_chan,
@@ -101,9 +102,14 @@ module orb_irx_precheck #(
     end
   endgenerate
 
-  // Replay tokens of the incoming beat
+  // Replay tokens of the incoming beat. SA_INVAL is queued with the others
+  // only to keep the in-use bits of the final stage in order, and carries no
+  // lowestPN.
   wire [`ORB_TOK_OP_W-1:0] tok_op = p_tok[`ORB_T_OP];
-  wire tok_in = p_tok[`ORB_T_VALID] && ((tok_op == `ORB_TOK_LOWPN) || (tok_op == `ORB_TOK_SA_VALID));
+  wire tok_in_inval = (tok_op == `ORB_TOK_SA_INVAL);
+  wire tok_in = p_tok[`ORB_T_VALID] && ((tok_op == `ORB_TOK_LOWPN) ||
+      (tok_op == `ORB_TOK_SA_VALID) || tok_in_inval);
+  wire tok_in_low = tok_in && !tok_in_inval;
   wire [`ORB_SA_W-1:0] tok_in_sa = p_tok[`ORB_T_INDEX];
   // Token data is wider than a PN
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +119,7 @@ module orb_irx_precheck #(
 
   // Tokens between this stage and the final stage, oldest first
   reg [TOK_DEPTH-1:0] fifo_set_next;
+  reg [TOK_DEPTH-1:0] fifo_inval;
   reg [`ORB_CHAN_W-1:0] fifo_chan[0:TOK_DEPTH-1];
   reg [`ORB_SA_W-1:0] fifo_sa[0:TOK_DEPTH-1];
   reg [63:0] fifo_pn[0:TOK_DEPTH-1];
@@ -137,6 +144,7 @@ module orb_irx_precheck #(
     if (pop) begin
       for (entry = 0; entry < TOK_DEPTH - 1; entry = entry + 1) begin
         fifo_set_next[entry] <= fifo_set_next[entry+1];
+        fifo_inval[entry]    <= fifo_inval[entry+1];
         fifo_chan[entry]     <= fifo_chan[entry+1];
         fifo_sa[entry]       <= fifo_sa[entry+1];
         fifo_pn[entry]       <= fifo_pn[entry+1];
@@ -146,6 +154,7 @@ module orb_irx_precheck #(
       for (entry = 0; entry < TOK_DEPTH; entry = entry + 1) begin
         if (push_index == entry[CNT_W-1:0]) begin
           fifo_set_next[entry] <= (tok_op == `ORB_TOK_SA_VALID);
+          fifo_inval[entry]    <= tok_in_inval;
           fifo_chan[entry]     <= tok_in_chan;
           fifo_sa[entry]       <= tok_in_sa;
           fifo_pn[entry]       <= tok_in_pn;
@@ -157,6 +166,7 @@ module orb_irx_precheck #(
   // The queue has no reset, so its head flag is cleared while it is empty
   assign tok_head_valid    = (fifo_count != 0);
   assign tok_head_set_next = fifo_set_next[0] && tok_head_valid;
+  assign tok_head_inval    = fifo_inval[0] && tok_head_valid;
   assign tok_head_sa       = fifo_sa[0];
   assign tok_head_pn       = fifo_pn[0];
   assign tok_head_chan     = fifo_chan[0];
@@ -186,9 +196,9 @@ module orb_irx_precheck #(
       look_desc_slot = p_desc[slot*`ORB_DESC_W+:`ORB_DESC_W];
       look_sa = look_desc_slot[`ORB_D_SA];
 
-      // Find the youngest queued token
+      // Find the youngest queued token that carries a lowestPN
       for (entry = 0; entry < TOK_DEPTH; entry = entry + 1)
-      fifo_match[entry] = (entry < fifo_count) && (fifo_sa[entry] == look_sa);
+      fifo_match[entry] = (entry < fifo_count) && !fifo_inval[entry] && (fifo_sa[entry] == look_sa);
       for (entry = 0; entry < TOK_DEPTH; entry = entry + 1)
       fifo_youngest[entry] = fifo_match[entry] && ((fifo_match >> entry) == {{(TOK_DEPTH - 1) {1'b0}}, 1'b1});
       fifo_low = 64'd0;
@@ -204,7 +214,7 @@ module orb_irx_precheck #(
       if (park_valid_own && (park_sa_own == look_sa)) low_look[slot*64+:64] = park_low_own;
       if (eval_tok_valid && (eval_tok_sa == look_sa)) low_look[slot*64+:64] = eval_tok_pn;
       if (|fifo_match) low_look[slot*64+:64] = fifo_low;
-      if (tok_in && (tok_in_sa == look_sa)) low_look[slot*64+:64] = tok_in_pn;
+      if (tok_in_low && (tok_in_sa == look_sa)) low_look[slot*64+:64] = tok_in_pn;
     end
   end
 

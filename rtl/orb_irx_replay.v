@@ -12,6 +12,7 @@ module orb_irx_replay #(
     input  wire                              adv,
     input  wire                              tok_valid,
     input  wire                              tok_set_next,
+    input  wire                              tok_inval,
     input  wire [             `ORB_SA_W-1:0] tok_sa,
     input  wire [                      63:0] tok_pn,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,6 +62,7 @@ module orb_irx_replay #(
     // Index bits above the table size are zero in the small build
     input  wire [             `ORB_SA_W-1:0] sa_rd_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+    output reg                               sa_rd_in_use,
     output reg  [                      63:0] sa_rd_next_pn,
     output reg  [                      63:0] sa_rd_lowest_pn
 );
@@ -85,6 +87,7 @@ module orb_irx_replay #(
   reg [  NUM_CHAN*64-1:0] park_low_reg;
   reg [     NUM_CHAN-1:0] park_next_set_reg;
   reg [  NUM_CHAN*64-1:0] park_next_reg;
+  reg [     NUM_CHAN-1:0] park_use_set_reg;
 
   // Write-back stage
   reg [      MAX_SOF-1:0] wb_write_reg;
@@ -94,6 +97,11 @@ module orb_irx_replay #(
   reg                     wb_tok_set_next_reg;
   reg [         SA_W-1:0] wb_tok_sa_reg;
   reg [             63:0] wb_tok_pn_reg;
+  reg                     wb_inval_reg;
+  reg                     wb_park_use_reg;
+
+  // SA in use, written with the PN tables
+  reg [     NUM_RXSA-1:0] in_use_reg;
 
   // Judge one frame against a lowestPN and give its outcome and whether it
   // updates the state. The PN comes recovered from the pre-check, so the
@@ -141,8 +149,10 @@ module orb_irx_replay #(
     end
   endfunction
 
-  // Evaluate stage registers
+  // Evaluate stage registers. eval_tok_reg marks a token that carries a PN,
+  // eval_inval_reg an SA_INVAL.
   reg eval_tok_reg;
+  reg eval_inval_reg;
   reg eval_tok_set_next_reg;
   reg [SA_W-1:0] eval_tok_sa_reg;
   reg [63:0] eval_tok_pn_reg;
@@ -275,11 +285,13 @@ module orb_irx_replay #(
 
   always @(posedge clk) begin
     if (rst) begin
-      eval_tok_reg <= 1'b0;
-      eval_valid   <= {MAX_SOF{1'b0}};
+      eval_tok_reg   <= 1'b0;
+      eval_inval_reg <= 1'b0;
+      eval_valid     <= {MAX_SOF{1'b0}};
     end else if (adv) begin
-      eval_tok_reg <= tok_valid;
-      eval_valid   <= lane_valid;
+      eval_tok_reg   <= tok_valid && !tok_inval;
+      eval_inval_reg <= tok_valid && tok_inval;
+      eval_valid     <= lane_valid;
     end
   end
 
@@ -350,9 +362,16 @@ module orb_irx_replay #(
   end
 
   // Token placement, behind the open frame of the token's own channel
-  wire tok_park = eval_tok_reg && eval_open_replay && (eval_tok_sa_reg == eval_open_sa);
+  wire tok_open_sa = eval_open_replay && (eval_tok_sa_reg == eval_open_sa);
+  wire tok_park = eval_tok_reg && tok_open_sa;
   wire tok_now = eval_tok_reg && !tok_park;
   wire tok_park_here = tok_park && (eval_tok_chan == eval_chan);
+
+  // An SA_INVAL is never parked, so that a disable shows without waiting for
+  // the open frame. It withdraws the in-use mark of an SA_VALID parked for
+  // the same SA instead, which would otherwise land after it.
+  wire inval_cancel = eval_inval_reg && tok_open_sa;
+  wire inval_cancel_here = inval_cancel && (eval_tok_chan == eval_chan);
 
   // Parked token of the beat's channel and of the token's channel
   wire park_valid_here = park_valid_reg[eval_chan];
@@ -361,6 +380,7 @@ module orb_irx_replay #(
   wire park_next_set_here = park_next_set_reg[eval_chan];
   wire [63:0] park_next_here = park_next_reg[eval_chan*64+:64];
   wire park_next_set_tok = park_next_set_reg[eval_tok_chan];
+  wire park_use_set_here = park_use_set_reg[eval_chan];
   wire [63:0] park_next_tok = park_next_reg[eval_tok_chan*64+:64];
 
   // Merge the token of this beat into the parked one of the beat's channel
@@ -369,6 +389,8 @@ module orb_irx_replay #(
   wire merge_next_set = park_next_set_here || (tok_park_here && eval_tok_set_next_reg);
   wire [63:0] merge_next = (tok_park_here && eval_tok_set_next_reg) ? eval_tok_pn_reg :
       park_next_here;
+  wire merge_use_set = (park_use_set_here && !inval_cancel_here) ||
+      (tok_park_here && eval_tok_set_next_reg);
 
   // Park register of the token's channel after the token
   wire tok_next_set = park_next_set_tok || eval_tok_set_next_reg;
@@ -406,6 +428,7 @@ module orb_irx_replay #(
   wire park_apply = eval_valid[0] && eval_open && (park_valid_here || tok_park_here);
   wire park_low_take = park_apply && merge_low_set;
   wire park_next_take = park_apply && merge_next_set;
+  wire park_use_take = park_apply && merge_use_set;
   wire [63:0] post0_low = park_low_take ? merge_low : update0 ? low0_update : low0;
   wire [63:0] post0_next = park_next_take ? merge_next : update0 ? next0_update : next0;
   wire write0 = eval_valid[0] && (eval_replay[0] || park_apply);
@@ -539,11 +562,15 @@ module orb_irx_replay #(
   // Write-back stage
   always @(posedge clk) begin
     if (rst) begin
-      wb_write_reg <= {MAX_SOF{1'b0}};
-      wb_tok_reg   <= 1'b0;
+      wb_write_reg    <= {MAX_SOF{1'b0}};
+      wb_tok_reg      <= 1'b0;
+      wb_inval_reg    <= 1'b0;
+      wb_park_use_reg <= 1'b0;
     end else if (adv) begin
-      wb_write_reg <= lane_write;
-      wb_tok_reg   <= tok_now;
+      wb_write_reg    <= lane_write;
+      wb_tok_reg      <= tok_now;
+      wb_inval_reg    <= eval_inval_reg;
+      wb_park_use_reg <= park_use_take;
     end
   end
 
@@ -557,6 +584,19 @@ module orb_irx_replay #(
     end
   end
 
+  // Set and clear the in-use marks in the same edge as the PN writes of the
+  // same token. A parked SA_VALID marks the SA when its frame closes, and an
+  // SA_INVAL clears it last, as it is the later of the two.
+  always @(posedge clk) begin
+    if (rst) begin
+      in_use_reg <= {NUM_RXSA{1'b0}};
+    end else if (adv) begin
+      if (wb_park_use_reg) in_use_reg[wb_sa_reg[IDX_W-1:0]] <= 1'b1;
+      if (wb_tok_reg && wb_tok_set_next_reg) in_use_reg[wb_tok_sa_reg[IDX_W-1:0]] <= 1'b1;
+      if (wb_inval_reg) in_use_reg[wb_tok_sa_reg[IDX_W-1:0]] <= 1'b0;
+    end
+  end
+
   // Park a token for the open frame of its channel, release it after that
   // frame's update
   integer park_chan;
@@ -565,16 +605,21 @@ module orb_irx_replay #(
       park_valid_reg    <= {NUM_CHAN{1'b0}};
       park_low_set_reg  <= {NUM_CHAN{1'b0}};
       park_next_set_reg <= {NUM_CHAN{1'b0}};
+      park_use_set_reg  <= {NUM_CHAN{1'b0}};
     end else if (adv) begin
       for (park_chan = 0; park_chan < NUM_CHAN; park_chan = park_chan + 1) begin
         if (eval_valid[0] && eval_open && (eval_chan == park_chan[CHAN_IDX_W-1:0])) begin
           park_valid_reg[park_chan]    <= 1'b0;
           park_low_set_reg[park_chan]  <= 1'b0;
           park_next_set_reg[park_chan] <= 1'b0;
+          park_use_set_reg[park_chan]  <= 1'b0;
         end else if (tok_park && (eval_tok_chan == park_chan[CHAN_IDX_W-1:0])) begin
           park_valid_reg[park_chan]    <= 1'b1;
           park_low_set_reg[park_chan]  <= 1'b1;
           park_next_set_reg[park_chan] <= tok_next_set;
+          park_use_set_reg[park_chan]  <= park_use_set_reg[park_chan] || eval_tok_set_next_reg;
+        end else if (inval_cancel && (eval_tok_chan == park_chan[CHAN_IDX_W-1:0])) begin
+          park_use_set_reg[park_chan] <= 1'b0;
         end
       end
     end
@@ -612,8 +657,9 @@ module orb_irx_replay #(
     end
   endgenerate
 
-  // Register read
+  // Register read, every field from the same cycle
   always @(posedge clk) begin
+    sa_rd_in_use    <= in_use_reg[sa_rd_addr[IDX_W-1:0]];
     sa_rd_next_pn   <= reg_next_rd;
     sa_rd_lowest_pn <= reg_low_rd;
   end

@@ -71,6 +71,7 @@ module orb_irx_validator #(
     output wire [             MAX_SOF-1:0] ret_valid,
     output wire [   MAX_SOF*`ORB_SA_W-1:0] ret_sa,
     input  wire [           `ORB_SA_W-1:0] sa_rd_addr,
+    output wire                            sa_rd_in_use,
     output wire [                    63:0] sa_rd_next_pn,
     output wire [                    63:0] sa_rd_lowest_pn
 );
@@ -117,6 +118,7 @@ module orb_irx_validator #(
   wire tok_pop;
   wire tok_head_valid;
   wire tok_head_set_next;
+  wire tok_head_inval;
   wire [`ORB_SA_W-1:0] tok_head_sa;
   wire [63:0] tok_head_pn;
   wire [`ORB_CHAN_W-1:0] tok_head_chan;
@@ -189,6 +191,7 @@ module orb_irx_validator #(
       .tok_pop          (tok_pop),
       .tok_head_valid   (tok_head_valid),
       .tok_head_set_next(tok_head_set_next),
+      .tok_head_inval   (tok_head_inval),
       .tok_head_sa      (tok_head_sa),
       .tok_head_pn      (tok_head_pn),
       .tok_head_chan    (tok_head_chan),
@@ -385,6 +388,7 @@ module orb_irx_validator #(
       .adv            (adv),
       .tok_valid      (b_tok && tok_head_valid),
       .tok_set_next   (tok_head_set_next),
+      .tok_inval      (tok_head_inval),
       .tok_sa         (tok_head_sa),
       .tok_pn         (tok_head_pn),
       .tok_chan       (tok_head_chan),
@@ -422,6 +426,7 @@ module orb_irx_validator #(
       .wb_tok_sa      (wb_tok_sa),
       .wb_tok_low     (wb_tok_low),
       .sa_rd_addr     (sa_rd_addr),
+      .sa_rd_in_use   (sa_rd_in_use),
       .sa_rd_next_pn  (sa_rd_next_pn),
       .sa_rd_lowest_pn(sa_rd_lowest_pn)
   );

@@ -11,7 +11,9 @@ module orb_irx_replay_update_sva #(
     input logic                          rst,
     input logic                          adv,
     input logic                          tok_valid,
+    input logic                          tok_valid_all,
     input logic                          tok_set_next,
+    input logic                          tok_inval,
     input logic [         `ORB_SA_W-1:0] tok_sa,
     input logic [                  63:0] tok_pn,
     input logic [       `ORB_CHAN_W-1:0] tok_chan,
@@ -30,7 +32,8 @@ module orb_irx_replay_update_sva #(
     input logic [NUM_CHAN*`ORB_SA_W-1:0] park_sa,
     input logic [       NUM_CHAN*64-1:0] park_low,
     input logic [       NUM_RXSA*64-1:0] low_table,
-    input logic [       NUM_RXSA*64-1:0] next_table
+    input logic [       NUM_RXSA*64-1:0] next_table,
+    input logic [          NUM_RXSA-1:0] in_use
 );
 
   // Events of a beat per SA at the ports: a good frame or a commit token
@@ -296,6 +299,39 @@ module orb_irx_replay_update_sva #(
   assert property (@(posedge clk) disable iff (rst) primed |-> (fell & ~applied_prev) == '0)
   else $error("%m: replay state fell without an applied or released commit");
 
+  // In-use marks. An SA goes in use only in the edge that writes a token's
+  // PN, and out of use only in the edge that ends an SA_INVAL's write-back.
+  logic [NUM_RXSA-1:0] inval_port;
+  logic [NUM_RXSA-1:0] eval_inval;
+  logic [NUM_RXSA-1:0] wb_inval;
+  logic [NUM_RXSA-1:0] inval_prev;
+  logic [NUM_RXSA-1:0] use_prev;
+  always_comb begin
+    inval_port = '0;
+    if (tok_valid_all && tok_inval && tok_sa < NUM_RXSA) inval_port[tok_sa] = 1'b1;
+  end
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eval_inval <= '0;
+      wb_inval   <= '0;
+    end else if (adv) begin
+      eval_inval <= inval_port;
+      wb_inval   <= eval_inval;
+    end
+    inval_prev <= adv ? wb_inval : '0;
+    use_prev   <= in_use;
+  end
+
+  a_use_rise :
+  assert property (@(posedge clk) disable iff (rst)
+      primed |-> (in_use & ~use_prev & ~applied_prev) == '0)
+  else $error("%m: an SA went in use without a token written with it");
+
+  a_use_fall :
+  assert property (@(posedge clk) disable iff (rst)
+      primed |-> (~in_use & use_prev & ~inval_prev) == '0)
+  else $error("%m: an SA went out of use without an SA_INVAL");
+
 endmodule
 
 bind orb_irx_replay orb_irx_replay_update_sva #(
@@ -306,8 +342,10 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .clk         (clk),
     .rst         (rst),
     .adv         (adv),
-    .tok_valid   (tok_valid),
+    .tok_valid   (tok_valid && !tok_inval),
+    .tok_valid_all(tok_valid),
     .tok_set_next(tok_set_next),
+    .tok_inval   (tok_inval),
     .tok_sa      (tok_sa),
     .tok_pn      (tok_pn),
     .tok_chan    (tok_chan),
@@ -326,5 +364,6 @@ bind orb_irx_replay orb_irx_replay_update_sva #(
     .park_sa     (park_sa_reg),
     .park_low    (park_low_reg),
     .low_table   (u_low_table.entry_reg),
-    .next_table  (u_next_table.entry_reg)
+    .next_table  (u_next_table.entry_reg),
+    .in_use      (in_use_reg)
 );

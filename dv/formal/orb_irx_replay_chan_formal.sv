@@ -12,6 +12,7 @@ module orb_irx_replay_chan_formal #(
     input wire                          adv,
     input wire                          tok_valid,
     input wire                          tok_set_next,
+    input wire                          tok_inval,
     input wire [         `ORB_SA_W-1:0] tok_sa,
     input wire [                  63:0] tok_pn,
     input wire [       `ORB_CHAN_W-1:0] tok_chan,
@@ -65,6 +66,7 @@ module orb_irx_replay_chan_formal #(
       .adv            (adv),
       .tok_valid      (tok_valid),
       .tok_set_next   (tok_set_next),
+      .tok_inval      (tok_inval),
       .tok_sa         (tok_sa),
       .tok_pn         (tok_pn),
       .tok_chan       (tok_chan),
@@ -166,7 +168,10 @@ module orb_irx_replay_chan_formal #(
 
   // Decide the token's place from the open frame of its own channel, never
   // from the beat that carries it
-  wire tok_parks = tok_valid && open_replay[tok_chan] && tok_sa == open_sa[tok_chan*SA_W+:SA_W];
+  // An SA_INVAL carries no PN, is never parked and must leave both tables
+  // and the park alone
+  wire tok_pn_valid = tok_valid && !tok_inval;
+  wire tok_parks = tok_pn_valid && open_replay[tok_chan] && tok_sa == open_sa[tok_chan*SA_W+:SA_W];
 
   // Copy of the evaluate stage
   reg eval_frame_reg;
@@ -185,7 +190,7 @@ module orb_irx_replay_chan_formal #(
       eval_close_reg <= 1'b0;
     end else if (adv) begin
       eval_frame_reg <= frame_ok;
-      eval_tok_reg   <= tok_valid;
+      eval_tok_reg   <= tok_pn_valid;
       eval_close_reg <= close;
     end
   end

@@ -11,6 +11,7 @@ module orb_irx_replay_formal #(
     input wire                         adv,
     input wire                         tok_valid,
     input wire                         tok_set_next,
+    input wire                         tok_inval,
     input wire [        `ORB_SA_W-1:0] tok_sa,
     input wire [                 63:0] tok_pn,
     input wire                         open_replay,
@@ -60,6 +61,7 @@ module orb_irx_replay_formal #(
       .adv            (adv),
       .tok_valid      (tok_valid),
       .tok_set_next   (tok_set_next),
+      .tok_inval      (tok_inval),
       .tok_sa         (tok_sa),
       .tok_pn         (tok_pn),
       .tok_chan       (2'd0),
@@ -143,7 +145,8 @@ module orb_irx_replay_formal #(
         frame_ok = 1'b1;
     end
   end
-  wire tok_watch = tok_valid && tok_sa == watch;
+  // An SA_INVAL carries no PN and must leave both tables alone
+  wire tok_watch = tok_valid && !tok_inval && tok_sa == watch;
 
   // Carry the events of a beat through the evaluate and write-back stages,
   // where the token parks or is released against the frame closing there

@@ -49,9 +49,17 @@ module tb_irx_validator;
     bit is_token;
     int frame;
     bit set_next;
+    bit inval;
     int sa;
     longint unsigned pn;
   } event_t;
+
+  // State of an SA as a snapshot shows it
+  typedef struct {
+    bit in_use;
+    longint unsigned next;
+    longint unsigned low;
+  } snap_t;
 
   typedef struct {
     logic valid;
@@ -131,6 +139,7 @@ module tb_irx_validator;
   wire [MS*`ORB_REC_W-1:0] rec;
   wire [MS*`ORB_SA_W-1:0] ret_sa;
   logic [`ORB_SA_W-1:0] sa_rd_addr;
+  wire sa_rd_in_use;
   wire [63:0] sa_rd_next_pn, sa_rd_lowest_pn;
 
   orb_irx_validator #(
@@ -200,6 +209,7 @@ module tb_irx_validator;
       .ret_valid      (ret_valid),
       .ret_sa         (ret_sa),
       .sa_rd_addr     (sa_rd_addr),
+      .sa_rd_in_use   (sa_rd_in_use),
       .sa_rd_next_pn  (sa_rd_next_pn),
       .sa_rd_lowest_pn(sa_rd_lowest_pn)
   );
@@ -328,6 +338,9 @@ module tb_irx_validator;
   logic [1:0] sa_suite[SA_COUNT];
   longint unsigned model_low[int];
   longint unsigned model_next[int];
+  bit model_use[int];
+  snap_t snap_seq[int][$];
+  bit sa_off[int];
   longint unsigned gen_next[int];
 
   function automatic int urange(int lo, int hi);
@@ -393,11 +406,28 @@ module tb_irx_validator;
 
   // Place a token on a given beat, which must hold no frame start
   function automatic void place_token_at(int b, bit set_next, int sa, longint unsigned pn);
+    place_op_at(b, set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN, sa, pn);
+  endfunction
+
+  // Take an SA out of use with an SA_INVAL, after the frames generated so
+  // far or on a given beat
+  function automatic void place_inval(int sa);
+    int b;
+    b = cursor / NS;
+    ensure_beat(b);
+    if (beats[b].nsop > 0) b++;
+    ensure_beat(b);
+    if (cursor < b * NS) cursor = b * NS;
+    place_op_at(b, `ORB_TOK_SA_INVAL, sa, 64'd0);
+  endfunction
+
+  function automatic void place_op_at(int b, logic [`ORB_TOK_OP_W-1:0] op, int sa,
+                                      longint unsigned pn);
     logic [`ORB_TOK_W-1:0] t;
     event_t e;
     t = '0;
     t[`ORB_T_VALID] = 1'b1;
-    t[`ORB_T_OP] = set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN;
+    t[`ORB_T_OP] = op;
     t[`ORB_T_INDEX] = `ORB_SA_W'(sa);
     t[`ORB_T_CHAN] = `ORB_CHAN_W'(cur_chan);
     t[`ORB_T_DATA] = `ORB_TOK_DATA_W'(pn);
@@ -405,7 +435,8 @@ module tb_irx_validator;
     tok_word.push_back(t);
     e.is_token = 1'b1;
     e.frame = -1;
-    e.set_next = set_next;
+    e.set_next = (op == `ORB_TOK_SA_VALID);
+    e.inval = (op == `ORB_TOK_SA_INVAL);
     e.sa = sa;
     e.pn = pn;
     events.push_back(e);
@@ -514,6 +545,7 @@ module tb_irx_validator;
     e.is_token = 1'b0;
     e.frame = f.id;
     e.set_next = 1'b0;
+    e.inval = 1'b0;
     e.sa = 0;
     e.pn = 0;
     events.push_back(e);
@@ -665,6 +697,14 @@ module tb_irx_validator;
         lowpn_pct = 20;
         gap_max   = 0;
       end
+      "snapshot": begin
+        long_pct  = 40;
+        small_pct = 40;
+        sa_used   = 4;
+        lowpn_pct = 5;
+        other_pct = 2;
+        bad_pct   = 4;
+      end
       default: ;
     endcase
     if (suite_sel == "xpn") force_xpn = 1;
@@ -687,6 +727,8 @@ module tb_irx_validator;
     f.id = id;
     f.chan = cur_chan;
     sa_index = urange(0, sa_used - 1);
+    // Frames only of SAs in use, and the first SA is never taken out of use
+    while (sa_off.exists(sa_index) && sa_off[sa_index]) sa_index = urange(0, sa_used - 1);
     sa = sa_id[sa_index];
     validate = 2'(urange(0, 2));
     if ($urandom % 100 < 60) validate = `ORB_VAL_STRICT;
@@ -829,11 +871,59 @@ module tb_irx_validator;
     f.outcome = (f.in_err && outcome != `ORB_IRX_EAPOL) ? `ORB_IRX_IN_ERR : outcome;
   endfunction
 
+  // Install an SA with a fresh PN or take it out of use, after the frames
+  // generated so far
+  function automatic void toggle_sa(int index);
+    int sa;
+    longint unsigned init;
+    sa = sa_id[index];
+    if (sa_off[index]) begin
+      init = longint'(urange(1, 5000));
+      if (sa_suite[index] >= `ORB_SUITE_XPN128 && ($urandom % 2))
+        init = 64'h0000_0002_FFFF_FF00 + longint'(urange(0, 255));
+      gen_next[sa] = init;
+      place_token(1'b1, sa, init);
+    end else place_inval(sa);
+    sa_off[index] = !sa_off[index];
+  endfunction
+
+  // Disable and reinstall an SA on beats inside its own open frame, and
+  // sometimes disable it again right after the install
+  function automatic void toggle_in_frame(Frame f);
+    int first;
+    int last;
+    int b1;
+    int b2;
+    int sa;
+    int index;
+    first = (cursor - (f.bytes.size() + 15) / 16) / NS;
+    last  = (cursor - 1) / NS;
+    sa = int'(f.desc[`ORB_D_SA]);
+    index = -1;
+    for (int i = 1; i < sa_used; i++) if (sa_id[i] == sa) index = i;
+    if (index < 0 || last - first < 4) return;
+    b1 = urange(first + 1, last - 3);
+    b2 = urange(b1 + 1, last - 2);
+    place_op_at(b1, `ORB_TOK_SA_INVAL, sa, 64'd0);
+    if ($urandom % 3 == 0) begin
+      sa_off[index] = 1'b1;
+      return;
+    end
+    gen_next[sa] = longint'(urange(1, 5000));
+    place_token_at(b2, 1'b1, sa, gen_next[sa]);
+    if ($urandom % 2) begin
+      place_op_at(urange(b2, last - 1), `ORB_TOK_SA_INVAL, sa, 64'd0);
+      sa_off[index] = 1'b1;
+    end
+  endfunction
+
   // Build the whole stimulus and the expected results
   task automatic build();
     int sa;
     setup_scenario();
     cursor = 0;
+    sa_off.delete();
+    for (int i = 0; i < sa_used; i++) sa_off[i] = 1'b0;
     for (int i = 0; i < SA_COUNT; i++) begin
       sa_id[i] = (i * 37 + int'(seed % 11)) % NUM_RXSA;
       // Receive SA index bits 8:7 name the channel
@@ -865,9 +955,12 @@ module tb_irx_validator;
         if (value == 0) value = 1;
         place_token(1'b0, pick, value);
       end
+      // Installs and disables between frames
+      if (scen == "snapshot" && ($urandom % 100 < 4)) toggle_sa(urange(1, sa_used - 1));
       f = make_frame(n);
       frames.push_back(f);
       place_frame(f, urange(0, gap_max));
+      if (scen == "snapshot" && f.replay && ($urandom % 100 < 30)) toggle_in_frame(f);
 
       // Commits of the SA on beats inside its long frame, one or two. A
       // commit right after a frame finds that frame already closed when its
@@ -893,16 +986,59 @@ module tb_irx_validator;
       end
     end
 
-    // Walk the events in order through the sequential model
+    // Installs and disables with no frame, spaced out on empty beats, some
+    // right after one another
+    if (scen == "snapshot") begin
+      for (int k = 0; k < 16; k++) begin
+        int index;
+        index = urange(1, sa_used - 1);
+        cursor += NS * urange(4, 40);
+        toggle_sa(index);
+        if ($urandom % 3 == 0) toggle_sa(index);
+        else if (!sa_off[index] && ($urandom % 3 == 0)) begin
+          cursor += NS * urange(0, 4);
+          place_token(1'b0, sa_id[index], gen_next[sa_id[index]] + longint'(urange(0, 8)));
+        end
+      end
+      cursor += NS * 8;
+      ensure_beat(cursor / NS);
+    end
+
+    // Walk the events in order through the sequential model, and keep each
+    // SA's states in order for the snapshot check
+    for (int i = 0; i < sa_used; i++) begin
+      snap_t first;
+      first.in_use = 1'b0;
+      first.next = 0;
+      first.low = 0;
+      if (!snap_seq.exists(sa_id[i])) snap_seq[sa_id[i]].push_back(first);
+    end
     foreach (events[i]) begin
+      snap_t st;
+      int sa_ev;
       if (events[i].is_token) begin
-        model_low[events[i].sa] = events[i].pn;
-        if (events[i].set_next) model_next[events[i].sa] = events[i].pn;
-      end else model_frame(frames[events[i].frame]);
+        sa_ev = events[i].sa;
+        if (events[i].inval) model_use[sa_ev] = 1'b0;
+        else begin
+          model_low[sa_ev] = events[i].pn;
+          if (events[i].set_next) begin
+            model_next[sa_ev] = events[i].pn;
+            model_use[sa_ev]  = 1'b1;
+          end
+        end
+      end else begin
+        sa_ev = int'(frames[events[i].frame].desc[`ORB_D_SA]);
+        model_frame(frames[events[i].frame]);
+      end
+      st.in_use = model_use.exists(sa_ev) ? model_use[sa_ev] : 1'b0;
+      st.next = model_next.exists(sa_ev) ? model_next[sa_ev] : 0;
+      st.low = model_low.exists(sa_ev) ? model_low[sa_ev] : 0;
+      snap_seq[sa_ev].push_back(st);
       if ($test$plusargs("trace")) begin
         if (events[i].is_token)
           $display(
-              "token sa %0d pn %0h set_next %0d", events[i].sa, events[i].pn, events[i].set_next
+              "token sa %0d pn %0h set_next %0d inval %0d", events[i].sa, events[i].pn,
+              events[i].set_next, events[i].inval
           );
         else begin
           Frame f;
@@ -1376,6 +1512,65 @@ module tb_irx_validator;
     end
   end
 
+  // Snapshot monitor. Read a random SA every cycle and match each answer to
+  // the SA's model states in order. An SA in use must show one model state in
+  // use, nextPN and lowestPN included, and an SA out of use any PN.
+  bit snap_on = 1'b0;
+  int snap_pos[int];
+  bit snap_seen_use[int];
+  int snap_reads = 0;
+  int cov_snap_rise = 0;
+  int cov_snap_fall = 0;
+  int cov_inval_open = 0;
+  int cov_inval_parked = 0;
+  int snap_addr_d1 = -1;
+  int snap_addr_d2 = -1;
+  always @(posedge clk) begin
+    if (rst || !snap_on) begin
+      snap_addr_d1 <= -1;
+      snap_addr_d2 <= -1;
+    end else begin
+      int sa;
+      if (snap_addr_d2 >= 0) check_snapshot(snap_addr_d2, sa_rd_in_use, sa_rd_next_pn, sa_rd_lowest_pn);
+      sa = all_sa[urange(0, all_sa.size() - 1)];
+      sa_rd_addr <= `ORB_SA_W'(sa);
+      snap_addr_d1 <= sa;
+      snap_addr_d2 <= snap_addr_d1;
+    end
+  end
+
+  function automatic void check_snapshot(int sa, bit in_use, longint unsigned next,
+                                         longint unsigned low);
+    int pos;
+    int found;
+    snap_reads++;
+    pos = snap_pos.exists(sa) ? snap_pos[sa] : 0;
+    found = -1;
+    for (int i = pos; i < snap_seq[sa].size() && found < 0; i++)
+    if (snap_seq[sa][i].in_use == in_use &&
+        (!in_use || (snap_seq[sa][i].next == next && snap_seq[sa][i].low == low)))
+      found = i;
+    if (found < 0) begin
+      fail($sformatf(
+           "snapshot of SA %0d in use %0d next %0h low %0h matches no model state from %0d of %0d",
+           sa, in_use, next, low, pos, snap_seq[sa].size()));
+      return;
+    end
+    if (snap_seen_use.exists(sa) && snap_seen_use[sa] != in_use) begin
+      if (in_use) cov_snap_rise++;
+      else cov_snap_fall++;
+    end
+    snap_seen_use[sa] = in_use;
+    snap_pos[sa] = found;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && adv && dut.u_replay.inval_cancel) begin
+      cov_inval_open++;
+      if (dut.u_replay.park_use_set_reg[dut.u_replay.eval_tok_chan]) cov_inval_parked++;
+    end
+  end
+
   // Test sequence
   longint cycle = 0;
   longint reset_cycle = 0;
@@ -1425,6 +1620,7 @@ module tb_irx_validator;
     go = 1'b1;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
+    snap_on = (scen == "snapshot");
 
     // Reset in mid-traffic, then replay the stimulus from its first token
     if (scen == "reset_mid") begin
@@ -1447,13 +1643,16 @@ module tb_irx_validator;
       first_item_cycle = -1;
       rst <= 1'b0;
     end
-    while (total_out() < total_frames() && cycle < WATCHDOG) begin
+    while ((total_out() < total_frames() || (snap_on && item_index < items.size())) &&
+           cycle < WATCHDOG) begin
       repeat (1000) @(posedge clk);
       $display("cycle %0d: %0d of %0d items taken, %0d frames out, %0d records, %0d errors", cycle,
                item_index, items.size(), total_out(), total_rec(), failures);
     end
     if (cycle >= WATCHDOG) fail("watchdog: traffic did not drain");
     repeat (GCM_LAT + 20) @(posedge clk);
+    snap_on = 1'b0;
+    @(posedge clk);
     for (int c = 0; c < chans; c++) begin
       if (rec_count[c] != chan_frames[c].size())
         fail($sformatf(
@@ -1468,12 +1667,16 @@ module tb_irx_validator;
       sa_rd_addr <= `ORB_SA_W'(all_sa[i]);
       @(posedge clk);
       @(posedge clk);
-      if (sa_rd_next_pn != model_next[all_sa[i]] || sa_rd_lowest_pn != model_low[all_sa[i]])
+      if (sa_rd_in_use != model_use[all_sa[i]] ||
+          (model_use[all_sa[i]] &&
+           (sa_rd_next_pn != model_next[all_sa[i]] || sa_rd_lowest_pn != model_low[all_sa[i]])))
         fail($sformatf(
-             "SA %0d state next %0h low %0h, expected next %0h low %0h",
+             "SA %0d state in use %0d next %0h low %0h, expected in use %0d next %0h low %0h",
              all_sa[i],
+             sa_rd_in_use,
              sa_rd_next_pn,
              sa_rd_lowest_pn,
+             model_use[all_sa[i]],
              model_next[all_sa[i]],
              model_low[all_sa[i]]
              ));
@@ -1490,6 +1693,15 @@ module tb_irx_validator;
         "coverage: park %0d applied %0d same-SA pairs %0d (first updated %0d) late at pre-check %0d at final %0d upper-half 2 %0d",
         cov_park, cov_park_apply, cov_pair, cov_pair_update, cov_pre_late, cov_final_late,
         cov_wrap);
+
+    if (scen == "snapshot") begin
+      $display(
+          "coverage: snapshots %0d, seen going in use %0d and out of use %0d, SA_INVAL with its SA's frame open %0d (over a parked SA_VALID %0d)",
+          snap_reads, cov_snap_rise, cov_snap_fall, cov_inval_open, cov_inval_parked);
+      if (cov_snap_rise == 0 || cov_snap_fall == 0) fail("no snapshot saw an SA go in and out of use");
+      if (cov_inval_open == 0 || cov_inval_parked == 0)
+        fail("no SA_INVAL met its SA's open frame with an SA_VALID parked");
+    end
 
     // Each directed scenario must reach the case it is named after
     if ((scen == "lowpn_long" || scen == "lowpn_open") && cov_park_apply == 0)
