@@ -1100,6 +1100,16 @@ and that mark is in the beat that gives its verdict. A frame that ends before
 the byte its SL gives has its ``dlast`` moved to its ``eop`` segment, on its
 last byte. Such a frame is always bad, so its ICV is never compared.
 
+A start that cuts F at the end of B closes F in B's slot when the start
+arrives, which can be after A has left without F's end. In the small build
+F's output can then end in A (a frame with an SCI and no SL that fills B to
+its end), and no beat would finish it. The input stage finds such a frame
+when it releases B, from the channel's open-frame state and F's end in B,
+and moves its ``dlast`` to its last byte, so that its output ends in B with
+``err``. A cut frame is discarded, so its length, content and ICV are
+undefined. In the large build, with or without channels, such a cut ends F
+in B's last segment, and F's output then ends in B anyway.
+
 The input stage keeps, per channel, whether the frame open at the last
 released beat was finished early. Segments of that frame in the channel's
 later beats are marked in ``i_skip`` up to its ``eop``, and the mark ends

@@ -57,6 +57,9 @@ module orb_irx_input_window #(
   // Segments of the frame's first beat and the next one, which decide
   // whether its length is known when it leaves
   localparam KNOWN_SEG = 2 * NUM_SEG;
+  // Only below four segments a beat can a frame cut at a beat's end have its
+  // output end in the beat before
+  localparam LATE_CUT = (NUM_SEG < 4) ? 1 : 0;
 
   // Length of a frame ending in a segment, saturated past 112 bytes
   function automatic [7:0] end_len;
@@ -152,11 +155,19 @@ module orb_irx_input_window #(
   reg end_wrong;
   reg [3:0] eop_pos;
   reg [3:0] last_own_index;
+  reg late_end;
   always @* begin
     head_dlast = {NUM_SEG{1'b0}};
     head_dlast_pos = {NUM_SEG * 4{1'b0}};
     head_skip = {NUM_SEG{1'b0}};
     head_end_bad = {NUM_SEG{1'b0}};
+
+    // Find a frame without SL from the channel's earlier beat whose output
+    // end lies in that beat, although the beat left without its end. Only
+    // a start that arrived after that beat's release ends a frame so.
+    late_end = LATE_CUT != 0 && cont_good && !cont_skip && !cont_sl && !win_sop[0]
+        && !win_eop[0] && !win_sop[1] && win_eop[1] && (cont_sc || win_empty[7]);
+
     for (m = 0; m < NUM_SEG; m = m + 1) begin
       own_good = cont_good;
       own_sl = cont_sl;
@@ -190,6 +201,14 @@ module orb_irx_input_window #(
       end else begin
         head_dlast[m] = !win_eop[m] && win_eop[m+1] && !win_sop[m+1];
         head_dlast_pos[4*m+:4] = 4'd15 - win_empty[4*(m+1)+:4];
+
+        // Move a late cut frame's dlast to its last byte, so that its output
+        // ends in this beat
+        if (late_end && m == 0) head_dlast[m] = 1'b0;
+        if (late_end && m == 1) begin
+          head_dlast[m] = 1'b1;
+          head_dlast_pos[4*m+:4] = eop_pos;
+        end
       end
       head_dlast[m] = head_dlast[m] && own_good && !own_skip && win_use[m];
       head_skip[m] = own_skip && win_use[m];

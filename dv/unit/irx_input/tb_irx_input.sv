@@ -209,8 +209,16 @@ module tb_irx_input;
   frame_t frame_by_id[int];
   int frames_queued[NUM_CHAN];
 
-  function automatic void queue_frame(frame_t f);
+  // A frame cut after cut_segs segments has no end of its own, so a start
+  // of its channel must follow it at once
+  function automatic void queue_frame(frame_t f, int cut_segs = 0);
     int segs = (f.bytes.size() + 15) / 16;
+    if (cut_segs > 0) begin
+      segs = cut_segs;
+      f.bytes = f.bytes[0:16*segs-1];
+      f.err = 1;
+      model_frame(f);
+    end
     frame_by_id[f.id] = f;
     for (int s = 0; s < segs; s++) begin
       seg_t g;
@@ -218,7 +226,7 @@ module tb_irx_input;
       for (int b = 0; b < 16; b++)
       if (16 * s + b < f.bytes.size()) g.data[8*b+:8] = f.bytes[16*s+b];
       g.sop   = s == 0;
-      g.eop   = s == segs - 1;
+      g.eop   = cut_segs == 0 && s == segs - 1;
       g.empty = g.eop ? 4'(16 * segs - f.bytes.size()) : 4'd0;
       g.err   = g.eop && f.err;
       g.used  = 1;
@@ -338,6 +346,7 @@ module tb_irx_input;
   bit stop_req[NUM_CHAN];
   bit driving = 0;
   int beats_per_chan[NUM_CHAN];
+  int last_take[NUM_CHAN];
   int beat_limit[NUM_CHAN];
 
   function automatic bit has_work(int c);
@@ -449,6 +458,7 @@ module tb_irx_input;
           stop_req[s_chan] = 0;
         end
         beats_per_chan[s_chan]++;
+        last_take[s_chan] = cycle;
         s_valid <= 1'b0;
       end
       if (tok_valid && tok_ready[tok[`ORB_T_CHAN]]) begin
@@ -797,6 +807,51 @@ module tb_irx_input;
     stopped[stop] = 0;
   endtask
 
+  // A frame without SL, with an SCI, cut at the end of its second beat of
+  // its channel, and the start of an untagged 64-byte frame after it at once
+  // or after idle cycles of that channel, while another channel sends
+  int late_cases = 0;
+  task automatic late_cut_case(int c, int start, int gap);
+    frame_t f;
+    frame_t g;
+    int segs;
+    int taken;
+    int cut_take;
+    segs = 2 * NUM_SEG - start;
+    f = make_frame(c, 16 * segs + 100);
+    f.bytes[12] = 8'h88;
+    f.bytes[13] = 8'hE5;
+    f.bytes[14] = {4'b0010, 4'($urandom)};
+    f.bytes[15] = 8'd0;
+    f.err = 0;
+    model_frame(f);
+    g = make_frame(c, 64);
+    g.bytes[12] = 8'h08;
+    g.err = 0;
+    model_frame(g);
+    taken = beats_per_chan[c];
+    queue_idle(c, start);
+    queue_frame(f, segs);
+    if (gap == 0) queue_frame(g);
+    while (beats_per_chan[c] < taken + 2) @(posedge clk);
+    cut_take = last_take[c];
+    if (gap != 0) begin
+      queue_frame(make_frame((c + 1) % NUM_CHAN, rnd(64, 400)));
+      repeat (gap - 1) @(posedge clk);
+      queue_frame(g);
+    end
+    while (beats_per_chan[c] < taken + 3) @(posedge clk);
+    $display("cycle %0d: channel %0d frame %0d of %0d bytes cut, next start after %0d idle cycles",
+             cycle, c, f.id, f.bytes.size(), last_take[c] - cut_take - 1);
+    if (last_take[c] - cut_take - 1 < gap)
+      fail($sformatf(
+           "cutting start after %0d idle cycles, wanted %0d", last_take[c] - cut_take - 1, gap));
+    if (gap == 0 && last_take[c] != cut_take + 1) fail("cutting start did not follow at once");
+    for (int ch = 0; ch < NUM_CHAN; ch++)
+      while (expect_q[ch].size() != 0 || seg_q[ch].size() != 0) @(posedge clk);
+    late_cases++;
+  endtask
+
   int unsigned seed_value;
 
   initial begin
@@ -865,6 +920,11 @@ module tb_irx_input;
         order_kind = 3;
         frames_wanted = 300;
       end
+      "chan_late_cut": begin
+        size_kind = 4;
+        order_kind = 1;
+        frames_wanted = 0;
+      end
       "chan_stalls": begin
         size_kind = 4;
         order_kind = 1;
@@ -894,6 +954,11 @@ module tb_irx_input;
       stopped[2] = 0;
     end else if (seed_name == "chan_credit") begin
       credit_case(1, 1000);
+    end else if (seed_name == "chan_late_cut") begin
+      int gaps[4] = '{0, 1, 5, 40};
+      for (int i = 0; i < 8; i++) late_cut_case(i % NUM_CHAN, (i % 2) * (NUM_SEG - 1), gaps[i/2]);
+      $display("cycle %0d: %0d late cuts done, random traffic follows", cycle, late_cases);
+      frames_wanted = 150;
     end else if (seed_name == "chan_tokens") begin
       // Fill a stopped channel's token queue, with tokens of the others too
       stop_mid_frame(1, 500);

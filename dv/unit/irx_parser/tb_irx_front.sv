@@ -219,6 +219,7 @@ module tb_irx_front;
   bit garbage_after_reset = 1;
   bit sl_pairs = 0;
   bit idle_tokens = 0;
+  bit late_cuts = 0;
   int idle_rounds = 40;
   // Cycles from acceptance to the output for a token on an idle pipeline
   int idle_limit = 24;
@@ -256,6 +257,10 @@ module tb_irx_front;
     int in_dlast;
     bit finished;
     int start_seg;
+    // Lowest dlast that keeps the frame's output end out of the beats it
+    // was not finished with, and a dlast moved to the last byte by a late cut
+    int min_dlast;
+    bit late_dlast;
     // Parser view, and the descriptor for the other decision of a frame whose
     // length the input stage may or may not know at its start
     bit ambiguous;
@@ -662,6 +667,11 @@ module tb_irx_front;
   frame_t q_frame[$];
   int frames_queued = 0;
   bit directed = 0;
+  // Idle cycles before a given beat, and the cycles in which beats were taken
+  int beats_sent = 0;
+  int pause_beat = -1;
+  int pause_left = 0;
+  int take_cycle[$];
 
   function automatic void queue_idle();
     q_data.push_back({$urandom, $urandom, $urandom, $urandom});
@@ -683,10 +693,10 @@ module tb_irx_front;
     end
   endfunction
 
-  function automatic void queue_frame(frame_t f, bit cut);
+  function automatic void queue_frame(frame_t f, bit cut, int cut_segs = 0);
     int segs = (f.bytes.size() + 15) / 16;
     if (cut) begin
-      segs = rnd(1, segs - 1);
+      segs = (cut_segs > 0) ? cut_segs : rnd(1, segs - 1);
       f.bytes = f.bytes[0:16*segs-1];
       f.err = 1;
       f.truncated = 1;
@@ -800,6 +810,26 @@ module tb_irx_front;
         end
       end
     end
+  endfunction
+
+  // Frame without SL, with an SCI whose SC has an SA in use, long enough to
+  // be cut after the given number of segments
+  function automatic frame_t make_late_cut(int segs);
+    frame_t f = make_exact_sc((16 * segs < 200) ? 212 : 16 * segs + 100, 1);
+    int first = rnd(0, NUM_RXSC - 1);
+    f.bytes[15] = 8'd0;
+    for (int n = 0; n < NUM_RXSC; n++) begin
+      int i = (first + n) % NUM_RXSC;
+      bit lowest = m_sc_valid[i];
+      for (int j = 0; j < i; j++) if (m_sc_valid[j] && m_sc_sci[j] == m_sc_sci[i]) lowest = 0;
+      for (int an = 0; an < 4; an++)
+      if (lowest && m_sa_in_use[4*i+an]) begin
+        put_bytes(f, 20, m_sc_sci[i], 8);
+        f.bytes[14][1:0] = 2'(an);
+        return f;
+      end
+    end
+    return f;
   endfunction
 
   // Directed beat with three frames finishing: A ends in segment 1, B fills 2 to 5, and C
@@ -919,6 +949,8 @@ module tb_irx_front;
   int skip_beats_seen = 0;
   int wait_more_seen = 0;
   int skip_through_seen = 0;
+  int late_dlast_seen = 0;
+  int late_cases = 0;
   int outcome_count[16];
 
   function automatic void fail(string msg);
@@ -961,6 +993,7 @@ module tb_irx_front;
   task automatic load_beat();
     s_valid <= 1'b1;
     beat_used = 0;
+    beats_sent++;
     if (beat_budget > 0) beat_budget--;
     for (int k = 0; k < NUM_SEG; k++) begin
       if (q_data.size() == 0) queue_idle();
@@ -984,10 +1017,12 @@ module tb_irx_front;
     int segs = (len + 15) / 16;
     bit known = m + segs <= 2 * NUM_SEG || m + 5 < 2 * NUM_SEG;
     bit bad_start = f.is_tagged && (known ? f.len_bad : sl6 >= 48);
-    f.in_cand   = f.is_tagged && !bad_start;
-    f.in_check  = f.in_cand && !known;
-    f.finished  = 0;
+    f.in_cand = f.is_tagged && !bad_start;
+    f.in_check = f.in_cand && !known;
+    f.finished = 0;
     f.start_seg = m;
+    f.min_dlast = 0;
+    f.late_dlast = 0;
     f.ambiguous = f.truncated && f.is_tagged && sl6 < 48 && m + len / 16 == 2 * NUM_SEG;
     if (sl6 == 0) f.in_dlast = len - 17;
     else if (12 + tag + sl6 - 1 > len - 1) f.in_dlast = len - 1;
@@ -1037,7 +1072,7 @@ module tb_irx_front;
              want_dlast,
              f.bytes.size()
              ));
-      else if (!f.len_bad)
+      else if (!f.len_bad && !f.late_dlast)
         for (int i = 0; i < 16; i++)
         if (got_icv[8*i+:8] != at(f, f.dlast_off + 1 + i)) begin
           fail($sformatf(
@@ -1053,6 +1088,13 @@ module tb_irx_front;
         end
     end else if (got_dlast >= 0)
       fail($sformatf("frame %0d has dlast at %0d, expected none", f.id, got_dlast));
+    if (got_dlast >= 0 && got_dlast < f.min_dlast)
+      fail($sformatf(
+           "frame %0d dlast at %0d puts its output end in a beat that left without it (len %0d)",
+           f.id,
+           got_dlast,
+           f.bytes.size()
+           ));
     frames_out++;
     last_progress = cycle;
     if (frames_out % 500 == 0)
@@ -1263,6 +1305,7 @@ module tb_irx_front;
             push_frame_event(beat_frames[k]);
           end
           segs_in += beat_used;
+          if (directed) take_cycle.push_back(cycle);
           s_valid <= 1'b0;
         end
         if (tok_valid && tok_ready) begin
@@ -1275,8 +1318,10 @@ module tb_irx_front;
           if (tok_q.size() == 0) setup_done = 1;
           if ((!s_valid || s_ready) && !chance(
                   pct_gap
-              ) && q_data.size() != 0 && setup_done && beat_budget != 0)
-            load_beat();
+              ) && q_data.size() != 0 && setup_done && beat_budget != 0) begin
+            if (pause_left > 0 && beats_sent == pause_beat) pause_left--;
+            else load_beat();
+          end
           if ((!tok_valid || tok_ready) && tok_q.size() != 0 && chance(60)) begin
             tok_valid <= 1'b1;
             tok <= tok_q.pop_front();
@@ -1506,6 +1551,8 @@ module tb_irx_front;
                ));
       end
       check_next_end(from, want_dlast);
+      // A frame left open here must have its output end in a later beat
+      if (cur.in_cand && !cur.finished) cur.min_dlast = from + ((at(cur, 14) & 8'h20) ? 16 : 8);
     endfunction
 
     // Window after the beat in bytes, with the beat after next for a short
@@ -1544,6 +1591,14 @@ module tb_irx_front;
           got_icv   = o_icv[128*end_slot+:128];
         end
         cur.finished = o_next_end;
+        // Without the cut in sight, a frame whose output would end in this
+        // beat gets its dlast on its last byte, where its cut end lies
+        if (!o_next_end && cur.in_cand && cur.in_dlast < from + tag) begin
+          cur.in_dlast   = cur.bytes.size() - 1;
+          cur.dlast_off  = cur.in_dlast;
+          cur.late_dlast = 1;
+          late_dlast_seen++;
+        end
         return;
       end
       if (o_next_end != want_end) begin
@@ -1582,6 +1637,53 @@ module tb_irx_front;
       end
       cur.finished = 1;
     endfunction
+
+    // Frames without SL cut at the end of their second beat, starting in the
+    // first and in the last segment of a beat, with the cutting start at
+    // once and after 1, 5 and 40 idle cycles
+    task automatic run_late_cuts();
+      int gaps[4] = '{0, 1, 5, 40};
+      int saved_stall;
+      int saved_gap;
+      int first;
+      int idle;
+      int segs;
+      frame_t f;
+      frame_t g;
+      saved_stall = pct_stall;
+      saved_gap = pct_gap;
+      directed = 1;
+      pct_stall = 0;
+      pct_gap = 0;
+      wait_drained();
+      foreach (gaps[i]) begin
+        for (int start = 0; start < NUM_SEG; start += NUM_SEG - 1) begin
+          segs = 2 * NUM_SEG - start;
+          align_to(start);
+          first = take_cycle.size();
+          f = make_late_cut(segs);
+          f.id = next_id++;
+          queue_frame(f, 1, segs);
+          g = make_untagged(0, 64);
+          while (g.bytes.size() < 64) g.bytes.push_back(8'($urandom));
+          g.id = next_id++;
+          queue_frame(g, 0);
+          pause_beat = beats_sent + 2;
+          pause_left = gaps[i];
+          wait_drained();
+          idle = take_cycle[first+2] - take_cycle[first+1] - 1;
+          $display(
+              "cycle %0d: frame %0d of %0d bytes cut at its second beat's end, %0d idle cycles",
+              cycle, f.id, f.bytes.size(), idle);
+          if (idle != gaps[i])
+            fail($sformatf("cutting start came after %0d idle cycles, wanted %0d", idle, gaps[i]));
+          late_cases++;
+        end
+      end
+      pct_stall = saved_stall;
+      pct_gap   = saved_gap;
+      directed  = 0;
+    endtask
 
     initial begin
       if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "mixed_traffic";
@@ -1627,6 +1729,10 @@ module tb_irx_front;
           max_len = 2000;
           frames_wanted = 2000;
         end
+        "late_cut": begin
+          late_cuts = 1;
+          frames_wanted = 2000;
+        end
         default: ;
       endcase
       void'($value$plusargs("FRAMES=%d", frames_wanted));
@@ -1639,6 +1745,7 @@ module tb_irx_front;
       queue_three_ends();
       queue_early_end_split();
       queue_sl_cases();
+      if (late_cuts) run_late_cuts();
       if (idle_tokens) run_idle_tokens();
       for (int r = 0; r < resets_wanted; r++) begin
         int target;
@@ -1674,6 +1781,11 @@ module tb_irx_front;
       $display("%0d frames found bad at their end, %0d finished after the beat after next",
                end_bad_seen, wait_more_seen);
       $display("%0d beats skipped through by a frame finished earlier", skip_through_seen);
+      $display("%0d frames cut late with their dlast moved, %0d directed late cuts",
+               late_dlast_seen, late_cases);
+      // Below four segments every directed cut is found after the beat left
+      if (NUM_SEG < 4 && late_dlast_seen < late_cases)
+        fail("a directed late cut did not move its frame's dlast");
       if (NUM_SEG < 4 && wait_more_seen == 0) fail("no frame waited for the beat after next");
       if (NUM_SEG < 4 && skip_through_seen == 0) fail("no frame was skipped through a whole beat");
       if (next_end_seen == 0) fail("no frame finished with the beat before its end");
