@@ -295,6 +295,12 @@ package orb_model_pkg;
     int outcome_hits[2][16];
     int export_fd;
 
+    // Every change of one watched SA in order, with the first cycle whose frames see it
+    int watch_slot;
+    bit watch_ingress;
+    sa_t watch_log[$];
+    longint watch_cycles[$];
+
     function new(string name, int num_secy, int num_rxsc, int num_rule);
       this.name = name;
       this.num_secy = num_secy;
@@ -302,6 +308,7 @@ package orb_model_pkg;
       this.num_rule = num_rule;
       export_fd = 0;
       chan = -1;
+      watch_slot = -1;
       reset();
     endfunction
 
@@ -394,6 +401,15 @@ package orb_model_pkg;
         end
         default: ;
       endcase
+      if (action.kind == ACT_LOWPN) note_sa(1, action.index, action.stamp + 1);
+      if (action.kind == ACT_SA_INVAL || action.kind == ACT_SA_INSTALL)
+        note_sa(action.ingress, action.index, action.stamp + 1);
+    endfunction
+
+    function void note_sa(bit ingress, int slot, longint cycle);
+      if (slot != watch_slot || ingress != watch_ingress) return;
+      watch_log.push_back(ingress ? rx_sa[slot] : tx_sa[slot]);
+      watch_cycles.push_back(cycle);
     endfunction
 
     // Classify an egress frame against the rule table
@@ -499,6 +515,7 @@ package orb_model_pkg;
       if (res.pn == max_pn) tx_sa[slot].exhausted = 1;
       if (res.pn >= (suite_xpn(policy.suite) ? thr64 : {32'h0, thr32}))
         tx_sa[slot].threshold = 1;
+      note_sa(0, slot, frame.start_cycle);
 
       // Secure and count; the undefined byte of a cut frame moves behind the SecTAG and spoils the ICV
       res.data = protect_frame(frame.data, policy, encoding_an[index], tx_sa[slot], res.pn);
@@ -555,6 +572,15 @@ package orb_model_pkg;
       lowest_pn = 0;
       if (slot >= (ingress ? 4 * num_rxsc : 4 * num_secy)) return;
       sa = ingress ? rx_sa[slot] : tx_sa[slot];
+      sa_view(ingress, sa, state, next_pn, lowest_pn);
+    endfunction
+
+    // Fields of a snapshot of an SA entry
+    function void sa_view(bit ingress, sa_t sa, output bit [31:0] state, output bit [63:0] next_pn,
+                          output bit [63:0] lowest_pn);
+      state = 0;
+      next_pn = 0;
+      lowest_pn = 0;
       state[`ORB_SA_STATE_IN_USE] = sa.in_use;
       if (ingress) begin
         next_pn = sa.next_pn[63:0];
@@ -574,7 +600,8 @@ package orb_model_pkg;
       return -1;
     endfunction
 
-    // Ingress processing of one secured frame
+    // Ingress processing of one secured frame. A frame cut by a sop is a frame of the cut length
+    // that arrived with err.
     virtual function orb_result ingress(orb_frame frame);
       orb_result res = new();
       bytes_t f = frame.data;
@@ -603,6 +630,10 @@ package orb_model_pkg;
 
       // Read the default SecY only once the changes before this frame are applied
       apply_until(frame.start_cycle);
+      if (frame.cut) begin
+        frame = frame.copy();
+        frame.err = 1;
+      end
       dsecy = part_secy(port.irx_secy);
       res.sc = -1;
       res.sa = -1;
@@ -780,6 +811,7 @@ package orb_model_pkg;
             sa.next_pn - {33'h0, secy[secy_index].window} : 65'h0;
         if (floor > {1'b0, sa.lowest_pn}) sa.lowest_pn = floor[63:0];
         rx_sa[update_slot] = sa;
+        note_sa(1, update_slot, frame.start_cycle);
       end
       return count_irx(res);
     endfunction

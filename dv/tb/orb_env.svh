@@ -60,6 +60,7 @@ class orb_env extends orb_stream_hook;
   int irx_err_outcomes[16];
   int etx_err_compared;
   int cuts_sent;
+  int irx_cuts_sent;
   bit irx_log;
   longint irx_log_in[$];
   longint irx_log_out[$];
@@ -294,6 +295,7 @@ class orb_env extends orb_stream_hook;
         res = model.ingress(frame);
         res.note = frame.hex(32);
         irx_in++;
+        if (frame.cut) irx_cuts_sent++;
         cov.ingress(res.outcome, model.secy_policy(res.secy).suite, frame.start_seg, frame.err,
                     model.secy_policy(res.secy).validate);
         if (res.xpn_wrap && (res.outcome == `ORB_IRX_OK || res.outcome == `ORB_IRX_DELAYED)) cov.hit(0);

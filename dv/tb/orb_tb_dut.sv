@@ -233,7 +233,8 @@ module orb_tb_dut #(
   );
 
   orb_stream_checker #(
-      .NUM_SEG(NUM_SEG)
+      .NUM_SEG  (NUM_SEG),
+      .ALLOW_CUT(1)
   ) u_s_irx_check (
       .clk(sys.clk),
       .rst(sys.rst),
@@ -269,5 +270,6 @@ module orb_tb_dut #(
   assign sys.bus_failures = u_s_etx_check.failures + u_m_etx_check.failures +
       u_s_irx_check.failures + u_m_irx_check.failures;
   assign sys.etx_cuts = u_s_etx_check.cuts;
+  assign sys.irx_cuts = u_s_irx_check.cuts;
 
 endmodule

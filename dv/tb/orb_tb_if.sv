@@ -84,6 +84,7 @@ interface orb_sys_if (
   int bus_failures;
   int chan_failures;
   int etx_cuts;
+  int irx_cuts;
 
   clocking cb @(posedge clk);
     default input #1step;

@@ -141,6 +141,8 @@ class orb_tests;
       "finish_beat": test_finish_beat();
       "three_ends": test_three_ends();
       "sl_length": test_sl_length();
+      "snapshot": test_snapshot();
+      "irx_cut": test_irx_cut();
       default: run_chan_test();
     endcase
     finish();
@@ -179,6 +181,8 @@ class orb_tests;
     if (peer != null) peer.drain();
     check(sys.etx_cuts == env.cuts_sent, $sformatf("s_etx carried %0d sops inside open frames, %0d were sent",
                                                    sys.etx_cuts, env.cuts_sent));
+    check(sys.irx_cuts == env.irx_cuts_sent, $sformatf("s_irx carried %0d sops inside open frames, %0d were sent",
+                                                       sys.irx_cuts, env.irx_cuts_sent));
     check(env.etx_sink.max_starts <= max_sof && env.etx_sink.max_ends <= max_sof,
           $sformatf("m_etx carried %0d starts and %0d ends in one beat (limit %0d)",
                     env.etx_sink.max_starts, env.etx_sink.max_ends, max_sof));
@@ -1874,4 +1878,6 @@ class orb_tests;
 `include "orb_chan_tests.svh"
 `include "orb_release_tests.svh"
 `include "orb_finish_tests.svh"
+`include "orb_snapshot_tests.svh"
+`include "orb_irx_cut_tests.svh"
 endclass
