@@ -92,9 +92,13 @@
     check(first.start_seg == start, $sformatf("%s: F started in segment %0d", label, first.start_seg));
     check(behind.start_seg == ends_at % num_seg, $sformatf("%s: G started in segment %0d", label, behind.start_seg));
     cut_beat = beats > 1 ? env.irx_source.beat_after(0, first.start_cycle, beats - 1) : first.start_cycle;
-    if (beat_end)
-      check(behind.start_cycle == cut_beat + idle + 1,
+    // The bus rules are broken by the cut, so s_irx_ready may fall for G's beat
+    if (beat_end) begin
+      check(env.irx_source.beat_after(0, cut_beat, 1) == behind.start_cycle,
+            $sformatf("%s: another beat came between the beat that ends F and G's beat", label));
+      check(behind.start_cycle > cut_beat + idle,
             $sformatf("%s: G came %0d cycles after the beat that ends F", label, behind.start_cycle - cut_beat));
+    end
     else check(behind.start_cycle == cut_beat, $sformatf("%s: G came in cycle %0d, F's cut in %0d", label,
                                                            behind.start_cycle, cut_beat));
 
