@@ -1411,8 +1411,11 @@ Egress throughput            With ``s_etx`` always valid and ``m_etx_ready``
                              first output beat to the last, at fixed sizes of 64,
                              65, 1,518 and 9,216 bytes and for random mixes.
 Key install                  ``INSTALL_DONE`` is set within 600 cycles of the
-                             cycle the ``CMD`` write is accepted, when the engine
-                             is idle and the outputs are not held.
+                             key's last word, also while the engine works on an
+                             earlier command. The last word is the ``CMD``
+                             write, which follows the staging writes, and the
+                             time counts from the cycle it is accepted. A held
+                             output can delay it further (`Key install`_).
 ============================ =====================================================
 
 A frame occupies every segment from its ``sop`` segment to its ``eop``

@@ -834,7 +834,7 @@
 
     // The install of the stopped channel completes once it moves. Its done bit may already have
     // been cleared with that of another channel's install, so it is cleared without a check.
-    env.host.install_wait(1, pending_slot, pending_key, 1, pending_accept, cycles);
+    env.host.install_wait(1, pending_slot, pending_key, 1, pending_accept, cycles, 1);
     env.axil.write_simple(`ORB_REG_IRQ_STATUS, 32'(1) << `ORB_IRQ_IRX_INSTALL_DONE);
     env.rx_installed[pending_slot] = 1;
     env.peer_pn[pending_slot] = 1;
@@ -941,7 +941,7 @@
 
     // Let the channel go and wait for its install
     resume_channel(stalled);
-    env.host.install_wait(1, slot, key, 1, pending_accept, cycles);
+    env.host.install_wait(1, slot, key, 1, pending_accept, cycles, 1);
     env.host.clear_install_done(1);
     env.rx_keys[slot] = key;
     env.peer_pn[slot] = 1;
@@ -1011,7 +1011,7 @@
     for (int c = 0; c < chans; c++) resume_channel(c);
     for (int c = 0; c < chans; c++) begin
       for (int d = 0; d < 2; d++) begin
-        env.host.install_wait(d, slot[d][c], key[d][c], 1, accept[d][c], cycles);
+        env.host.install_wait(d, slot[d][c], key[d][c], 1, accept[d][c], cycles, 1);
         if (cycles > worst) worst = cycles;
       end
       env.rx_keys[slot[1][c]] = key[1][c];

@@ -117,6 +117,8 @@ class orb_env extends orb_stream_hook;
     chan_mode = 0;
     num_chan = 1;
     host = new(name, axil, sys, model);
+    host.outputs[0] = m_etx;
+    host.outputs[1] = m_irx;
     cov = new();
     host.cov = cov;
     errors = 0;
@@ -869,7 +871,8 @@ class orb_env extends orb_stream_hook;
              etx_err_compared, irx_err_compared);
     host.report_mismatches();
     if (host.install_count > 0)
-      $display("%s: %0d installs, longest %0d cycles (limit 600)", test_name, host.install_count,
-               host.install_max_cycles);
+      $display("%s: %0d installs, longest %0d cycles; %0d checked, longest %0d cycles (limit 600); %0d with the output held, longest %0d cycles; %0d behind a stopped channel",
+               test_name, host.install_count, host.install_max_cycles, host.installs_checked,
+               host.installs_checked_max, host.installs_held, host.installs_held_max, host.installs_stopped);
   endfunction
 endclass

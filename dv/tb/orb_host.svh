@@ -130,6 +130,10 @@ class orb_axil_master;
 endclass
 
 class orb_host;
+  // Install target from the CMD write, and the depth of the held-cycle history
+  localparam int INSTALL_LIMIT = 600;
+  localparam int HELD_DEPTH = 32768;
+
   orb_axil_master axil;
   virtual orb_sys_if sys;
   orb_secy_model model;
@@ -154,6 +158,17 @@ class orb_host;
   int alone_serial;
   orb_action timed_install;
   bit irq_watched;
+
+  // Outputs of each direction (m_etx, m_irx), and per cycle the count of cycles so far in which
+  // each one was held
+  virtual orb_stream_if outputs[2];
+  longint held_total[2][HELD_DEPTH];
+  longint held_seen[2];
+  int installs_checked;
+  int installs_checked_max;
+  int installs_held;
+  int installs_held_max;
+  int installs_stopped;
   longint unsigned partial[string];
   int mismatches[string];
 
@@ -171,6 +186,12 @@ class orb_host;
     commands_open = 0;
     commands_written = 0;
     irq_watched = 0;
+    held_seen = '{-1, -1};
+    installs_checked = 0;
+    installs_checked_max = 0;
+    installs_held = 0;
+    installs_held_max = 0;
+    installs_stopped = 0;
   endfunction
 
   function void fail(string text);
@@ -197,7 +218,65 @@ class orb_host;
       fork
         watch_irq();
       join_none
+      for (int direction = 0; direction < 2; direction++)
+        if (outputs[direction] != null)
+          fork
+            automatic int d = direction;
+            watch_output(d);
+          join_none
     end
+  endtask
+
+  // Count the cycles in which an output is held, by cycle number
+  task watch_output(int direction);
+    longint total = 0;
+    forever begin
+      @(outputs[direction].monitor_cb);
+      if (outputs[direction].monitor_cb.ready !== 1'b1) total++;
+      held_total[direction][outputs[direction].monitor_cb.cycle % HELD_DEPTH] = total;
+      held_seen[direction] = outputs[direction].monitor_cb.cycle;
+    end
+  endtask
+
+  // Cycles from first to last, both included, in which the output of a direction was held. A
+  // window longer than the history is returned as -1, and one without a monitor as 0.
+  task held_cycles(input bit ingress, input longint first, input longint last, output longint held);
+    if (outputs[ingress] == null) begin
+      held = 0;
+      return;
+    end
+    while (held_seen[ingress] < last) @(sys.cb);
+    if (last - first + 1 >= HELD_DEPTH) held = -1;
+    else held = held_total[ingress][last % HELD_DEPTH] - held_total[ingress][(first - 1) % HELD_DEPTH];
+  endtask
+
+  // Check an install against the target of 600 cycles from its CMD write, the last word written
+  // for it. An install whose output was held meanwhile, or whose slot waits for a stopped
+  // channel, is reported and left unchecked, because it waits for the frames ahead of it.
+  task check_install(input bit ingress, input int slot, input longint accept_cycle,
+                     input longint done_cycle, input bit stopped = 0);
+    int cycles = int'(done_cycle - accept_cycle);
+    string what = $sformatf("%s install of slot %0d", choose(ingress, "ingress", "egress"), slot);
+    longint held;
+    if (stopped) begin
+      installs_stopped++;
+      $display("%s: %s took %0d cycles behind its stopped channel, not checked against %0d", name, what,
+               cycles, INSTALL_LIMIT);
+      return;
+    end
+    held_cycles(ingress, accept_cycle, done_cycle, held);
+    if (held > 0) begin
+      installs_held++;
+      if (cycles > installs_held_max) installs_held_max = cycles;
+      $display("%s: %s took %0d cycles with %s held in %0d of them, not checked against %0d", name, what,
+               cycles, choose(ingress, "m_irx_ready", "m_etx_ready"), held, INSTALL_LIMIT);
+      return;
+    end
+    installs_checked++;
+    if (cycles > installs_checked_max) installs_checked_max = cycles;
+    if (cycles > INSTALL_LIMIT)
+      fail($sformatf("%s done %0d cycles after its CMD write accepted in cycle %0d (limit %0d, output not held)",
+                     what, cycles, accept_cycle, INSTALL_LIMIT));
   endtask
 
   // Only the install-done causes raise irq, so with one command open a rise of irq is its
@@ -487,11 +566,14 @@ class orb_host;
   task install_end(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
                    input longint accept_cycle, output int cycles);
     int done_bit = ingress ? `ORB_IRQ_IRX_INSTALL_DONE : `ORB_IRQ_ETX_INSTALL_DONE;
+    longint done_cycle;
     wait_done(done_bit, accept_cycle, cycles);
+    done_cycle = install_done_cycle;
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
     install_in_use(ingress, slot, sa, pn);
     clear_done(done_bit);
+    check_install(ingress, slot, accept_cycle, done_cycle);
   endtask
 
   // Wait for irq, which only the install-done causes are allowed to raise
@@ -525,9 +607,10 @@ class orb_host;
   // the model unless the irq watch has. The cycles counted run to the status read that first
   // shows it done. When other commands were open, irq cannot tell which one completed, so the
   // slot goes in use from that read, which is at or after the real end, and frames of the slot
-  // must be kept away until then.
+  // must be kept away until then. An install of a stopped channel is not held to the target.
   task install_wait(input bit ingress, input int slot, input sa_t sa, input bit [63:0] pn,
-                    input longint accept_cycle, output int cycles, input int limit = 20000);
+                    input longint accept_cycle, output int cycles, input bit stopped = 0,
+                    input int limit = 20000);
     bit [31:0] word;
     int chan = slot_chan(ingress, slot);
     bit busy_alone = 0;
@@ -555,6 +638,7 @@ class orb_host;
     install_count++;
     if (cycles > install_max_cycles) install_max_cycles = cycles;
     install_in_use(ingress, slot, sa, pn);
+    check_install(ingress, slot, accept_cycle, install_done_cycle, stopped);
   endtask
 
   // Clear the install-done bit of a direction after every install of a group is done

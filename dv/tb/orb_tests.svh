@@ -888,7 +888,7 @@ class orb_tests;
     // Transmit install
     env.tx_keys[slot] = key;
     env.host.install(0, slot, key, pn, cycles);
-    $display("%s: %s: transmit install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+    $display("%s: %s: transmit install took %0d cycles (limit 600 unless its output was held)", env.test_name,
              load, cycles);
     if (!loaded) check(cycles <= 600, $sformatf("transmit install took %0d cycles on an idle link", cycles));
     expect_snapshot(0, slot, env.host.install_done_cycle, {load, ": transmit install"});
@@ -898,7 +898,7 @@ class orb_tests;
     env.host.install(1, slot, key, pn, cycles);
     env.rx_installed[slot] = 1;
     env.peer_pn[slot] = pn;
-    $display("%s: %s: receive install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+    $display("%s: %s: receive install took %0d cycles (limit 600 unless its output was held)", env.test_name,
              load, cycles);
     if (!loaded) check(cycles <= 600, $sformatf("receive install took %0d cycles on an idle link", cycles));
     if (!loaded) env.cov.hit(7);
