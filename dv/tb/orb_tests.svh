@@ -999,6 +999,52 @@ class orb_tests;
       env.drain();
     end
     env.check_counters(2, 2);
+    back_to_back_installs();
+  endtask
+
+  // Two installs per direction under saturated traffic of SecY 1, the second staged as soon as
+  // the first command has its response, so that its command waits for the engine. The host
+  // checks both against 600 cycles from their command writes.
+  task back_to_back_installs();
+    bit [1:0] an[2];
+    sa_t key[2];
+    longint accept_cycle[2];
+    int cycles[2];
+    longint response_cycle;
+    $display("%s: two installs per direction back to back under saturated traffic", env.test_name);
+    env.start_feeding(1, 1, 1518);
+    repeat (300) @(sys.cb);
+    for (int direction = 0; direction < 2; direction++) begin
+      bit ingress = direction == 1;
+      for (int k = 0; k < 2; k++) begin
+        an[k] = env.tx_an[0] + 2'(k + 1);
+        if (direction == 0) key[k] = env.random_key(env.secy_cfg[0].suite);
+        env.host.install_begin(ingress, 4 * 0 + an[k], key[k], 1, accept_cycle[k]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        env.host.install_end(ingress, 4 * 0 + an[k], key[k], 1, accept_cycle[k], cycles[k]);
+        if (ingress) begin
+          env.rx_keys[an[k]] = key[k];
+          env.rx_installed[an[k]] = 1;
+          env.peer_pn[an[k]] = 1;
+        end else env.tx_keys[an[k]] = key[k];
+      end
+      $display("%s: %s installs back to back took %0d and %0d cycles from their command writes (limit 600)",
+               env.test_name, choose(ingress, "receive", "transmit"), cycles[0], cycles[1]);
+    end
+    env.stop_feeding();
+
+    // Frames on both new SAs
+    for (int k = 0; k < 2; k++) begin
+      env.host.set_encoding_an(0, an[k], response_cycle);
+      env.tx_an[0] = an[k];
+      for (int i = 0; i < 4; i++) begin
+        env.etx_source.push(env.make_plain(80 + 50 * i, 0));
+        env.irx_source.push(env.make_secured(0, an[k], 80 + 50 * i, IRX_GOOD, 0));
+      end
+      env.drain();
+    end
+    env.check_counters(2, 2);
   endtask
 
   // Every E and C combination under each validateFrames mode, with good and bad ICVs
