@@ -892,7 +892,7 @@ class orb_tests;
     // Transmit install
     env.tx_keys[slot] = key;
     env.host.install(0, slot, key, pn, cycles);
-    $display("%s: %s: transmit install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+    $display("%s: %s: transmit install took %0d cycles (limit 600 unless its output was held)", env.test_name,
              load, cycles);
     if (!loaded) check(cycles <= 600, $sformatf("transmit install took %0d cycles on an idle link", cycles));
     expect_snapshot(0, slot, env.host.install_done_cycle, {load, ": transmit install"});
@@ -902,7 +902,7 @@ class orb_tests;
     env.host.install(1, slot, key, pn, cycles);
     env.rx_installed[slot] = 1;
     env.peer_pn[slot] = pn;
-    $display("%s: %s: receive install took %0d cycles (limit 600 on an idle engine)", env.test_name,
+    $display("%s: %s: receive install took %0d cycles (limit 600 unless its output was held)", env.test_name,
              load, cycles);
     if (!loaded) check(cycles <= 600, $sformatf("receive install took %0d cycles on an idle link", cycles));
     if (!loaded) env.cov.hit(7);
@@ -1000,6 +1000,52 @@ class orb_tests;
       check(done, "install or commit not complete after the output moved");
       if (direction == 0) for (int i = 0; i < 4; i++) env.etx_source.push(env.make_plain(100 + i, 0));
       else for (int i = 0; i < 4; i++) env.irx_source.push(env.make_secured(0, an, 100 + i, IRX_GOOD, 0));
+      env.drain();
+    end
+    env.check_counters(2, 2);
+    back_to_back_installs();
+  endtask
+
+  // Two installs per direction under saturated traffic of SecY 1, the second staged as soon as
+  // the first command has its response, so that its command waits for the engine. The host
+  // checks both against 600 cycles from their command writes.
+  task back_to_back_installs();
+    bit [1:0] an[2];
+    sa_t key[2];
+    longint accept_cycle[2];
+    int cycles[2];
+    longint response_cycle;
+    $display("%s: two installs per direction back to back under saturated traffic", env.test_name);
+    env.start_feeding(1, 1, 1518);
+    repeat (300) @(sys.cb);
+    for (int direction = 0; direction < 2; direction++) begin
+      bit ingress = direction == 1;
+      for (int k = 0; k < 2; k++) begin
+        an[k] = env.tx_an[0] + 2'(k + 1);
+        if (direction == 0) key[k] = env.random_key(env.secy_cfg[0].suite);
+        env.host.install_begin(ingress, 4 * 0 + an[k], key[k], 1, accept_cycle[k]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        env.host.install_end(ingress, 4 * 0 + an[k], key[k], 1, accept_cycle[k], cycles[k]);
+        if (ingress) begin
+          env.rx_keys[an[k]] = key[k];
+          env.rx_installed[an[k]] = 1;
+          env.peer_pn[an[k]] = 1;
+        end else env.tx_keys[an[k]] = key[k];
+      end
+      $display("%s: %s installs back to back took %0d and %0d cycles from their command writes (limit 600)",
+               env.test_name, choose(ingress, "receive", "transmit"), cycles[0], cycles[1]);
+    end
+    env.stop_feeding();
+
+    // Frames on both new SAs
+    for (int k = 0; k < 2; k++) begin
+      env.host.set_encoding_an(0, an[k], response_cycle);
+      env.tx_an[0] = an[k];
+      for (int i = 0; i < 4; i++) begin
+        env.etx_source.push(env.make_plain(80 + 50 * i, 0));
+        env.irx_source.push(env.make_secured(0, an[k], 80 + 50 * i, IRX_GOOD, 0));
+      end
       env.drain();
     end
     env.check_counters(2, 2);
