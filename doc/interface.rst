@@ -1431,8 +1431,9 @@ Key install                  ``INSTALL_DONE`` is set within 600 cycles of the
                              key's last word, also while the engine works on an
                              earlier command. The last word is the ``CMD``
                              write, which follows the staging writes, and the
-                             time counts from the cycle it is accepted. A held
-                             output can delay it further (`Key install`_).
+                             time counts from the cycle it is accepted. While
+                             the output of its direction is held, the bound
+                             grows by the held cycles (`SA state`_).
 ============================ =====================================================
 
 A frame occupies every segment from its ``sop`` segment to its ``eop``

@@ -251,8 +251,8 @@ class orb_host;
   endtask
 
   // Check an install against the target of 600 cycles from its CMD write, the last word written
-  // for it. An install whose output was held meanwhile, or whose slot waits for a stopped
-  // channel, is reported and left unchecked, because it waits for the frames ahead of it.
+  // for it, plus the cycles in which its direction's output was held meanwhile. An install whose
+  // slot waits for a stopped channel is reported and left unchecked.
   task check_install(input bit ingress, input int slot, input longint accept_cycle,
                      input longint done_cycle, input bit stopped = 0);
     int cycles = int'(done_cycle - accept_cycle);
@@ -268,8 +268,11 @@ class orb_host;
     if (held > 0) begin
       installs_held++;
       if (cycles > installs_held_max) installs_held_max = cycles;
-      $display("%s: %s took %0d cycles with %s held in %0d of them, not checked against %0d", name, what,
-               cycles, choose(ingress, "m_irx_ready", "m_etx_ready"), held, INSTALL_LIMIT);
+      $display("%s: %s took %0d cycles with %s held in %0d of them (limit %0d plus the held cycles)", name,
+               what, cycles, choose(ingress, "m_irx_ready", "m_etx_ready"), held, INSTALL_LIMIT);
+      if (cycles > INSTALL_LIMIT + held)
+        fail($sformatf("%s done %0d cycles after its CMD write accepted in cycle %0d (limit %0d plus %0d held)",
+                       what, cycles, accept_cycle, INSTALL_LIMIT, held));
       return;
     end
     installs_checked++;
