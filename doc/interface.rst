@@ -422,8 +422,9 @@ A ``sop`` on ``s_irx`` while a frame is still open breaks the bus rules. The
 engine then ends the open frame at the end of the segment before the new
 start, with ``err`` set and ``empty`` 0, and takes the new frame as usual.
 The cut frame is then processed as a frame of that length that arrived with
-``err``, so it leaves ``m_irx`` with ``err`` on its last segment. No counter
-records the cut itself.
+``err``, so it leaves ``m_irx`` with ``err`` on its last segment and counts as
+such a frame. Its length and content on ``m_irx`` are undefined, as for a
+discarded frame. No counter records the cut itself.
 
 The default SecY is the one in ``PORT_IRX_SECY``. A frame that passes
 stripped has the SecTAG, the ICV and any padding after the ICV removed, so it is

@@ -368,12 +368,13 @@ class orb_env extends orb_stream_hook;
           fail($sformatf("m_irx frame %0d starts in segment %0d, arrived in %0d", irx_out - 1,
                          frame.start_seg, in_seg));
 
-        // Compare every passed frame in full, also one that carries an input err
+        // Compare every passed frame in full, also one that carries an input err. A frame cut by a
+        // sop has undefined length and content, like a discarded one.
         if (frame.err != res.err)
           fail($sformatf("m_irx frame %0d accepted in cycle %0d (outcome %0d, SC %0d, SA %0d, PN %0h): expected err %0d, seen err %0d (%0d bytes, input %s)",
                          irx_out - 1, in_cycle, res.outcome, res.sc, res.sa, res.pn, res.err, frame.err,
                          frame.data.size(), res.note));
-        else if (!res.discard) begin
+        else if (!res.discard && !in_frame.cut) begin
           if (res.err) begin
             irx_err_compared++;
             irx_err_outcomes[res.outcome]++;

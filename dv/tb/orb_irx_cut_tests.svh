@@ -102,7 +102,8 @@
     else check(behind.start_cycle == cut_beat, $sformatf("%s: G came in cycle %0d, F's cut in %0d", label,
                                                            behind.start_cycle, cut_beat));
 
-    // Each frame left once, in order; the scoreboard has compared its err bit and content
+    // Each frame left once, in order; the scoreboard has compared its err bit, and the content of
+    // every frame but a cut one
     check(first.out_cycle >= 0, $sformatf("%s: F never left m_irx", label));
     check(behind.out_cycle >= 0, $sformatf("%s: G never left m_irx", label));
     check(last.out_cycle >= 0, $sformatf("%s: H never left m_irx", label));
