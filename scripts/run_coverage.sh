@@ -63,7 +63,7 @@ run_list() {
     sleep 1
     start=$(date +%s)
     if (cd "$tree" && PATH="$COV/bin:$PATH" make --no-print-directory -C "$dir" run $args) \
-      >"$COV/logs/$name/$test.log" 2>&1; then
+      </dev/null >"$COV/logs/$name/$test.log" 2>&1; then
       status=PASS
     else
       status=FAIL

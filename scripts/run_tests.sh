@@ -20,7 +20,7 @@ run_list() {
     if [ -n "$filter" ] && [[ "$name" != $filter ]]; then continue; fi
     log=build/logs/$name.log
     start=$(date +%s)
-    if make --no-print-directory -C "$dir" run $args >"$log" 2>&1; then
+    if make --no-print-directory -C "$dir" run $args </dev/null >"$log" 2>&1; then
       result_line PASS "$name" "($(($(date +%s) - start)) s)"
     else
       result_line FAIL "$name" "($(($(date +%s) - start)) s)"
