@@ -9,9 +9,7 @@ module orb_irx_input_formal #(
     // 0 order, 1 exactly once, 2 tokens, 3 release wait, 4 token wait
     parameter integer CHECK      = 0,
     parameter integer INVARIANTS = 1,
-    parameter integer WAIT_LIMIT = 16,
-    // Release wait only: no two tokens taken in back-to-back cycles
-    parameter integer TOK_GAP    = 1
+    parameter integer WAIT_LIMIT = 16
 ) (
     input wire                         clk,
     input wire                         adv_next,
@@ -132,7 +130,6 @@ module orb_irx_input_formal #(
   reg [NUM_CHAN*WAIT_W-1:0] wait_reg;
   reg watch_in_reg;
   reg watch_out_reg;
-  reg tok_taken_reg;
   reg [NUM_CHAN*WAIT_W-1:0] due_wait_reg;
 
   // Accepted beat and token
@@ -162,16 +159,15 @@ module orb_irx_input_formal #(
       assume (s_irx_data[TAG_MARK] == watch_mark);
       if (watch_in_reg) assume (!watch_mark);
     end
+    // Allow a token in every cycle. A receive SC commit offers two in a row,
+    // and a commit held by a key store token goes in the cycle after it.
     if (tok_valid) begin
       assume (tok_chan < NUM_CHAN);
       assume (tok[`ORB_T_VALID]);
       assume (tok[TOK_SEQ+:SEQ_W] == tok_in_seq);
       assume (tok[TOK_NEED+:SEQ_W] == tok_in_need);
     end
-    if (CHECK == 3) begin
-      if (s_irx_valid) assume ($countones(s_irx_sop) <= MAX_SOF);
-      if (TOK_GAP != 0 && tok_taken_reg) assume (!tok_valid);
-    end
+    if (CHECK == 3 && s_irx_valid) assume ($countones(s_irx_sop) <= MAX_SOF);
   end
 
   // Parts on i_* in this cycle: the unit took adv in the cycle before, and
@@ -247,7 +243,6 @@ module orb_irx_input_formal #(
       wait_reg <= {NUM_CHAN * WAIT_W{1'b0}};
       watch_in_reg <= 1'b0;
       watch_out_reg <= 1'b0;
-      tok_taken_reg <= 1'b0;
       due_wait_reg <= {NUM_CHAN * WAIT_W{1'b0}};
     end else begin
       if (push) begin
@@ -260,7 +255,6 @@ module orb_irx_input_formal #(
       tok_out_seq_reg <= tok_out_seq_next;
       seen_reg <= seen_next;
       if (last_reg && shown_mark) watch_out_reg <= 1'b1;
-      tok_taken_reg <= tok_take;
 
       // Count the advancing cycles that each channel's releasable oldest
       // beat waits

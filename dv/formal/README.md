@@ -69,7 +69,7 @@ in `irx_input.sby`. They read `orb_irx_input.v` with its token queues
 | `irx_input_once` | as above | k-induction, depth 8 | The parts of a beat carry each of its starts exactly once, a last part leaves only for a beat that is held, and one freely chosen beat leaves once, after it was accepted |
 | `irx_input_tokens` | as above | k-induction, depth 8 | Each token leaves once and in order within its channel, and only once every beat of its channel accepted with or before it has left, at the latest with the next beat of that channel |
 | `irx_input_token_wait` | as above | bounded from reset, 40 steps | The due token at the head of a channel's queue leaves within `NUM_CHAN + 1` (5) advancing cycles after it becomes due, whatever the other channels send |
-| `irx_input_release_wait` | as above, at most `MAX_SOF` starts a beat and no tokens in back-to-back cycles | bounded from reset, 24 steps | A channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat or no frame is open at its newest beat, whatever the other channels send |
+| `irx_input_release_wait` | as above, at most `MAX_SOF` starts a beat | bounded from reset, 24 steps | A channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat or no frame is open at its newest beat, whatever the other channels send |
 
 The harness numbers the beats and tokens of each channel. It writes the
 beat's number, its `sop` bits and a watch mark into the low bits of its
@@ -96,19 +96,22 @@ were not declared `automatic` and were called from three `always` blocks.
 Those runs used a copy of the RTL with the two functions made `automatic`,
 which commit `7f07c46` then made in the RTL. The times below are from
 `run_formal.py`, three runs at a time unless marked. The first two columns
-ran at loads of about 20 to 30 on 8 cores, beside other work, and the last
-on the merged RTL of commit `eaa945d` at a load of about 5.
+ran at loads of about 20 to 30 on 8 cores, beside other work, and the third
+on the merged RTL of commit `eaa945d` at a load of about 5. The last column
+is the harness without the token gap (below) on the RTL of commit `5334b9b`,
+two runs at a time at a load of 9 to 14. The release wait times of the
+first three columns are of the earlier form with the token gap.
 
-| Proof | `ac33531` | `b20c030` | `eaa945d` |
-|---|---|---|---|
-| `irx_input_order` | 178 s | 264 s | 52 s |
-| `irx_input_once` | 189 s | 173 s, two at a time (over 300 s beside unit tests) | 50 s |
-| `irx_input_tokens` | 188 s | 167 s, two at a time (over 300 s beside unit tests) | 58 s |
-| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone | 252 s |
-| `irx_input_release_wait` | 200 s | 278 s | 56 s |
+| Proof | `ac33531` | `b20c030` | `eaa945d` | `5334b9b`, tokens free |
+|---|---|---|---|---|
+| `irx_input_order` | 178 s | 264 s | 52 s | 37 s |
+| `irx_input_once` | 189 s | 173 s, two at a time (over 300 s beside unit tests) | 50 s | 42 s |
+| `irx_input_tokens` | 188 s | 167 s, two at a time (over 300 s beside unit tests) | 58 s | 50 s |
+| `irx_input_token_wait` | 358 s alone (over 300 s at three at a time) | 334 s alone | 252 s | 121 s |
+| `irx_input_release_wait` | 200 s | 278 s | 56 s | 54 s |
 
 Every planted fault was caught from reset, within 169 s on `ac33531`, 245 s
-on `b20c030` and 47 s on `eaa945d`. `irx_input_token_wait` is the row
+on `b20c030`, 47 s on `eaa945d` and 38 s on `5334b9b`. `irx_input_token_wait` is the row
 closest to the 300 s of a run. It took 122 s at a load of about 7, two runs
 at a time, before the split. On the split stage it ran past 300 s in a CI run beside other
 work, so it now runs in the `long` class with `dv/formal/run_formal.py
@@ -116,8 +119,8 @@ long`, while its planted fault still runs in `make formal`.
 
 Assumptions: channels below `NUM_CHAN`, `ORB_T_VALID` set in every offered
 token, and the tags above. `adv_next`, `init_busy`, `s_irx_valid`, the
-segments and `tok_valid` are free. The release wait rule adds two
-assumptions, given with it below.
+segments and `tok_valid` are free, so a token can be offered in every
+cycle. The release wait rule adds one assumption, given with it below.
 
 Invariants (`INVARIANTS=1`) tie the harness counts to the pool and the token
 queues. They use `count_reg`, `arr_open_reg`, `used_reg`, `slot_valid_reg`,
@@ -147,13 +150,30 @@ holds its next beat, or once no frame is open at the channel's newest beat,
 which the harness reads from the `sop` and `eop` bits of the accepted beats.
 The count ends when the beat's last part is on `i_*`, and it may not pass 16
 (`WAIT_LIMIT`). The other channels may send beats and tokens in any order,
-stop inside a frame or send nothing. Two assumptions are added to those
-above. A beat holds at most `MAX_SOF` starts, as with frames of 64 bytes or
-more, and no tokens are taken in two back-to-back cycles, because the
-register block writes at most one commit in every other cycle
-(`orb_regs_commit`). Without the second assumption the run did not finish
-step 24 within 13 minutes at a load of about 25 on 8 cores, so that form has
-no result.
+stop inside a frame or send nothing. One assumption is added to those
+above: a beat holds at most `MAX_SOF` starts, as with frames of 64 bytes or
+more.
+
+Tokens may come in every cycle. An earlier form of the row also assumed that
+no token was offered in the cycle after one was taken, on the reading that
+the register block writes at most one commit in every other cycle. That
+holds for the writes but not for the stage's token input, which
+`orb_regs_commit` merges from its own tokens and the key store's
+(`irx_tok_valid = ks_irx_tok_valid || regs_irx_valid`). The merged stream
+gives one token a cycle at most and no gap, for these reasons:
+
+| Case | Tokens | Lines of the RTL |
+|---|---|---|
+| Receive SC commit, channelized mode | The stop token (`RXSC_OFF`) leaves in the cycle the write is accepted, and the receive SC token in the next, while the write channel gives its response. The next write can be accepted in the cycle after that, so commits written back to back give a token in every cycle | `orb_regs_commit.v`: `wr_fire`, `regs_irx_valid`, `W_IDLE` to `W_RESP`, `R_IDLE` to `R_TOKEN`, `rxsc_offer` |
+| Commit behind a key store token | A key store token clears `irx_free` of every channel. A `LOWPN`, `SECY` or `PORT` commit, a receive SC token or a receive SC write waiting for the slot goes in the next cycle | `orb_regs_commit.v`: `irx_free`, `commit_irx_valid`, `rxsc_any`, `wr_fire` |
+| Installs of several channels | The install engine offers the `SA_INVAL` or `SA_VALID` token of one channel a cycle, the lowest with credit first, so installs of two channels waiting for their tokens give them in consecutive cycles | `orb_install_engine.v`: `tok_want`, `tok_any`, `tok_fire` |
+
+The directed test `irx_input_chan_token_wait` (below) drives the first case
+through `orb_regs_commit`, a token in every cycle for as long as its
+commits last. The unit testbench of the stage also offers tokens back to
+back, and so do the channelized top-level tests, because a receive SC they
+commit gives its two tokens in consecutive cycles whenever its channel has
+credit.
 
 The 16 cycles are a sum read from the RTL and not a proved bound: five for
 the beat's own due token, two parts for each of the at most four older beats
@@ -161,18 +181,20 @@ of other channels in the pool of six, and three spare. One of the spare
 cycles was the head of a held beat of another channel, which left alone
 before the stage finished frames with the beat.
 
-The row is bounded and not proved. Its run from reset checks steps 0 to 23.
+The row is bounded and not proved. Its run from reset checks steps 0 to 23,
+and the release wait is unproved beyond step 23 with tokens in any cycle.
 A counterexample needs 17 advancing cycles after the beat may leave, and the
 first beat can be accepted in step 1, so 24 steps cover a beat that may
 leave by step 6 with up to four beats of other channels ahead of it, not a
-pool filled from any state. With `run_formal.py all irx_input_release_wait`,
-on the stage before its split, at a load of 20 to 26 on 8 cores, the row passed in 201 s. Steps 0 to 24
-also passed, in about 100 s at a load of about 6, but step 25 had not finished
-after more than three minutes, and at a load of 24 the run to step 24 alone
-took more than 300 s. The row therefore runs 24 steps and stays in `ci`.
-Its planted fault makes a beat that ends inside a frame wait for two beats
-of its channel instead of one, and the run caught it at step 22 in
-187 s. The task writes no VCD, because writing the trace of that
+pool filled from any state. With tokens free, on the RTL of commit
+`5334b9b`, `run_formal.py proofs irx_input_release_wait` passed in 54 s at
+a load of about 9 on 8 cores. A run of the same task to 32 steps, beside one
+other run, passed step 23 after 35 s and step 24 after 3 minutes 14 s, and
+STEP25. The row therefore runs 24 steps and stays in `ci`. Its planted fault
+makes a beat that ends inside a frame wait for two beats of its channel
+instead of one, and the run caught it at step 22 in 32 s. With the token
+gap, on the stage before its split, the row had passed in 201 s at a load of
+20 to 26, and steps 0 to 24 in about 100 s at a load of about 6. The task writes no VCD, because writing the trace of that
 counterexample took more than two minutes under load. Its Yosys witness
 (`trace.yw`) is kept.
 
@@ -226,8 +248,10 @@ accepted and left and whether a frame is open at the newest beat, counts the
 advancing cycles in which the oldest beat may leave and has not left, and
 checks the count against 16 plus one for every part of a split beat that
 left meanwhile. The allowance is there because the unit tests send beats with
-more than `MAX_SOF` starts, which the proof's environment leaves out. It
-checks the large build only (`NUM_SEG` 5 or more), where a beat waits for
+more than `MAX_SOF` starts, which the proof's environment leaves out. Like
+the proof it puts no condition on the token stream, and the unit tests and
+`irx_input_chan_token_wait` offer tokens back to back. It checks the large
+build only (`NUM_SEG` 5 or more), where a beat waits for
 at most one beat of its channel. With the fault of its row planted in a copy
 of the unit, `irx_input_chan_mix_random` and `irx_input_chan_stop` first
 stop on `a_ready_pool` of `orb_irx_input_checker`, because the beats held
