@@ -160,9 +160,9 @@ the register block writes at most one commit in every other cycle. That
 holds for the writes but not for the stage's token input, which
 `orb_regs_commit` merges from its own tokens and the key store's
 (`irx_tok_valid = ks_irx_tok_valid || regs_irx_valid`). The merged stream
-gives one token a cycle at most and no gap, for these reasons:
+carries at most one token a cycle, and it can carry one in every cycle:
 
-| Case | Tokens | Lines of the RTL |
+| Case | Tokens | Where in the RTL |
 |---|---|---|
 | Receive SC commit, channelized mode | The stop token (`RXSC_OFF`) leaves in the cycle the write is accepted, and the receive SC token in the next, while the write channel gives its response. The next write can be accepted in the cycle after that, so commits written back to back give a token in every cycle | `orb_regs_commit.v`: `wr_fire`, `regs_irx_valid`, `W_IDLE` to `W_RESP`, `R_IDLE` to `R_TOKEN`, `rxsc_offer` |
 | Commit behind a key store token | A key store token clears `irx_free` of every channel. A `LOWPN`, `SECY` or `PORT` commit, a receive SC token or a receive SC write waiting for the slot goes in the next cycle | `orb_regs_commit.v`: `irx_free`, `commit_irx_valid`, `rxsc_any`, `wr_fire` |
@@ -181,21 +181,25 @@ of other channels in the pool of six, and three spare. One of the spare
 cycles was the head of a held beat of another channel, which left alone
 before the stage finished frames with the beat.
 
-The row is bounded and not proved. Its run from reset checks steps 0 to 23,
-and the release wait is unproved beyond step 23 with tokens in any cycle.
+The row is bounded and not proved. Its run from reset checks steps 0 to 23.
 A counterexample needs 17 advancing cycles after the beat may leave, and the
 first beat can be accepted in step 1, so 24 steps cover a beat that may
 leave by step 6 with up to four beats of other channels ahead of it, not a
 pool filled from any state. With tokens free, on the RTL of commit
 `5334b9b`, `run_formal.py proofs irx_input_release_wait` passed in 54 s at
-a load of about 9 on 8 cores. A run of the same task to 32 steps, beside one
-other run, passed step 23 after 35 s and step 24 after 3 minutes 14 s, and
-STEP25. The row therefore runs 24 steps and stays in `ci`. Its planted fault
+a load of about 9 on 8 cores. A run of the same task to 32 steps with
+`smtbmc bitwuzla`, beside one other run at a load of 9 to 13, passed step 23
+after 35 s and step 24 after 3 minutes 14 s, and step 25 had not finished
+after 30 minutes. With `smtbmc yices` step 24 had not finished after
+7 minutes, and with `smtbmc boolector` not after 5. With tokens in any
+cycle, the release wait is therefore unproved beyond step 24, and CI checks
+it to step 23. The row runs 24 steps and stays in `ci`. Its planted fault
 makes a beat that ends inside a frame wait for two beats of its channel
 instead of one, and the run caught it at step 22 in 32 s. With the token
 gap, on the stage before its split, the row had passed in 201 s at a load of
-20 to 26, and steps 0 to 24 in about 100 s at a load of about 6. The task writes no VCD, because writing the trace of that
-counterexample took more than two minutes under load. Its Yosys witness
+20 to 26, and steps 0 to 24 in about 100 s at a load of about 6. The task
+writes no VCD, because writing the trace of that counterexample took more
+than two minutes under load. Its Yosys witness
 (`trace.yw`) is kept.
 
 An earlier form of the rule, asserted only while another channel was stopped
