@@ -471,12 +471,12 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
 | Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed. M41 left the table when the ingress token grant was rewritten, because its line is gone, and M42 left it when the ingress strip stopped holding a beat, so the table holds 34 rows and eight of the draw. No draw has been made on the lines that finishing a frame with the beat and the two-level enable changed. The run of `.ci/run` on commit `ce59d74` reported M41 as gone, which failed it before this change. M24, which hangs the simulator, and M22 are the two waivers in `dv/mutants/waivers.tsv`. M22 sets the pre-check's valid in reset, and its one phantom beat after reset no longer reaches a port now that a beat with no segment of a frame gives no `m_irx` beat. That is read from the RTL and not proved. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
-| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its release wait rule (a channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat, whatever the other channels send) is not proved. It holds in a bounded run of 24 steps from reset (`irx_input_release_wait` in `make formal`, for beats of at most `MAX_SOF` starts and tokens no closer than every other cycle), and in the large-build simulations (`a_release_bound`). Step 25 did not finish within three minutes, so a deeper run does not fit CI. On the input stage split into pool, window and token files every input-stage row passes. `irx_input_token_wait` is the closest to the 300 s of a run, at 252 s with three runs at a time at a load of about 5, and it ran past 300 s on a loaded machine (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The engine's register block offers egress commit tokens at most in every other cycle, so by its RTL the engine cannot keep that up (`dv/formal/README.md`, Egress input stage). |
+| Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its release wait rule (a channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat, whatever the other channels send) is not proved. It holds in a bounded run of 24 steps from reset (`irx_input_release_wait` in `make formal`, for beats of at most `MAX_SOF` starts, with a token offered in any cycle, because the key store's tokens and the register block's commits merge into one stream that can carry a token in every cycle), and in the large-build simulations (`a_release_bound`). Step 24 took 3 min 14 s alone, and step 25 had not finished after 30 minutes, so the rule is unproved beyond 24 steps. `irx_input_token_wait` (40 steps) runs in the `long` class (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The register block offers egress commit tokens at most in every other cycle, and the key store's install tokens merge with them a few per install, so the engine can give two egress tokens in consecutive cycles but cannot keep a token in every cycle up. This was read from the RTL, and the longest hold that the engine's own token stream allows has not been measured (`dv/formal/README.md`, Egress input stage). |
 | An ingress channel held for a second due token could wait without limit (fixed) | `orb_irx_input` sent the due token of the released beat's channel and otherwise that of the lowest channel, so a channel held for two due tokens waited while a lower channel had a token due in every cycle, which receive SC commits written back to back give. The formal progress rule found the wait, and `irx_input_chan_token_wait` saw 204 cycles. The stage now grants its token from registered state, a token late by two cycles first and a channel with two tokens due next, so a due token leaves within five cycles and the test passes with 4 (`doc/internals.rst`, Channelized input). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
 | Egress drop-record FIFO depth | 128 entries in the large build, which assumes at most 64 cycles from the expander to the tail. A checker asserts it. |
 | XPN sender far ahead of the receiver | A frame whose PN is 2^32 or more above the pre-check's view of `lowestPN` is failed as an ICV error, where the sequential order would accept it (see `doc/models.rst`). A real sender cannot skip 2^32 PNs. |
-| Key install while an output is held | The target of 600 cycles from the last key word is met while the outputs flow: 161 to 178 cycles in every run, `tb_random_*` with each output held one cycle in ten included (the 178 in `tb_random_second_100g`, `long.list`). The install engine computes the hash subkey powers on the AES farm, which advances only with the egress or ingress output, so an install waits while the MAC holds that output. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take 1,988 cycles in the large build and 1,987 in the small build. `doc/interface.rst` (Key install) states the condition. |
+| Key install while an output is held | An install waits for the frames of its slot to leave and ends with a token that travels behind the frames of its direction (`doc/interface.rst`, SA state), so it waits while the MAC or the client holds the output of that direction. Every top-level test checks each install against 600 cycles from its `CMD` write, grown by the cycles in which that output was held meanwhile, as `doc/interface.rst` (Performance) states. `tb_tokens_*` holds each output low for about 1,800 cycles and sees the install take about 1,990 cycles. An install into a slot of a channel stopped in the middle of a frame waits for the channel and is not checked against a bound. |
 | Receive SC commit under traffic | A receive SC commit stops the SC from matching once the commit is accepted, so a frame of that SC that arrives before the write response finds no SC and is handled as an unknown SCI (discarded as `InPktsNoSCI` under Strict or with C set, passed unchanged as `InPktsUnknownSCI` otherwise). The rollover of keys does not need an SC commit. The reconfiguration runs change receive SCs under traffic and every frame matched the model. In the channelized mode the response comes one cycle after acceptance and the new SC enters with it when ingress can take the token in that cycle, and otherwise a cycle or more later, in which case frames of that channel accepted meanwhile also find no SC (`doc/interface.rst`, Installs and receive SC commits per channel). |
 | SecTAG offsets of the reference article | The secure data begins after DA, SA and the SecTAG, 20 bytes in without an SCI and 28 with one, and a secured frame grows by 24 or 32 bytes, as IEEE 802.1AE-2018 defines the frame. The specification's unit descriptions give 28 or 36 bytes and 32 to 40 bytes, taken from the reference article, and the standard wins where the two differ. |
 | Review findings with part untested | `doc/design_review.rst` names the test of each finding. No top-level test of the large build keeps saturated ingress with two starts per beat across the key store writes of an install (R5, covered at unit level by `install_*`). No checker reads the in-flight counts at the end of a top-level run (R10, covered through `etx_tx_sa_*`, `tb_corners_*`, `tb_exhaust_*` and the selection and retirement balance of the top tests). The `sl` runs do not count the segment positions that short frames reach (R2), and `tb_corners` does not check that a held frame sits in the classifier (R9). |
@@ -493,4 +493,4 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
-| Top-level testbench gaps | The top-level model does not take a `sop` inside an open `s_irx` frame (a cut ingress frame), so that case is checked only by the front unit test (`dv/unit/irx_parser`). The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |
+| Top-level testbench gaps | The scoreboard does not compare the bytes of an ingress frame cut by a `sop` (`tb_irx_cut_*`), which the specification leaves undefined. The pair link of `tb_pair` drops an ingress frame with `err` without taking its plain frame, so it would fall out of step if an egress frame with `err` crossed it, and `tb_pair` sends none. No cover point crosses the ingress outcome with an input `err`; the runs print those counts, and `tb_outcomes` fails unless all eight passing outcomes were compared with `err`. |
