@@ -311,13 +311,12 @@ the unit, if a waived point is hit, or if a waiver matches no point. Waived
 points are counted apart and never as hit, so every percentage below is
 taken over the lines or branches that are not waived. The waivers cover the
 two fakeram wrappers, which only synthesis instantiates, the default of a
-full case in the iterative AES, and four arms that a neighbouring unit or a
+full case in the iterative AES, the constant select of the ingress GCM
+core's next-segment hash, and three arms that a neighbouring unit or a
 limit of the specification rules out:
 
 - a statistics read answered in its request cycle (`orb_regs`)
 - a collect cycle without a bank answer (`orb_stats_dir`)
-- an install token parked behind an open frame of its own SA
-  (`orb_irx_replay`)
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
 The tables below come from the coverage data of the CI run of commit
