@@ -319,12 +319,18 @@ limit of the specification rules out:
 - a collect cycle without a bank answer (`orb_stats_dir`)
 - a frame of more than 1,023 segments (`orb_ghash_align`)
 
-The tables below come from the coverage data of the CI run of commit
-`1dde522`. Every unit is at 100% of lines and branches except the install
-engine in both builds (its state default), and in the small build one branch
-of the egress packer and one line and branch of the transmit SA, which are not
-hit and are not waived. The cover bins of the same runs are given
-in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
+The tables below come from the coverage data of a full `.ci/run` of commit
+`7853d9e`, whose RTL is that of this version, read again by
+`scripts/coverage_report.py` with the waivers of this version (the run's own
+report failed on the replay waiver, which was then dropped because the
+validator's snapshot scenario reaches its arm). Units below 100% are the
+install engine in both builds (its state default), in the large build the
+input window's move of a late cut frame's `dlast` (lines 207 to 210, which
+only the small build can reach), one arm of the input stage's token grant
+and one of the GHASH alignment, and in the small build one branch of the
+egress packer and one line and branch of the transmit SA. None of these is
+waived. The cover bins of the same run are given in `dv/tb/README.rst`
+(Functional coverage), and every bin not hit is in
 `dv/tb/cover_ruled_out.tsv`.
 
 #### Large build
@@ -332,7 +338,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 329/329 | 100.0% | 0 | 111/111 | 100.0% | 0 |
+| `orb_aes_farm.v` | 331/331 | 100.0% | 0 | 111/111 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -350,29 +356,31 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_etx_input.v` | 249/249 | 100.0% | 0 | 116/116 | 100.0% | 0 |
 | `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 72/72 | 100.0% | 0 |
 | `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
-| `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
+| `orb_etx_tail.v` | 101/101 | 100.0% | 0 | 37/37 | 100.0% | 0 |
 | `orb_etx_tok_queue.v` | 89/89 | 100.0% | 0 | 36/36 | 100.0% | 0 |
-| `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_gcm_core.v` | 6/6 | 100.0% | 0 | 3/3 | 100.0% | 1 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
 | `orb_gf128_mul_pipe.v` | 8/8 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
 | `orb_gf128_reduce.v` | no points | | | | | |
-| `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
-| `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
+| `orb_ghash.v` | 31/31 | 100.0% | 0 | 18/18 | 100.0% | 0 |
+| `orb_ghash_align.v` | 382/382 | 100.0% | 0 | 131/132 | 99.2% | 1 |
 | `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
-| `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
-| `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 137/137 | 100.0% | 0 |
-| `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
-| `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
+| `orb_irx.v` | no points | | | | | |
+| `orb_irx_front_buf.v` | 25/25 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_input.v` | 227/227 | 100.0% | 0 | 83/83 | 100.0% | 0 |
+| `orb_irx_input_tok.v` | 83/83 | 100.0% | 0 | 33/34 | 97.1% | 0 |
+| `orb_irx_input_window.v` | 158/162 | 97.5% | 0 | 47/49 | 95.9% | 0 |
+| `orb_irx_outbuf.v` | 22/22 | 100.0% | 0 | 12/12 | 100.0% | 0 |
+| `orb_irx_parser.v` | 267/267 | 100.0% | 0 | 88/88 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 173/173 | 100.0% | 0 | 69/69 | 100.0% | 0 |
+| `orb_irx_replay.v` | 199/199 | 100.0% | 0 | 91/91 | 100.0% | 0 |
 | `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 158/158 | 100.0% | 0 | 65/65 | 100.0% | 0 |
+| `orb_irx_strip.v` | 42/42 | 100.0% | 0 | 17/17 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 112/112 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 178/178 | 100.0% | 0 | 53/53 | 100.0% | 0 |
+| `orb_irx_verdict.v` | 111/111 | 100.0% | 0 | 26/26 | 100.0% | 0 |
+| `orb_irx_walk.v` | 199/199 | 100.0% | 0 | 61/61 | 100.0% | 0 |
 | `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_400g.v` | no points | | | | | |
@@ -396,7 +404,7 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | Unit | Lines hit/total | Lines % | Lines waived | Branches hit/total | Branches % | Branches waived |
 |---|---|---|---|---|---|---|
 | `orb_aes_data_pipe.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
-| `orb_aes_farm.v` | 329/329 | 100.0% | 0 | 111/111 | 100.0% | 0 |
+| `orb_aes_farm.v` | 331/331 | 100.0% | 0 | 111/111 | 100.0% | 0 |
 | `orb_aes_iter.v` | 337/337 | 100.0% | 1 | 282/282 | 100.0% | 1 |
 | `orb_aes_key_pipe.v` | 4/4 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_aes_key_round.v` | 16/16 | 100.0% | 0 | 12/12 | 100.0% | 0 |
@@ -414,29 +422,31 @@ in `dv/tb/README.rst` (Functional coverage), and every bin not hit is in
 | `orb_etx_input.v` | 249/249 | 100.0% | 0 | 116/116 | 100.0% | 0 |
 | `orb_etx_pack.v` | 257/257 | 100.0% | 0 | 71/72 | 98.6% | 0 |
 | `orb_etx_scan.v` | 247/247 | 100.0% | 0 | 69/69 | 100.0% | 0 |
-| `orb_etx_tail.v` | 99/99 | 100.0% | 0 | 37/37 | 100.0% | 0 |
+| `orb_etx_tail.v` | 101/101 | 100.0% | 0 | 37/37 | 100.0% | 0 |
 | `orb_etx_tok_queue.v` | 89/89 | 100.0% | 0 | 36/36 | 100.0% | 0 |
-| `orb_gcm_core.v` | 5/5 | 100.0% | 0 | 2/2 | 100.0% | 0 |
+| `orb_gcm_core.v` | 6/6 | 100.0% | 0 | 3/3 | 100.0% | 1 |
 | `orb_gf128_clmul64.v` | 4/4 | 100.0% | 0 | 0/0 | 100.0% | 0 |
 | `orb_gf128_mul.v` | no points | | | | | |
 | `orb_gf128_mul_pipe.v` | 8/8 | 100.0% | 0 | 6/6 | 100.0% | 0 |
 | `orb_gf128_mul_serial.v` | 41/41 | 100.0% | 0 | 14/14 | 100.0% | 0 |
 | `orb_gf128_reduce.v` | no points | | | | | |
-| `orb_ghash.v` | 30/30 | 100.0% | 0 | 16/16 | 100.0% | 0 |
-| `orb_ghash_align.v` | 309/309 | 100.0% | 0 | 100/100 | 100.0% | 1 |
+| `orb_ghash.v` | 31/31 | 100.0% | 0 | 18/18 | 100.0% | 0 |
+| `orb_ghash_align.v` | 382/382 | 100.0% | 0 | 131/132 | 99.2% | 1 |
 | `orb_install_engine.v` | 163/165 | 98.8% | 0 | 85/86 | 98.8% | 0 |
-| `orb_irx.v` | 8/8 | 100.0% | 0 | 7/7 | 100.0% | 0 |
-| `orb_irx_front_buf.v` | 23/23 | 100.0% | 0 | 24/24 | 100.0% | 0 |
-| `orb_irx_input.v` | 374/374 | 100.0% | 0 | 137/137 | 100.0% | 0 |
-| `orb_irx_outbuf.v` | 23/23 | 100.0% | 0 | 10/10 | 100.0% | 0 |
-| `orb_irx_parser.v` | 252/252 | 100.0% | 0 | 86/86 | 100.0% | 0 |
-| `orb_irx_precheck.v` | 135/135 | 100.0% | 0 | 61/61 | 100.0% | 0 |
-| `orb_irx_replay.v` | 179/179 | 100.0% | 1 | 80/80 | 100.0% | 1 |
+| `orb_irx.v` | no points | | | | | |
+| `orb_irx_front_buf.v` | 25/25 | 100.0% | 0 | 28/28 | 100.0% | 0 |
+| `orb_irx_input.v` | 227/227 | 100.0% | 0 | 83/83 | 100.0% | 0 |
+| `orb_irx_input_tok.v` | 83/83 | 100.0% | 0 | 33/34 | 97.1% | 0 |
+| `orb_irx_input_window.v` | 162/162 | 100.0% | 0 | 49/49 | 100.0% | 0 |
+| `orb_irx_outbuf.v` | 22/22 | 100.0% | 0 | 12/12 | 100.0% | 0 |
+| `orb_irx_parser.v` | 267/267 | 100.0% | 0 | 88/88 | 100.0% | 0 |
+| `orb_irx_precheck.v` | 173/173 | 100.0% | 0 | 69/69 | 100.0% | 0 |
+| `orb_irx_replay.v` | 199/199 | 100.0% | 0 | 91/91 | 100.0% | 0 |
 | `orb_irx_sc_cam.v` | 59/59 | 100.0% | 0 | 28/28 | 100.0% | 0 |
-| `orb_irx_strip.v` | 158/158 | 100.0% | 0 | 65/65 | 100.0% | 0 |
+| `orb_irx_strip.v` | 42/42 | 100.0% | 0 | 17/17 | 100.0% | 0 |
 | `orb_irx_validator.v` | 11/11 | 100.0% | 0 | 0/0 | 100.0% | 0 |
-| `orb_irx_verdict.v` | 112/112 | 100.0% | 0 | 22/22 | 100.0% | 0 |
-| `orb_irx_walk.v` | 191/191 | 100.0% | 0 | 61/61 | 100.0% | 0 |
+| `orb_irx_verdict.v` | 111/111 | 100.0% | 0 | 26/26 | 100.0% | 0 |
+| `orb_irx_walk.v` | 212/212 | 100.0% | 0 | 69/69 | 100.0% | 0 |
 | `orb_key_store.v` | 53/53 | 100.0% | 0 | 16/16 | 100.0% | 0 |
 | `orb_macsec.v` | 2/2 | 100.0% | 0 | 2/2 | 100.0% | 0 |
 | `orb_macsec_100g.v` | no points | | | | | |
