@@ -181,8 +181,8 @@ The `make pnr` rows are partly of this RTL and partly of release 1.0
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `a58af47` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `a58af47`, among them the egress input stage's token rule by induction and the bounded release and token-wait rules. Of the `long` rows, `etx_input_order` and `etx_input_once` passed by induction in the CI run of commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
-| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 50 of 50 units at or above 90%, all but one at 100% | 50 of 50 units at or above 90%, all but three at 100% | coverage data of the CI runs of commits `1dde522` (tables in Code coverage), `ce59d74` and `a58af47` (50 of 50 units at or above 90% in each build) |
-| Cover bins of the test plan | each bin hit or ruled out by the specification | 398 of 408 hit, 10 ruled out | 303 of 408 hit, 105 ruled out (the 75 bins of the channelized mode among them) | the CI runs of commits `1dde522`, `ce59d74` and `a58af47`, the same counts (`dv/tb/README.rst`, Functional coverage) |
+| Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 51 of 51 units at or above 90%, all but four at 100% | 51 of 51 units at or above 90%, all but three at 100% | coverage data of the `.ci/run` of commit `7853d9e` (tables in Code coverage) |
+| Cover bins of the test plan | each bin hit or ruled out by the specification | 399 of 414 hit, 15 ruled out | 310 of 414 hit, 104 ruled out (the bins of the channelized mode among them) | the `.ci/run` of commit `7853d9e` (`dv/tb/README.rst`, Functional coverage) |
 
 The latency target applies to a link whose output is not held. The runs that
 hold an output (`tb_random_*` one cycle in ten, `tb_rollover_*` with egress
