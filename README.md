@@ -137,49 +137,38 @@ synthesizes and times one block, `make pnr` lays out the blocks of
 ## Measured results
 
 Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
-of `dv/lists/long.list`) or the make target that measured it. The RTL of
-every unit changed with the channelized mode. The figures of `make test`
-entries below were read from the logs of the CI run of commit `1dde522`, and
-those of the mutants, the proofs and the coverage from the CI run of commit
-`a58af47`, the RTL of this version (Running). Those of `make model`
-from a run on commit `b66c8fa`, whose models are the same. The base-mode figures of `make test` entries are
-the same as in release 1.0, except the key install (161 to 164 cycles). The
-`long.list` entries were run on commits `31c856b` and `542296c` (which fixes
-the pair testbench only), before the ingress output buffer and input stage
-changed, and `tb_chan_random_long`, `tb_chan_pair_long`, `tb_chan_perf_1518` and
-`tb_chan_perf_mix` again on commit `a259831`, where they pass with the same
-performance figures. `tb_chan_perf_65` and `tb_chan_perf_9216` and the
-base-mode `tb_perf_*` rows gave the same figures after the output buffer
-changed, and `tb_chan_perf_65` again after the input stage's token grant
-changed. The base-mode 20,000-event and pair runs and `tb_chan_random_second`
-ran again on commit `0f8472d`. The RTL of commit `a259831` differs from that
-of this version only in the install engine's done port, which now gives one
-bit per channel that the key store ORs. `make synth` was run on commit
-`a259831`.
-The `make pnr` rows are partly of this RTL and partly of release 1.0
-(Layout).
+of `dv/lists/long.list`) or the make target that measured it, and the commit
+it was measured on. The RTL of this version is that of commit `9116ff8`, and
+`rtl/` has not changed since. The figures of `make test` entries, the mutants,
+the proofs and the coverage come from a full `.ci/run` of commit `7853d9e`
+(Running), and those of `long.list` from `scripts/run_tests.sh` on commit
+`add341c`, both with the RTL of this version and the testbench that checks
+every install. `make synth` and `make pnr` give the commit of each figure in
+their rows. `make model` was last run on commit `b66c8fa`; the Rumur models
+have not changed since, but they model the replay pipeline and the input
+stage, not this RTL.
 
 | Figure | Target | Large build | Small build | Measured by |
 |---|---|---|---|---|
 | First-segment latency, egress, output never held | 96 cycles | 69 idle, 64 to 77 saturated | 74 idle, 68 to 78 saturated | `tb_smoke_400g`, `tb_smoke_100g`, `tb_perf_*` |
-| First-segment latency, ingress, output never held | 96 cycles | 61 idle, 60 saturated | 62 idle, 62 saturated | `tb_smoke_400g`, `tb_smoke_100g`, `tb_perf_*` |
+| First-segment latency, ingress, output never held | 96 cycles | 59 idle, 58 saturated | 58 idle, 58 saturated | `tb_smoke_400g`, `tb_smoke_100g`, `tb_perf_*` |
 | Egress output segment use at the egress top, 64, 65, 1,518, 9,216 bytes and mix | at least 98% | 100, 100, 99.79, 100, 99.82% | 100, 99.93, 99.97, 100, 99.96% | `etx_top_l_sat*`, `etx_top_s_sat*` |
 | Egress output segment use, framer alone, same sizes | at least 98% | 100% | 100% | `etx_framer_l_sat*`, `etx_framer_s_sat*` |
 | `s_irx_ready` low at the ingress top under saturated XPN-256, SA changing every frame, same sizes | never | 0 beats | 0 beats | `irx_top_sat*_l`, `irx_top_mix_l`, `irx_top_sat*_s`, `irx_top_mix_s` |
 | `s_irx_ready` low during 12 rollovers under saturated 64-byte ingress | never | 0 beats | 0 beats | `tb_rollover_400g`, `tb_rollover_long_100g` |
-| Key install, at the ports, outputs not held for long | 600 cycles | 161 to 163 | 161 | `tb_tokens_*`, `tb_rollover_*`, `tb_random_*` |
+| Key install, from the `CMD` write, output of its direction not held | 600 cycles | 162 alone, 278 for the second of two written back to back under saturated traffic | 161 alone, 275 for the second of two | `tb_tokens_*`, `tb_smoke_*`, `tb_perf_*`, `tb_rollover_*`, `tb_pair_long_*`; every top-level test checks each install against 600 cycles plus the held cycles of its output |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
-| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds), installs of at most 165 cycles | 20,000 (two seeds), installs of at most 178 cycles | `tb_random_long_*`, `tb_random_second_*` (`long.list` on commit `0f8472d`, counts per kind in `dv/tb/README.rst`) |
+| Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds), 5,824 installs of at most 165 cycles with both outputs held one cycle in ten | 20,000 (two seeds), 5,846 installs of at most 166 cycles | `tb_random_long_*`, `tb_random_second_*` (`long.list`) |
 | The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,788 installs of at most 166 cycles for `chan_reconfig_second_seed` on commit `0f8472d` | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
-| Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs of at most 162 cycles | 20,000 of 20,000, 506 installs of at most 163 cycles | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list` on commit `0f8472d`) |
+| Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs of at most 162 cycles | 20,000 of 20,000, 506 installs of at most 165 cycles | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 19 blocks pass every check, among them the small egress input stage and register block (misses of release 1.0) and the large ingress input stage at one channel. The key store control, the large strip, the large install engine and the small classifier are misses, and 6 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
-| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 32 killed, 2 equivalent by proof (M01, M33), 1 waived (M24, hangs the simulator), of 35 rows, nine of them (M36 to M45 but M41) drawn on the lines of the channelized mode | | `make mutants` in the CI run of commit `a58af47` (`dv/mutants/README.md`) |
-| Proofs and planted faults | all pass | 15 proofs and 19 planted faults passed, 0 failed, in the CI run of commit `a58af47`, among them the egress input stage's token rule by induction and the bounded release and token-wait rules. Of the `long` rows, `etx_input_order` and `etx_input_once` passed by induction in the CI run of commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` (63 s) and `irx_replay_chan_lanes2` (128 s) on earlier commits | | `make formal`, `dv/formal/run_formal.py long` |
+| Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 30 killed, 2 equivalent by proof (M01, M33), 2 waived (M22, M24) of 34 rows, eight of them (M36 to M45 but M41 and M42) drawn on the lines of the channelized mode | | `make mutants` in the `.ci/run` of commit `7853d9e` (`dv/mutants/README.md`) |
+| Proofs and planted faults | all pass | 15 proofs and 20 planted faults passed, 0 failed, in the `.ci/run` of commit `7853d9e`, among them the ingress release wait to 24 steps with a token offered in any cycle. Of the `long` rows, `irx_input_token_wait` (40 steps) passed on the formal harness of this version, `etx_input_order` and `etx_input_once` by induction on commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` and `irx_replay_chan_lanes2` on earlier replay RTL, not on this version | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
 | Line and branch coverage of every RTL unit, waived points left out | 90% of lines and 90% of branches | 51 of 51 units at or above 90%, all but four at 100% | 51 of 51 units at or above 90%, all but three at 100% | coverage data of the `.ci/run` of commit `7853d9e` (tables in Code coverage) |
 | Cover bins of the test plan | each bin hit or ruled out by the specification | 399 of 414 hit, 15 ruled out | 310 of 414 hit, 104 ruled out (the bins of the channelized mode among them) | the `.ci/run` of commit `7853d9e` (`dv/tb/README.rst`, Functional coverage) |
@@ -196,11 +185,11 @@ the others in `long.list`), every frame and counter matched the model:
 
 | Size (bytes) | Frames | Egress segment use, large / small | `s_irx_ready` low, large / small | Latency egress / ingress, large | Latency egress / ingress, small |
 |---|---|---|---|---|---|
-| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 77 / 60 | 78 / 62 |
-| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 75 / 60 | 76 / 62 |
-| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 68 / 60 | 68 / 62 |
-| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 64 / 60 | 68 / 62 |
-| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 68 / 60 | 69 / 62 |
+| 64 | 400 | 100.00% / 100.00% | 0 / 0 | 77 / 58 | 78 / 58 |
+| 65 | 400 | 100.00% / 99.93% | 0 / 0 | 75 / 58 | 76 / 58 |
+| 1,518 | 60 | 99.79% / 99.97% | 0 / 0 | 68 / 58 | 68 / 58 |
+| 9,216 | 12 | 100.00% / 100.00% | 0 / 0 | 64 / 58 | 68 / 58 |
+| Random mix | 60 | 99.94% / 99.98% | 0 / 0 | 68 / 58 | 69 / 58 |
 
 These runs are short (12 to 400 frames each), so they show the steady state
 of one load and not long-term behaviour.
