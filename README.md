@@ -12,9 +12,9 @@ under traffic. A software MKA agent programs it through AXI4-Lite.
 | Small (100GbE) | `orb_macsec_100g` | 2 x 128 bits | 1 | 16 | 32 | 16 |
 
 Both builds target one 400 MHz clock on ASAP7. This is release 1.1: release
-1.0 with the channelized mode of the large build added. Its targets, proofs,
-mutants, coverage, synthesis and layouts were measured on the RTL of this
-version, and what it misses is in Known issues.
+1.0 with the channelized mode of the large build added. Measured results
+give the commit of every figure, and Known issues lists what it misses and
+what has not been run on the RTL of this version.
 
 ## Features
 
