@@ -116,17 +116,19 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `a58af47`, from a fresh clone with an empty HOME
-on a machine with 8 cores and 24 GB and nothing else running, took 2,082 s
-(34 min 42 s) of wall time and 165 minutes of processor time, as measured by
-`/usr/bin/time -v .ci/run`, with a peak of 6.1 GB in one process. The tests
-in their coverage build and the coverage checks took 1,698 s and 121
-processor-minutes, the mutants 247 s and the proofs 124 s. It ended with 441
-passed, 0 failed and 4 skipped, the four known failures of
-`dv/lists/known_failures.tsv`. The coverage trees drop each list's objects
-when the list ends, and the disk in use rose by at most 3.5 GB during the
-run. CI prints the machine's cores, free memory and free disk at its start
-and stops when under 10 GB are free. A 2-core run was not measured.
+A full `.ci/run` of commit `7853d9e`, the RTL of this version, from a fresh
+clone with an empty HOME on a machine with 8 cores and 24 GB, took 3,886 s
+(64 min 46 s) of wall time and 223 minutes of processor time, as measured by
+`/usr/bin/time -v .ci/run`, with a peak of 6.3 GB in one process. The tests
+in their coverage build and the static checks took 3,352 s. The machine was
+shared with three long simulations, three block layouts and a synthesis run
+(a load of 12 to 24), so the wall time is not that of CI alone. It ended with
+475 passed and 1 failed: the coverage report, which failed on a waiver of
+the replay unit whose arm the validator's new snapshot scenario now reaches.
+The waiver was then dropped, and the report over the same data passes. The
+coverage trees drop each list's objects when the list ends, and the disk in
+use rose by at most 5 GB during the run. CI prints the machine's cores, free
+memory and free disk at its start and stops when under 10 GB are free.
 
 Outside CI, `make model` checks the Rumur models, `make synth` synthesizes
 both build tops bottom-up and times them whole, `scripts/run_synth.sh`
@@ -468,7 +470,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | Code coverage leaves out the long runs and eight units | `make coverage` and CI merge every list but `long.list`, whose runs take hours, so the long runs add nothing to the coverage figures. Verilator line coverage places no points on continuous assignments, so the eight units that hold only those and instances (`orb_aes_lane`, `orb_aes_sbox`, `orb_etx`, `orb_etx_framer`, `orb_gf128_mul`, `orb_gf128_reduce`, `orb_macsec` and the build wrappers) have no coverage figure. Because the tests start from random state, five arms that no valid beat takes (in the small parser and AES farm, and the expander's end-count limit) are hit on register contents that no valid beat has written yet, and they count as hit. |
 | Functional cover bins ruled out | 10 of the 408 bins in the large build and 105 in the small build (the 75 bins of the channelized mode among them) are ruled out by the specification and never hit, and `dv/tb/cover_ruled_out.tsv` gives the rule for each. The check in `make coverage` fails if any other bin goes unhit. In the small build two frame ends in one `m_irx` beat are hit only by `tb_short_ends`, and only with a secured frame stripped to at most 16 bytes behind an untagged or EAPOL frame. |
 | The proofs leave some limits | The PN proofs use the RTL's 64-bit PNs, because `orb_tx_sa` has no PN-width parameter. The install liveness is proved from the point where the slot has drained and its H powers are ready (the `SA_VALID` token within 12 cycles), not from the command, because a proof from the command needs more than 150 steps and did not finish. `irx_replay_lanes2` took 592 s and 602 s on a loaded machine after the replay tables moved into `orb_regfile`, past the 300 s that CI gives a proof, so it runs outside CI with `dv/formal/run_formal.py long`. Its planted fault is still caught in CI. |
-| Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed. M41 left the table when the ingress token grant was rewritten, because its line is gone, and M42 left it when the ingress strip stopped holding a beat, so the table holds 34 rows and eight of the draw. No draw has been made on the lines that finishing a frame with the beat and the two-level enable changed. The run of `.ci/run` on commit `ce59d74` reported M41 as gone, which failed it before this change. M24, which hangs the simulator, and M22 are the two waivers in `dv/mutants/waivers.tsv`. M22 sets the pre-check's valid in reset, and its one phantom beat after reset no longer reaches a port now that a beat with no segment of a frame gives no `m_irx` beat. That is read from the RTL and not proved. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
+| Mutants of the replaced lines | The rows M09, M17, M23 and M32 left `dv/mutants/table.tsv`, because the channelized mode replaced their lines (`dv/mutants/README.md`). A draw on the lines changed since release 1.0 added M36 to M45, all killed. M41 left the table when the ingress token grant was rewritten, because its line is gone, and M42 left it when the ingress strip stopped holding a beat, so the table holds 34 rows and eight of the draw. No draw has been made on the lines that finishing a frame with the beat, the two-level enable, the receive snapshot's in-use bits and the late cut frame changed. The run of `.ci/run` on commit `ce59d74` reported M41 as gone, which failed it before this change. M24, which hangs the simulator, and M22 are the two waivers in `dv/mutants/waivers.tsv`. M22 sets the pre-check's valid in reset, and its one phantom beat after reset no longer reaches a port now that a beat with no segment of a frame gives no `m_irx` beat. That is read from the RTL and not proved. M01 and M33 are equivalent by eqy (`scripts/mutants.py equiv M01 M33`, M33 at the small-build parameters only), M01 again on the farm with its extra lane. `scripts/mutants.py run` trusts the results recorded in `dv/mutants/equiv/equiv.tsv` and does not check that the RTL is unchanged since. |
 | Input-stage proofs incomplete | The ingress input stage's order, exactly-once and token rules are proved by k-induction at the large build's size with four channels (`irx_input_order`, `irx_input_once`, `irx_input_tokens` in `make formal`), with concurrent twins in `orb_irx_input_order_sva` in the simulations. The bound of its token grant (a due token leaves within `NUM_CHAN + 1` advancing cycles) holds in a bounded run of 40 steps from reset (`irx_input_token_wait`) and in the simulations (`a_tok_due_bound`), and its induction did not close at depth 8. Its release wait rule (a channel's oldest beat leaves within 16 advancing cycles once the channel holds its next beat, whatever the other channels send) is not proved. It holds in a bounded run of 24 steps from reset (`irx_input_release_wait` in `make formal`, for beats of at most `MAX_SOF` starts, with a token offered in any cycle, because the key store's tokens and the register block's commits merge into one stream that can carry a token in every cycle), and in the large-build simulations (`a_release_bound`). Step 24 took 3 min 14 s alone, and step 25 had not finished after 30 minutes, so the rule is unproved beyond 24 steps. `irx_input_token_wait` (40 steps) runs in the `long` class (`dv/formal/README.md`, Ingress input stage). The egress input stage's order, once and token rules (at two segments and two channels) are proved by k-induction with invariants on its pool and token queues (`etx_input_token` in `make formal`, `etx_input_order` and `etx_input_once` with `dv/formal/run_formal.py long`, because they took 125 s to 194 s under load and were the two runs that put CI past its 40 minutes). The egress release bound of `doc/internals.rst` (Egress front) failed at that size because the harness counted to a beat's last sub-beat. Counted to the first, as the document means, 14 cycles fail at both two and eight segments: sub-beats of short frames ahead and holds of a channel with three or four tokens due add cycles. The rule is now 14 cycles plus one for every later sub-beat of another entry and one for every hold cycle after the first, and it holds in bounded runs only (`etx_input_live` to 25 steps, `etx_input_live_large` to 26), with the twin `a_release_bound` in `orb_etx_input_checker`. How long a hold can last has no figure, because it depends on the token traffic of the other channels. At the unit's ports it has no limit, the same starvation that the ingress token grant now prevents: with two other channels starting every beat with a due token of their own, which takes a token in every cycle, a held channel waited 186 cycles in a directed simulation, until the stream stopped. The register block offers egress commit tokens at most in every other cycle, and the key store's install tokens merge with them a few per install, so the engine can give two egress tokens in consecutive cycles but cannot keep a token in every cycle up. This was read from the RTL, and the longest hold that the engine's own token stream allows has not been measured (`dv/formal/README.md`, Egress input stage). |
 | An ingress channel held for a second due token could wait without limit (fixed) | `orb_irx_input` sent the due token of the released beat's channel and otherwise that of the lowest channel, so a channel held for two due tokens waited while a lower channel had a token due in every cycle, which receive SC commits written back to back give. The formal progress rule found the wait, and `irx_input_chan_token_wait` saw 204 cycles. The stage now grants its token from registered state, a token late by two cycles first and a channel with two tokens due next, so a due token leaves within five cycles and the test passes with 4 (`doc/internals.rst`, Channelized input). |
 | The replay model was cut down | `make model` checks the replay pipeline with one stage in flight, PNs up to 2 and one commit (`doc/models.rst`), so that it finishes within five minutes. |
@@ -481,7 +483,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The GCM cores' enables now fan out through a first level of kept copies (above), but other wide nets are still unbuffered before placement, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI time on 2 cores | A full `.ci/run` on two cores (`taskset -c 0,1`) has not been measured. Two runs were started beside other work on this machine and stopped before their end, because at that pace they would have run past the time left, so they give no figure. From the processor time of the 8-core runs it would take at least 85 minutes, inside CI's 120 minutes. The ingress token-wait proof moved to the `long` class, because it ran past its 300 s beside other work. |
-| CI time on this RTL not measured cleanly | The new top-level tests (`tb_finish_beat_*`, four `tb_chan_finish_beat_*`, `tb_three_ends_*`, `tb_sl_length_*`) and the longer lists (`tb_chan.list` now about 17 minutes in its coverage build) make CI longer. A run of commit `647094b` beside a 2-core run and other work took 5,158 s (86 min) and 386 processor-minutes by `/usr/bin/time -v`, past the aims of 40 minutes and about 180 processor-minutes. A run of commit `249a634` with the machine to itself had passed 145 tests without a failure after 46 minutes, with three lists at a time, and was still running when the session ended, so its time is not known. If CI stays past the aims, the channelized directed cases are the first candidates for `long.list`. |
+| CI time past its aims | The `.ci/run` of commit `7853d9e` took 3,886 s and 223 processor-minutes on a machine shared with long simulations, layouts and a synthesis run (Running), past the aims of 40 minutes and about 180 processor-minutes. A run of this RTL on an otherwise idle machine has not been made, so how far CI alone is past the aims is not known. If it stays past them, the channelized directed cases (`tb_chan.list`, about 17 minutes in its coverage build) are the first candidates for `long.list`. |
 | Channelized mode closed with misses | Release 1.1 was marked with these misses of the mode's closure. The ingress latency in channelized runs of several beats is now met, because a frame whose output ends in a beat is finished with that beat (`doc/internals.rst`, Frames finished with the beat), and the ingress input stage's release wait is a bounded proof (Input-stage proofs incomplete). Still open: the layouts not passed or not made (`make pnr` row above) and the egress release bound with bounded runs only, each in its own row. |
 | `make synth` not yet run on the two-level enable | The last `make synth` (commit `a259831`) missed 2,500 ps in the large `u_irx` by 743.5 ps: 244 ps of logic, then one gate driving the 492 enable copies of the ingress GCM core. The GCM core now takes the hold decision two cycles ahead (`adv_next_early`) and registers a first level of copies in the core, farm and GHASH, each feeding at most about 60 second-level copies, and the ingress output buffer and egress tail decide from registers alone (`doc/internals.rst`, GCM core and Hold domains). The decision net drives 12 loads in the large ingress and 10 in egress. Block runs of the two owners give +1,178.2 ps (large `orb_irx_outbuf`) and +1,500.2 ps (small `orb_etx_tail`), with the decision 323.4 and 129.6 ps after the clock (`syn/README.md`). `make synth` of both tops on this RTL has not finished: a run beside simulations mapped 22 of its parts and was stopped to leave the machine to the final CI run, so the slack of the stitched `u_irx`, `u_etx` and small top, and of the input stage's new window logic, is not known. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
