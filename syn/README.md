@@ -375,6 +375,30 @@ channel), and the large ingress farm grew from 1,034,060 to 1,156,524 cells
 with its extra lane. The large packer took 27:44 and 2.3 GB to map, and the
 scan and the tail took the most memory to map (4.4 and 3.4 GB).
 
+### Results of the release RTL
+
+The small top was synthesized on the RTL of this version (commit
+`9116ff8`, run from commit `7853d9e`) by `scripts/synth_top.sh small`,
+`ORB_SYNTH_JOBS=2`, from the module store of a run of the whole small top on
+commit `5334b9b`, so only the modules that the fixes of the receive snapshot
+and the late cut frame changed were mapped again. Both runs shared the
+machine with layouts, long simulations and a CI run. The whole small top was
+timed at WC in one OpenSTA run. The hold slack of every row is +32.6 ps.
+
+| Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
+|---|---|---|---|---|---|---|---|---|
+| `orb_macsec_100g` | small | 2,058,992 | 236,183 | 111 | +766.3 | 23 | statistics bank RAM macro of `u_stats/u_irx` to `update_word_reg[250]` | 2:05, 5.5 GB |
+| `orb_aes_farm`, egress | small | 306,637 | 26,160 | 0 | +1,369.9 | 23 | key pipe round 11 to round 12 | 0:30, 1.0 GB |
+| `orb_aes_farm`, ingress | small | 405,430 | 30,720 | 0 | +1,380.9 | 23 | key pipe round 12 to round 13 | 0:34, 1.2 GB |
+| `orb_gcm_core`, egress | small | 560,875 | 50,112 | 0 | +1,369.9 | 23 | as the farm | 0:46 |
+| `orb_gcm_core`, ingress | small | 792,324 | 75,956 | 0 | +1,380.9 | 23 | as the farm | 1:04 |
+
+The worst path of the small top is no longer the ingress enable, which the
+registered first level of copies now drives (Results of the early enable
+decision), but a statistics bank read, and the whole top meets 2,500 ps with
++766.3 ps. The small top on commit `5334b9b`, before the two fixes, gave the
+same slack and path with 2,056,747 cells.
+
 ### Results of the early enable decision
 
 The GCM cores now take their enable as `adv_next_early`, the owner's decision
