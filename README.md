@@ -161,7 +161,7 @@ stage, not this RTL.
 | Key install, from the `CMD` write, output of its direction not held | 600 cycles | 162 alone, 278 for the second of two written back to back under saturated traffic | 161 alone, 275 for the second of two | `tb_tokens_*`, `tb_smoke_*`, `tb_perf_*`, `tb_rollover_*`, `tb_pair_long_*`; every top-level test checks each install against 600 cycles plus the held cycles of its output |
 | Commit or install seen in the `SA_STATE` snapshot | 100 cycles | 14 to 71 | 14 to 71 | `tb_tokens_400g`, `tb_tokens_100g` |
 | Reconfiguration events under saturated traffic, no frame lost, duplicated or different from the model | 20,000 per build | 20,000 (two seeds), 5,824 installs of at most 165 cycles with both outputs held one cycle in ten | 20,000 (two seeds), 5,846 installs of at most 166 cycles | `tb_random_long_*`, `tb_random_second_*` (`long.list`) |
-| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,734 installs of at most 163 cycles for `chan_reconfig_long_run` on commit `a259831`, and 5,788 installs of at most 166 cycles for `chan_reconfig_second_seed` on commit `0f8472d` | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
+| The same in the channelized mode, events spread over the four channels | 20,000 per seed | 20,000 on each of two seeds: 5,640 installs of at most 175 cycles for `chan_reconfig_long_run` and 5,768 installs of at most 307 cycles for `chan_reconfig_second_seed`, with both outputs held one cycle in ten | | `tb_chan_random_long`, `tb_chan_random_second` (`long.list`) |
 | Frames through two engines back to back with mirrored keys, one install per 40 frames | every frame compared | 20,000 of 20,000, 506 installs of at most 162 cycles | 20,000 of 20,000, 506 installs of at most 165 cycles | `tb_pair_long_400g`, `tb_pair_long_100g` (`long.list`) |
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
@@ -207,14 +207,13 @@ outputs never held, every frame and counter matched the model of its channel:
 | Egress output segment use, 64 bytes | at least 98% | 100.00% | 99.96% | 99.42% | `tb_chan_perf_64` |
 | Egress output segment use, sizes by channel | at least 98% | 100.00% | 100.00% | 99.82% | `tb_chan_perf_by_chan` |
 | First-segment latency, egress, 64 bytes and sizes by channel | 96 cycles | 75 to 88 | 76 to 90 | 78 to 92 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
-| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 60 | 57 to 60 | 57 to 60 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` (frames finished with the beat, run by hand on the RTL of this version) |
+| First-segment latency, ingress, 64 bytes and sizes by channel | 96 cycles | 57 to 60 | 57 to 60 | 57 to 60 | `tb_chan_perf_64`, `tb_chan_perf_by_chan` |
 | `s_irx_ready` low, 65, 1,518, 9,216 bytes and mix on every channel | never | 0 beats | 0 beats | 0 beats | `tb_chan_perf_65`, `_1518`, `_9216`, `_mix` (`long.list`) |
 | Egress output segment use, same runs | at least 98% | 99.84 to 100.00% | 99.92 to 100.00% | 99.96 to 100.00% | same |
-| First-segment latency, egress and ingress, same runs | 96 cycles | 72 to 89 and 61 to 68 | 73 to 91 and 58 to 77 | 70 to 84 and 58 to 146 (ingress missed at 65 bytes, before frames were finished with the beat; not run again on this RTL) | same (`dv/tb/README.rst`, Long runs of the mode) |
+| First-segment latency, egress and ingress, same runs | 96 cycles | 72 to 89 and 57 to 61 | 70 to 91 and 57 to 61 | 70 to 84 and 57 to 61 | same (`dv/tb/README.rst`, Long runs of the mode) |
 
 The ingress latency is counted from the beat that lets a frame's first beat
-proceed (`doc/interface.rst`, Latency of the mode), and its misses are in
-Known issues. Beside these, `tb_chan_corners` drives the C5 sequence with
+proceed (`doc/interface.rst`, Latency of the mode), and every channelized performance run meets it. Beside these, `tb_chan_corners` drives the C5 sequence with
 `s_irx_ready` high throughout, `tb_chan_rollover` rolls the keys of all four
 channels at once with `s_irx_ready` never low and installs of at most 277
 cycles, and `tb_chan_isolation` keeps a channel stopped in mid-frame for
