@@ -166,7 +166,7 @@ stage, not this RTL.
 | The same in the channelized mode, four channels in all three orders | every frame compared | 20,000 of 20,000, 512 installs of at most 108 cycles | | `tb_chan_pair_long` (`long.list`) |
 | Frames of all four suites built by the model and opened by scapy's MACsec layer | every frame agrees | 912 of 912 | | `tb_scapy` |
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
-| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | -743.5 ps in `u_irx` (missed, the fanout of the ingress enable), every other unit +183.8 ps or more, 6,903,499 cells, timed unit by unit because the whole top needs about 20 GB | +193.9 ps, 2,004,447 cells, timed whole | `make synth` on commit `a259831` (`syn/README.md`, Results of the channelized RTL) |
+| Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +174.9 ps in `u_irx` (the input stage's ICV gather), every other unit +511.8 ps or more, 6,914,212 cells, timed unit by unit because the whole top needs about 20 GB | +766.3 ps, 2,058,992 cells, timed whole | `make synth` on commit `7853d9e` (`syn/README.md`, Results of the release RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
 | Blocks laid out at 2,500 ps with every check passed | every block | On the channelized RTL, 19 blocks pass every check, among them the small egress input stage and register block (misses of release 1.0) and the large ingress input stage at one channel. The key store control, the large strip, the large install engine and the small classifier are misses, and 6 changed blocks have not been laid out again, and the rows of release 1.0 stand for the blocks whose RTL did not change (see Layout) | | `make pnr` (`syn/README.md`, Layouts of the channelized RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 30 killed, 2 equivalent by proof (M01, M33), 2 waived (M22, M24) of 34 rows, eight of them (M36 to M45 but M41 and M42) drawn on the lines of the channelized mode | | `make mutants` in the `.ci/run` of commit `7853d9e` (`dv/mutants/README.md`) |
@@ -484,10 +484,10 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | CI time on 2 cores | A full `.ci/run` on two cores (`taskset -c 0,1`) has not been measured. Two runs were started beside other work on this machine and stopped before their end, because at that pace they would have run past the time left, so they give no figure. From the processor time of the 8-core runs it would take at least 85 minutes, inside CI's 120 minutes. The ingress token-wait proof moved to the `long` class, because it ran past its 300 s beside other work. |
 | CI time past its aims | The `.ci/run` of commit `7853d9e` took 3,886 s and 223 processor-minutes on a machine shared with long simulations, layouts and a synthesis run (Running), past the aims of 40 minutes and about 180 processor-minutes. A run of this RTL on an otherwise idle machine has not been made, so how far CI alone is past the aims is not known. If it stays past them, the channelized directed cases (`tb_chan.list`, about 17 minutes in its coverage build) are the first candidates for `long.list`. |
 | Channelized mode closed with misses | Release 1.1 was marked with these misses of the mode's closure. The ingress latency in channelized runs of several beats is now met, because a frame whose output ends in a beat is finished with that beat (`doc/internals.rst`, Frames finished with the beat), and the ingress input stage's release wait is a bounded proof (Input-stage proofs incomplete). Still open: the layouts not passed or not made (`make pnr` row above) and the egress release bound with bounded runs only, each in its own row. |
-| `make synth` not yet run on the two-level enable | The last `make synth` (commit `a259831`) missed 2,500 ps in the large `u_irx` by 743.5 ps: 244 ps of logic, then one gate driving the 492 enable copies of the ingress GCM core. The GCM core now takes the hold decision two cycles ahead (`adv_next_early`) and registers a first level of copies in the core, farm and GHASH, each feeding at most about 60 second-level copies, and the ingress output buffer and egress tail decide from registers alone (`doc/internals.rst`, GCM core and Hold domains). The decision net drives 12 loads in the large ingress and 10 in egress. Block runs of the two owners give +1,178.2 ps (large `orb_irx_outbuf`) and +1,500.2 ps (small `orb_etx_tail`), with the decision 323.4 and 129.6 ps after the clock (`syn/README.md`). `make synth` of both tops on this RTL has not finished: a run beside simulations mapped 22 of its parts and was stopped to leave the machine to the final CI run, so the slack of the stitched `u_irx`, `u_etx` and small top, and of the input stage's new window logic, is not known. The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so paths between its units are not timed. |
+| `make synth` timed unit by unit in the large build | `make synth` on the RTL of this version meets 2,500 ps in both builds (`syn/README.md`, Results of the release RTL). The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so the paths between its units through `orb_macsec` are not timed. The enable net of the ingress GCM core, the miss of the channelized RTL, now leaves a register and drives a first level of 11 copies. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
-| Frames finished with the beat: gaps | The GHASH and farm unit testbenches tie `in_next_end` to 0, so the finishing of a tag from the next segment is tested in the GCM core testbench (`gcm_core_*_next_end*`) and at the top, not in those units alone. `i_next_err` of a frame found too long whose last segment lies beyond the input stage's window is 0 or that segment's `err`, as arrival timing gives, and the input-stage testbench accepts both. Only a frame finished early uses it, and its end always lies inside the window. The input stage's window logic (the end search and SL checks that decide `i_next_end`) has not been timed, because `make synth` has not run on this RTL. |
+| Frames finished with the beat: gaps | The GHASH and farm unit testbenches tie `in_next_end` to 0, so the finishing of a tag from the next segment is tested in the GCM core testbench (`gcm_core_*_next_end*`) and at the top, not in those units alone. `i_next_err` of a frame found too long whose last segment lies beyond the input stage's window is 0 or that segment's `err`, as arrival timing gives, and the input-stage testbench accepts both. Only a frame finished early uses it, and its end always lies inside the window. The input stage's window logic is timed in `make synth` within the large `u_irx` (+174.9 ps) and the small top (+766.3 ps). |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
 | Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
 | Window of the base-mode egress segment use | `doc/interface.rst` (Performance) counts egress segment use up to the cycle in which `s_etx` takes its last beat. The base-mode `tb_perf_*` and `etx_top_*_sat*` runs count it up to the last output beat instead, which adds the cycles in which the pipeline drains at the end of a run. The channelized `tb_chan_perf_*` runs count while every channel is still saturated. No run measures the window exactly as the specification gives it. |

@@ -377,13 +377,18 @@ scan and the tail took the most memory to map (4.4 and 3.4 GB).
 
 ### Results of the release RTL
 
-The small top was synthesized on the RTL of this version (commit
-`9116ff8`, run from commit `7853d9e`) by `scripts/synth_top.sh small`,
-`ORB_SYNTH_JOBS=2`, from the module store of a run of the whole small top on
-commit `5334b9b`, so only the modules that the fixes of the receive snapshot
-and the late cut frame changed were mapped again. Both runs shared the
-machine with layouts, long simulations and a CI run. The whole small top was
-timed at WC in one OpenSTA run. The hold slack of every row is +32.6 ps.
+Both build tops were synthesized on the RTL of this version (commit
+`9116ff8`, run from commit `7853d9e`) by `scripts/synth_top.sh small` and
+`scripts/synth_top.sh large`, `ORB_SYNTH_JOBS=2` and `ORB_STA_MAX_GB=12`,
+from the module store of a run of both tops on commit `5334b9b`, so only
+the modules that the fixes of the receive snapshot and the late cut frame
+changed were mapped again. The runs shared the machine with layouts, long
+simulations and a CI run. The small top was timed whole, and the large top
+(6,914,212 cells) through its units as above, so the paths between its units
+and the 13 cells of `orb_macsec` outside them were not timed. Each row was
+timed at WC from the stitched netlist. The hold slack of every row is +32.6
+ps or more. The large run took 54:49 of wall time from its start, mostly
+waiting for memory, with a peak of 9.4 GB.
 
 | Top or unit | Build | Cells | Flip-flops | Macros | Worst setup slack (ps) | Levels | Worst setup path | OpenSTA |
 |---|---|---|---|---|---|---|---|---|
@@ -392,12 +397,24 @@ timed at WC in one OpenSTA run. The hold slack of every row is +32.6 ps.
 | `orb_aes_farm`, ingress | small | 405,430 | 30,720 | 0 | +1,380.9 | 23 | key pipe round 12 to round 13 | 0:34, 1.2 GB |
 | `orb_gcm_core`, egress | small | 560,875 | 50,112 | 0 | +1,369.9 | 23 | as the farm | 0:46 |
 | `orb_gcm_core`, ingress | small | 792,324 | 75,956 | 0 | +1,380.9 | 23 | as the farm | 1:04 |
+| `orb_macsec_400g` | large | 6,914,212 | 658,421 | 204 | not timed whole | | | |
+| `orb_aes_farm`, egress | large | 1,047,227 | 64,673 | 0 | +1,312.1 | 11 | `s0_sop_reg[1]` to `key_rd_en[1]` | 1:35, 2.9 GB |
+| `orb_aes_farm`, ingress | large | 1,155,792 | 69,261 | 0 | +1,342.9 | 11 | `s0_sop_reg[1]` to `key_rd_en[1]` | 1:44, 3.1 GB |
+| `orb_gcm_core`, egress | large | 1,837,688 | 146,952 | 0 | +511.8 | 23 | `u_ks_side_delay` to `hpw_rd_addr[4]` | 2:12, 4.9 GB |
+| `orb_gcm_core`, ingress | large | 2,152,549 | 186,418 | 0 | +700.9 | 18 | `u_ks_side_delay` to `hpw_rd_addr[2]` | 2:47, 5.6 GB |
+| `u_etx` | large | 3,135,041 | 295,310 | 0 | +511.8 | 23 | as the egress GCM core | 4:27, 8.6 GB |
+| `u_irx` | large | 3,405,176 | 319,326 | 0 | +174.9 | 46 | `u_input/tok_queue.tok_count_reg[11]` to `u_input/out_icv_reg[182]` | 4:00, 9.2 GB |
+| `u_key_store` | large | 231,352 | 21,640 | 54 | +974.9 | 6 | `gen_dir[1].u_engine/copy_reg[0]` to an H-power RAM macro | 0:47, 2.1 GB |
+| `u_regs` | large | 17,657 | 2,754 | 0 | +956.8 | 12 | `s_axil_awaddr[3]` to `s_axil_wready` | 0:36, 1.9 GB |
+| `u_stats` | large | 124,973 | 19,390 | 150 | +767.7 | 25 | egress bank RAM macro to `update_word_reg[53]` | 0:40, 2.0 GB |
 
-The worst path of the small top is no longer the ingress enable, which the
-registered first level of copies now drives (Results of the early enable
-decision), but a statistics bank read, and the whole top meets 2,500 ps with
-+766.3 ps. The small top on commit `5334b9b`, before the two fixes, gave the
-same slack and path with 2,056,747 cells.
+Every top and unit meets 2,500 ps. The enable of the ingress GCM core, the
+miss of the channelized RTL (-743.5 ps in the large `u_irx`), is now driven
+through the registered first level of copies (Results of the early enable
+decision) and is no longer the worst path of either build. The worst path
+of the large `u_irx` is the ingress input stage's ICV gather from its token
+count, 46 levels with +174.9 ps. The small top on commit `5334b9b`, before
+the two fixes, gave the same slack and path with 2,056,747 cells.
 
 ### Results of the early enable decision
 
@@ -1172,6 +1189,52 @@ channels the large ingress input stage (67,712 cells) and output buffer
 parts, such as the one-channel row of the input stage above. The register
 files, statistics, FIFO, AES round parts, S-box, GF(2^128) multiplier and
 delay line have not changed since release 1.0, and their rows above stand.
+
+### Layouts of the release RTL
+
+The blocks below were laid out with `scripts/run_pnr.sh NAME` on the RTL of
+this version (commit `9116ff8`), `NUM_CORES` 1 or 2, four or five layouts at
+a time beside a synthesis run, long simulations and a CI run (a load of 8 to
+24 on 8 cores). The output buffer, verdict and walk rows ran from commit
+`5334b9b`, whose RTL of those blocks is the same. Peak memory is the largest
+process of the flow.
+
+| Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `orb_irx_outbuf_small` | 10,229 | 1,482.5 | 48.6 % | 0 | 0 | +944.1 / +1,305.7 | +24.7 / +19.6 | pass | none | 38 min, 3.5 GB | pass |
+| `orb_irx_verdict_small` | 4,618 | 665.6 | 58.1 % | 0 | 0 | +1,436.0 / +1,727.8 | +10.4 / +24.1 | pass | none | 11 min, 1.8 GB | pass |
+| `orb_irx_walk_small` | 8,327 | 1,193.5 | 54.5 % | 0 | 0 | +1,268.2 / +1,679.9 | +11.9 / +18.9 | pass | none | 26 min, 3.2 GB | pass |
+| `orb_irx_replay_ctrl_small` | 10,734 | 1,343.4 | 49.7 % | 0 | 0 | +224.9 / +1,185.5 | +26.9 / +26.5 | pass | none | 44 min, 3.5 GB | pass |
+| `orb_irx_validator_ctrl_small` | 80 | 3.6 | 6.1 % | 0 | 0 | +1,304.5 / +1,408.6 | +100.0 / +100.0 | none | none | 3 min, 0.9 GB | pass |
+| `orb_irx_input_small` | 15,483 | 2,152.9 | 50.6 % | 0 | 0 | +291.5 / +1,343.5 | +40.9 / +28.3 | pass | none | 58 min, 5.2 GB | pass |
+| `orb_aes_farm_ctrl_small` | 20,335 | 2,759.5 | 51.4 % | 0 | 0 | +1,079.7 / +1,531.0 | +40.8 / +28.5 | pass | none | 48 min, 5.9 GB | pass |
+
+The validator control block, which holds the validator with its units cut
+out, gained pins with the snapshot port. Its first three attempts on this RTL
+stopped in pin placement (375 pins for 312, 336 and 372 places at
+`CORE_UTILIZATION` 5, 4 and 3), and it passes at 2 %.
+
+Misses on this RTL:
+
+| Block | Status |
+|---|---|
+| `orb_etx_tail_small` | First attempt ended by the kernel's out-of-memory killer in detailed routing (7.0 GB, 1,245 violations at 20 % of the second pass) beside four layouts and two synthesis runs. |
+| `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. |
+| `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
+| `orb_etx_classifier_small` | Ended by the out-of-memory killer in its first detailed-routing pass (8.2 GB, 2,259 violations at 70 %), as was its attempt on the channelized RTL. |
+| `orb_ghash_align_small` | Stopped in pin placement: the next-segment ports give it 3,337 pins for 3,208 places at the default utilization. Its row now sets `CORE_UTILIZATION=40`. |
+
+Not laid out on this RTL for lack of machine time: the one-channel large
+ingress input stage and install engine (`orb_irx_input_large_chan1`,
+`orb_install_engine_large_chan1`), whose runs were ended in synthesis and
+placement to leave memory to the layouts already in detailed routing, the
+small parser, and the large expander and scan. The small key store control,
+a miss of two attempts on the channelized RTL, needs a global-routing
+script of the project with a lower M6 adjustment, which has not been
+written. The large output buffer (105,325 cells in a flat run) has no
+reduced size, because its only parameter is `NUM_SEG`. The rows of the
+channelized RTL above stand for the blocks not laid out again, and they
+are of older RTL.
 
 ### Reset from X with advancing inputs
 
