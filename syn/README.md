@@ -1208,6 +1208,7 @@ process of the flow.
 | `orb_irx_validator_ctrl_small` | 80 | 3.6 | 6.1 % | 0 | 0 | +1,304.5 / +1,408.6 | +100.0 / +100.0 | none | none | 3 min, 0.9 GB | pass |
 | `orb_irx_input_small` | 15,483 | 2,152.9 | 50.6 % | 0 | 0 | +291.5 / +1,343.5 | +40.9 / +28.3 | pass | none | 58 min, 5.2 GB | pass |
 | `orb_aes_farm_ctrl_small` | 20,335 | 2,759.5 | 51.4 % | 0 | 0 | +1,079.7 / +1,531.0 | +40.8 / +28.5 | pass | none | 48 min, 5.9 GB | pass |
+| `orb_regs_large` | 20,011 | 2,714.5 | 50.1 % | 0 | 0 | +410.1 / +935.9 | +50.6 / +31.2 | pass | pass | 68 min, 6.5 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
