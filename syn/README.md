@@ -1209,6 +1209,7 @@ process of the flow.
 | `orb_irx_input_small` | 15,483 | 2,152.9 | 50.6 % | 0 | 0 | +291.5 / +1,343.5 | +40.9 / +28.3 | pass | none | 58 min, 5.2 GB | pass |
 | `orb_aes_farm_ctrl_small` | 20,335 | 2,759.5 | 51.4 % | 0 | 0 | +1,079.7 / +1,531.0 | +40.8 / +28.5 | pass | none | 48 min, 5.9 GB | pass |
 | `orb_regs_large` | 20,011 | 2,714.5 | 50.1 % | 0 | 0 | +410.1 / +935.9 | +50.6 / +31.2 | pass | pass | 68 min, 6.5 GB | pass |
+| `orb_irx_front_buf_small` | 14,450 | 1,912.3 | 52.0 % | 0 | 0 | +706.3 / +1,108.3 | +24.4 / +22.0 | pass | pass | 29 min, 4.4 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1219,8 +1220,8 @@ Misses on this RTL:
 
 | Block | Status |
 |---|---|
-| `orb_etx_tail_small` | First attempt ended by the kernel's out-of-memory killer in detailed routing (7.0 GB, 1,245 violations at 20 % of the second pass) beside four layouts and two synthesis runs. |
-| `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. |
+| `orb_etx_tail_small` | Two attempts, both ended by the kernel's out-of-memory killer in detailed routing beside three or four other layouts and synthesis runs: the first at 7.0 GB with 1,245 violations at 20 % of the second pass, the second at 6.9 GB with 1,238 violations at 30 % of the second pass. The block itself needs 7 GB, so a layout with the machine's memory planned for it is the next step. |
+| `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. A second attempt was ended in synthesis to leave memory to two layouts in detailed routing. |
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
 | `orb_etx_classifier_small` | Ended by the out-of-memory killer in its first detailed-routing pass (8.2 GB, 2,259 violations at 70 %), as was its attempt on the channelized RTL. |
 | `orb_ghash_align_small` | Stopped in pin placement: the next-segment ports give it 3,337 pins for 3,208 places at the default utilization. Its row now sets `CORE_UTILIZATION=40`. |
