@@ -482,7 +482,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
 | Frames finished with the beat: gaps | The GHASH and farm unit testbenches tie `in_next_end` to 0, so the finishing of a tag from the next segment is tested in the GCM core testbench (`gcm_core_*_next_end*`) and at the top, not in those units alone. `i_next_err` of a frame found too long whose last segment lies beyond the input stage's window is 0 or that segment's `err`, as arrival timing gives, and the input-stage testbench accepts both. Only a frame finished early uses it, and its end always lies inside the window. The input stage's window logic is timed in `make synth` within the large `u_irx` (+174.9 ps) and the small top (+766.3 ps). |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
-| Figures of release 1.0 | The RTL of every unit changed with the channelized mode. The `make test`, `long.list` and `make synth` figures were measured on the RTL of this version, except the long runs named in Measured results. The `make pnr` rows of the blocks not laid out again are those of release 1.0 (commit `e955009`). `make model` now also checks the input-stage model of the mode and the replay model with two channels. |
+| Figures of older RTL | The `make test`, `long.list`, mutant, proof, coverage and `make synth` figures were measured on the RTL of this version (Measured results). `make model` was last run on commit `b66c8fa`, and its models are unchanged. The `make pnr` rows of the blocks not laid out on this RTL are those of the channelized RTL (commits `8d33dc8` to `01f8c12`) or of release 1.0 (commit `e955009`), and do not show this RTL. The netlist and reset checks of `make pnr` ran only on the blocks laid out on this RTL. |
 | Window of the base-mode egress segment use | `doc/interface.rst` (Performance) counts egress segment use up to the cycle in which `s_etx` takes its last beat. The base-mode `tb_perf_*` and `etx_top_*_sat*` runs count it up to the last output beat instead, which adds the cycles in which the pipeline drains at the end of a run. The channelized `tb_chan_perf_*` runs count while every channel is still saturated. No run measures the window exactly as the specification gives it. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |
