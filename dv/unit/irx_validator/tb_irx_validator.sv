@@ -393,15 +393,21 @@ module tb_irx_validator;
     while (beats.size() <= b) beats.push_back(empty_beat());
   endfunction
 
-  // Place a token so that it applies to the frames generated after it
-  function automatic void place_token(bit set_next, int sa, longint unsigned pn);
+  // Find the first beat after the frames generated so far that holds no
+  // frame start, and move the cursor to it
+  function automatic int token_beat();
     int b;
     b = cursor / NS;
     ensure_beat(b);
     if (beats[b].nsop > 0) b++;
     ensure_beat(b);
     if (cursor < b * NS) cursor = b * NS;
-    place_token_at(b, set_next, sa, pn);
+    return b;
+  endfunction
+
+  // Place a token so that it applies to the frames generated after it
+  function automatic void place_token(bit set_next, int sa, longint unsigned pn);
+    place_token_at(token_beat(), set_next, sa, pn);
   endfunction
 
   // Place a token on a given beat, which must hold no frame start
@@ -409,16 +415,9 @@ module tb_irx_validator;
     place_op_at(b, set_next ? `ORB_TOK_SA_VALID : `ORB_TOK_LOWPN, sa, pn);
   endfunction
 
-  // Take an SA out of use with an SA_INVAL, after the frames generated so
-  // far or on a given beat
+  // Take an SA out of use with an SA_INVAL, after the frames generated so far
   function automatic void place_inval(int sa);
-    int b;
-    b = cursor / NS;
-    ensure_beat(b);
-    if (beats[b].nsop > 0) b++;
-    ensure_beat(b);
-    if (cursor < b * NS) cursor = b * NS;
-    place_op_at(b, `ORB_TOK_SA_INVAL, sa, 64'd0);
+    place_op_at(token_beat(), `ORB_TOK_SA_INVAL, sa, 64'd0);
   endfunction
 
   function automatic void place_op_at(int b, logic [`ORB_TOK_OP_W-1:0] op, int sa,
