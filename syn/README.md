@@ -1210,11 +1210,15 @@ process of the flow.
 | `orb_aes_farm_ctrl_small` | 20,335 | 2,759.5 | 51.4 % | 0 | 0 | +1,079.7 / +1,531.0 | +40.8 / +28.5 | pass | none | 48 min, 5.9 GB | pass |
 | `orb_regs_large` | 20,011 | 2,714.5 | 50.1 % | 0 | 0 | +410.1 / +935.9 | +50.6 / +31.2 | pass | pass | 68 min, 6.5 GB | pass |
 | `orb_irx_front_buf_small` | 14,450 | 1,912.3 | 52.0 % | 0 | 0 | +706.3 / +1,108.3 | +24.4 / +22.0 | pass | pass | 29 min, 4.4 GB | pass |
+| `orb_ghash_align_small` | 21,449 | 2,754.9 | 44.4 % | 0 | 0 | +956.1 / +1,250.3 | +37.6 / +26.8 | pass | none | 44 min, 6.6 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
 stopped in pin placement (375 pins for 312, 336 and 372 places at
-`CORE_UTILIZATION` 5, 4 and 3), and it passes at 2 %.
+`CORE_UTILIZATION` 5, 4 and 3), and it passes at 2 %. The small GHASH alignment, with the
+next-segment ports, has 3,337 pins. Its first attempt stopped in pin
+placement with 3,208 places at the default utilization of 45 %, and it
+passes at 40 %.
 
 Misses on this RTL:
 
@@ -1224,7 +1228,6 @@ Misses on this RTL:
 | `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. A second attempt was ended in synthesis to leave memory to two layouts in detailed routing. |
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
 | `orb_etx_classifier_small` | Ended by the out-of-memory killer in its first detailed-routing pass (8.2 GB, 2,259 violations at 70 %), as was its attempt on the channelized RTL. |
-| `orb_ghash_align_small` | Stopped in pin placement: the next-segment ports give it 3,337 pins for 3,208 places at the default utilization. Its row now sets `CORE_UTILIZATION=40`. |
 
 Not laid out on this RTL for lack of machine time: the one-channel large
 ingress input stage and install engine (`orb_irx_input_large_chan1`,
