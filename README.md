@@ -168,7 +168,7 @@ stage, not this RTL.
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +174.9 ps in `u_irx` (the input stage's ICV gather), every other unit +511.8 ps or more, 6,914,212 cells, timed unit by unit because the whole top needs about 20 GB | +766.3 ps, 2,058,992 cells, timed whole | `make synth` on commit `7853d9e` (`syn/README.md`, Results of the release RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
-| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version, 10 blocks pass (the small output buffer, verdict, walk, replay control, validator control, ingress input stage, farm control, front buffer and GHASH alignment, and the large register block). The blocks not passed or not laid out on this RTL are in Known issues, and for them the rows of the channelized RTL or of release 1.0 stand, which are of older RTL | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
+| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version, 11 blocks pass (the small output buffer, verdict, walk, replay control, validator control, ingress input stage, farm control, front buffer and GHASH alignment, and the large register block and scan). The blocks not passed or not laid out on this RTL are in Known issues, and for them the rows of the channelized RTL or of release 1.0 stand, which are of older RTL | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 30 killed, 2 equivalent by proof (M01, M33), 2 waived (M22, M24) of 34 rows, eight of them (M36 to M45 but M41 and M42) drawn on the lines of the channelized mode | | `make mutants` in the `.ci/run` of commit `7853d9e` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 proofs and 20 planted faults passed, 0 failed, in the `.ci/run` of commit `7853d9e`, among them the ingress release wait to 24 steps with a token offered in any cycle. Of the `long` rows, `irx_input_token_wait` (40 steps) passed on the formal harness of this version, `etx_input_order` and `etx_input_once` by induction on commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` and `irx_replay_chan_lanes2` on earlier replay RTL, not on this version | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
@@ -236,11 +236,10 @@ sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 
 41 of the 45 blocks passed every check on the RTL of release 1.0, and 19
 on the channelized RTL before its last changes. On the RTL of this version,
-ten blocks have been laid out and pass every check: the small output
+eleven blocks have been laid out and pass every check: the small output
 buffer, verdict, walk, replay control, validator control, ingress input
 stage, farm control, front buffer and GHASH alignment, and the large
-register block, which
-was not laid out on the channelized RTL (`syn/README.md`, Layouts of the
+register block and scan, which were not laid out on the channelized RTL (`syn/README.md`, Layouts of the
 release RTL). The small tail was ended twice by the out-of-memory killer in
 detailed routing, and the small install engine, pre-check and classifier
 once each, while four or five layouts ran beside synthesis runs. The other
@@ -456,7 +455,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | The large validator and replay have no block run of their own | `make synth` times the large build through its units, and in release 1.0 the large `orb_irx_validator` with `orb_irx_replay` met 2,500 ps from its module netlists of that `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` is not closed on the RTL of this version | Ten blocks pass every check on this RTL (`syn/README.md`, Layouts of the release RTL). Not passed: the small tail (two attempts, both ended by the out-of-memory killer in detailed routing at about 7 GB beside other layouts), the small install engine, pre-check and classifier (each ended by the out-of-memory killer once on this RTL; the classifier and pre-check also failed their one attempt on the channelized RTL, for memory and for time). Not laid out on this RTL: the small parser, the large expander and scan, and the one-channel large ingress input stage and install engine. The small key store control missed twice on the channelized RTL in global routing (31,468 overflow on M6), and the project has no global-routing script with a lower M6 adjustment yet. The large output buffer (105,325 cells in a flat run) is past the 40,000 cells of a block and has no reduced size. The next step is one or two layouts at a time with their memory planned, because each of these blocks needs 7 to 11 GB in detailed routing. No layout script of an ECO or metal change exists in the tree, so none is left over. |
+| `make pnr` is not closed on the RTL of this version | Eleven blocks pass every check on this RTL (`syn/README.md`, Layouts of the release RTL). Not passed: the small tail (two attempts, both ended by the out-of-memory killer in detailed routing at about 7 GB beside other layouts), the small install engine, pre-check and classifier (each ended by the out-of-memory killer once on this RTL; the classifier and pre-check also failed their one attempt on the channelized RTL, for memory and for time). Not laid out on this RTL: the small parser, the large expander, and the one-channel large ingress input stage and install engine. The small key store control missed twice on the channelized RTL in global routing (31,468 overflow on M6), and the project has no global-routing script with a lower M6 adjustment yet. The large output buffer (105,325 cells in a flat run) is past the 40,000 cells of a block and has no reduced size. The next step is one or two layouts at a time with their memory planned, because each of these blocks needs 7 to 11 GB in detailed routing. No layout script of an ECO or metal change exists in the tree, so none is left over. |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |

@@ -1197,7 +1197,8 @@ this version (commit `9116ff8`), `NUM_CORES` 1 or 2, four or five layouts at
 a time beside a synthesis run, long simulations and a CI run (a load of 8 to
 24 on 8 cores). The output buffer, verdict and walk rows ran from commit
 `5334b9b`, whose RTL of those blocks is the same. Peak memory is the largest
-process of the flow.
+process of the flow. The large scan synthesizes to 37,130 cells and
+holds 46,508 after placement and repair.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -1211,6 +1212,7 @@ process of the flow.
 | `orb_regs_large` | 20,011 | 2,714.5 | 50.1 % | 0 | 0 | +410.1 / +935.9 | +50.6 / +31.2 | pass | pass | 68 min, 6.5 GB | pass |
 | `orb_irx_front_buf_small` | 14,450 | 1,912.3 | 52.0 % | 0 | 0 | +706.3 / +1,108.3 | +24.4 / +22.0 | pass | pass | 29 min, 4.4 GB | pass |
 | `orb_ghash_align_small` | 21,449 | 2,754.9 | 44.4 % | 0 | 0 | +956.1 / +1,250.3 | +37.6 / +26.8 | pass | none | 44 min, 6.6 GB | pass |
+| `orb_etx_scan_large` | 46,508 | 6,568.5 | 54.2 % | 0 | 0 | +801.3 / +1,201.3 | +100.8 / +49.7 | pass | none | 65 min, 12.3 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1233,7 +1235,8 @@ Not laid out on this RTL for lack of machine time: the one-channel large
 ingress input stage and install engine (`orb_irx_input_large_chan1`,
 `orb_install_engine_large_chan1`), whose runs were ended in synthesis and
 placement to leave memory to the layouts already in detailed routing, the
-small parser, and the large expander and scan. The small key store control,
+small parser, and the large expander, whose run was ended in synthesis at
+the end of the session. The small key store control,
 a miss of two attempts on the channelized RTL, needs a global-routing
 script of the project with a lower M6 adjustment, which has not been
 written. The large output buffer (105,325 cells in a flat run) has no
