@@ -1140,6 +1140,25 @@ module tb_irx_front;
     repeat (20) @(posedge clk);
   endtask
 
+  // Run directed cases on a link without stalls or gaps, and restore the
+  // random rates after them
+  int directed_stall;
+  int directed_gap;
+  task automatic begin_directed();
+    directed_stall = pct_stall;
+    directed_gap = pct_gap;
+    directed = 1;
+    pct_stall = 0;
+    pct_gap = 0;
+    wait_drained();
+  endtask
+
+  task automatic end_directed();
+    pct_stall = directed_stall;
+    pct_gap   = directed_gap;
+    directed  = 0;
+  endtask
+
   // Send one token and wait for it at the output
   task automatic send_and_wait(logic [TOK_W-1:0] t, int limit, string what);
     int seen;
@@ -1157,18 +1176,11 @@ module tb_irx_front;
 
   // Tokens on an idle link, alone and behind a frame left open
   task automatic run_idle_tokens();
-    int saved_stall;
-    int saved_gap;
     int held_segs;
     int seen;
     frame_t f;
     logic [TOK_W-1:0] t;
-    saved_stall = pct_stall;
-    saved_gap = pct_gap;
-    directed = 1;
-    pct_stall = 0;
-    pct_gap = 0;
-    wait_drained();
+    begin_directed();
     $display("cycle %0d: idle link, %0d rounds", cycle, idle_rounds);
     for (int r = 0; r < idle_rounds; r++) begin
       t = random_token();
@@ -1207,9 +1219,7 @@ module tb_irx_front;
         );
     end
     $display("cycle %0d: idle link tokens took at most %0d cycles", cycle, worst_idle_latency);
-    pct_stall = saved_stall;
-    pct_gap   = saved_gap;
-    directed  = 0;
+    end_directed();
   endtask
 
   // Sequence
@@ -1643,19 +1653,12 @@ module tb_irx_front;
     // once and after 1, 5 and 40 idle cycles
     task automatic run_late_cuts();
       int gaps[4] = '{0, 1, 5, 40};
-      int saved_stall;
-      int saved_gap;
       int first;
       int idle;
       int segs;
       frame_t f;
       frame_t g;
-      saved_stall = pct_stall;
-      saved_gap = pct_gap;
-      directed = 1;
-      pct_stall = 0;
-      pct_gap = 0;
-      wait_drained();
+      begin_directed();
       foreach (gaps[i]) begin
         for (int start = 0; start < NUM_SEG; start += NUM_SEG - 1) begin
           segs = 2 * NUM_SEG - start;
@@ -1680,9 +1683,7 @@ module tb_irx_front;
           late_cases++;
         end
       end
-      pct_stall = saved_stall;
-      pct_gap   = saved_gap;
-      directed  = 0;
+      end_directed();
     endtask
 
     initial begin
