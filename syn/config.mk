@@ -48,6 +48,12 @@ export ORB_HOLD_BUFFER_PERCENT ?= 60
 export PRE_CTS_TCL = $(ORB_ROOT)/syn/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ORB_ROOT)/syn/repair_hold.tcl
 
+# A block row may set ORB_M6_ADJUSTMENT to give M6 its own global-routing
+# adjustment (syn/fastroute.tcl) in place of the platform's 0.25
+ifneq ($(strip $(ORB_M6_ADJUSTMENT)),)
+export FASTROUTE_TCL = $(ORB_ROOT)/syn/fastroute.tcl
+endif
+
 # Let timing repair use the ASAP7 hold buffers (HB1xp67 to HB4xp67), which the
 # platform leaves out with every other xp cell. HB4xp67 gives 34 ps at the
 # fast corner against 13 ps for BUFx2, so a hold chain needs a third of the
