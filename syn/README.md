@@ -1196,7 +1196,10 @@ The blocks below were laid out with `scripts/run_pnr.sh NAME` on the RTL of
 this version (commit `9116ff8`), `NUM_CORES` 1 or 2, four or five layouts at
 a time beside a synthesis run, long simulations and a CI run (a load of 8 to
 24 on 8 cores). The output buffer, verdict and walk rows ran from commit
-`5334b9b`, whose RTL of those blocks is the same. Peak memory is the largest
+`5334b9b`, whose RTL of those blocks is the same. The rows from the small
+tail on ran from commit `3ed62ed` or later (same RTL) with `NUM_CORES` 4, at
+most two layouts at a time and nothing else heavy beside them, with their
+peak memory summed to about 20 GB. Peak memory is the largest
 process of the flow. The large scan synthesizes to 37,130 cells and
 holds 46,508 after placement and repair.
 
@@ -1213,6 +1216,7 @@ holds 46,508 after placement and repair.
 | `orb_irx_front_buf_small` | 14,450 | 1,912.3 | 52.0 % | 0 | 0 | +706.3 / +1,108.3 | +24.4 / +22.0 | pass | pass | 29 min, 4.4 GB | pass |
 | `orb_ghash_align_small` | 21,449 | 2,754.9 | 44.4 % | 0 | 0 | +956.1 / +1,250.3 | +37.6 / +26.8 | pass | none | 44 min, 6.6 GB | pass |
 | `orb_etx_scan_large` | 46,508 | 6,568.5 | 54.2 % | 0 | 0 | +801.3 / +1,201.3 | +100.8 / +49.7 | pass | none | 65 min, 12.3 GB | pass |
+| `orb_etx_tail_small` | 21,826 | 2,745.1 | 48.0 % | 0 | 0 | +701.9 / +1,302.3 | +32.4 / +21.1 | pass | none | 34 min, 8.0 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1226,7 +1230,6 @@ Misses on this RTL:
 
 | Block | Status |
 |---|---|
-| `orb_etx_tail_small` | Two attempts, both ended by the kernel's out-of-memory killer in detailed routing beside three or four other layouts and synthesis runs: the first at 7.0 GB with 1,245 violations at 20 % of the second pass, the second at 6.9 GB with 1,238 violations at 30 % of the second pass. The block itself needs 7 GB, so a layout with the machine's memory planned for it is the next step. |
 | `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. A second attempt was ended in synthesis to leave memory to two layouts in detailed routing. |
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
 | `orb_etx_classifier_small` | Ended by the out-of-memory killer in its first detailed-routing pass (8.2 GB, 2,259 violations at 70 %), as was its attempt on the channelized RTL. |
