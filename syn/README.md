@@ -1217,6 +1217,7 @@ holds 46,508 after placement and repair.
 | `orb_ghash_align_small` | 21,449 | 2,754.9 | 44.4 % | 0 | 0 | +956.1 / +1,250.3 | +37.6 / +26.8 | pass | none | 44 min, 6.6 GB | pass |
 | `orb_etx_scan_large` | 46,508 | 6,568.5 | 54.2 % | 0 | 0 | +801.3 / +1,201.3 | +100.8 / +49.7 | pass | none | 65 min, 12.3 GB | pass |
 | `orb_etx_tail_small` | 21,826 | 2,745.1 | 48.0 % | 0 | 0 | +701.9 / +1,302.3 | +32.4 / +21.1 | pass | none | 34 min, 8.0 GB | pass |
+| `orb_irx_parser_small` | 39,707 | 6,030.8 | 50.6 % | 0 | 0 | +895.7 / +1,469.8 | +92.8 / +44.3 | pass | pass | 38 min, 12.2 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
