@@ -1218,6 +1218,7 @@ holds 46,508 after placement and repair.
 | `orb_etx_scan_large` | 46,508 | 6,568.5 | 54.2 % | 0 | 0 | +801.3 / +1,201.3 | +100.8 / +49.7 | pass | none | 65 min, 12.3 GB | pass |
 | `orb_etx_tail_small` | 21,826 | 2,745.1 | 48.0 % | 0 | 0 | +701.9 / +1,302.3 | +32.4 / +21.1 | pass | none | 34 min, 8.0 GB | pass |
 | `orb_irx_parser_small` | 39,707 | 6,030.8 | 50.6 % | 0 | 0 | +895.7 / +1,469.8 | +92.8 / +44.3 | pass | pass | 38 min, 12.2 GB | pass |
+| `orb_etx_classifier_small` | 28,668 | 4,610.6 | 49.8 % | 0 | 0 | +726.0 / +1,388.4 | +81.9 / +40.0 | pass | pass | 30 min, 9.6 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1233,7 +1234,6 @@ Misses on this RTL:
 |---|---|
 | `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. A second attempt was ended in synthesis to leave memory to two layouts in detailed routing. |
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
-| `orb_etx_classifier_small` | Ended by the out-of-memory killer in its first detailed-routing pass (8.2 GB, 2,259 violations at 70 %), as was its attempt on the channelized RTL. |
 
 Not laid out on this RTL for lack of machine time: the one-channel large
 ingress input stage and install engine (`orb_irx_input_large_chan1`,
