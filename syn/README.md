@@ -1219,6 +1219,7 @@ holds 46,508 after placement and repair.
 | `orb_etx_tail_small` | 21,826 | 2,745.1 | 48.0 % | 0 | 0 | +701.9 / +1,302.3 | +32.4 / +21.1 | pass | none | 34 min, 8.0 GB | pass |
 | `orb_irx_parser_small` | 39,707 | 6,030.8 | 50.6 % | 0 | 0 | +895.7 / +1,469.8 | +92.8 / +44.3 | pass | pass | 38 min, 12.2 GB | pass |
 | `orb_etx_classifier_small` | 28,668 | 4,610.6 | 49.8 % | 0 | 0 | +726.0 / +1,388.4 | +81.9 / +40.0 | pass | pass | 30 min, 9.6 GB | pass |
+| `orb_irx_input_large_chan1` | 38,250 | 5,324.1 | 54.7 % | 0 | 0 | +150.9 / +1,187.8 | +100.1 / +44.2 | pass | none | 60 min, 11.7 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
