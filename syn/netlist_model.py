@@ -68,6 +68,7 @@ def main():
     parser.add_argument("model")
     parser.add_argument("module")
     parser.add_argument("--params", default="", help="NAME VALUE pairs the block was built with")
+    parser.add_argument("--free", default="", help="parameters declared without a check of their value")
     parser.add_argument("--aliases", default="", help="registers to rebuild from flip-flops")
     parser.add_argument("--rtl", help="source of the module, for the defaults of other parameters")
     parser.add_argument("--macro", action="append", default=[], help="Liberty file of a RAM macro to model")
@@ -97,11 +98,17 @@ def main():
                         sys.exit(f"netlist_model: default of {name} is not a number ({default})")
                     values[name] = default
 
-    # Declare the build parameters and stop on any other value
+    # Declare the build parameters and stop on any other value, except for
+    # the free ones, which the build leaves without effect on the netlist
+    free = args.free.split()
+    for name in free:
+        if name not in values:
+            sys.exit(f"netlist_model: free parameter {name} is not a parameter of the build")
     lines = [f"  parameter {name} = {value};" for name, value in values.items()]
-    if values:
+    checked = {name: value for name, value in values.items() if name not in free}
+    if checked:
         lines.append("  initial begin")
-        for name, value in values.items():
+        for name, value in checked.items():
             lines.append(f'    if ({name} != {value}) $fatal(1, "the netlist was built with {name} = {value}");')
         lines.append("  end")
 
@@ -119,7 +126,7 @@ def main():
     text = text[: header.end()] + "\n".join(lines) + "\n" + text[header.end():]
     with open(args.model, "w", encoding="utf-8") as handle:
         handle.write(text)
-    shown = ", ".join(f"{name}={value}" for name, value in values.items()) or "none"
+    shown = ", ".join(f"{name}={value}" + (" (free)" if name in free else "") for name, value in values.items()) or "none"
     print(f"netlist_model: parameters {shown}, model in {args.model}")
 
 

@@ -50,6 +50,7 @@ model="$out/${module}_model.v"
 dir="$ROOT/dv/unit/$test"
 aliases=""
 model_params=""
+model_free=""
 case "$test" in
   etx_classifier)
     args=(BUILD="$build" SEED=rule_priority_and_tokens RTL="$model" OUT="$out/tb")
@@ -61,6 +62,17 @@ case "$test" in
     rtl=$(sed -n "s|^rtl/|$ROOT/rtl/|p" "$ROOT/rtl/ctrl.f" | grep -v "/$module\.v$" | tr '\n' ' ')
     args=(BUILD_NAME="$build" SEED="${build}_back_to_back" BUILD="$out/tb"
       SOURCES="$rtl $model $ROOT/dv/checkers/orb_key_store_checker.sv $ROOT/dv/unit/install/tb_install.sv $ROOT/dv/common/orb_openssl_dpi.c")
+    # The key store gives its two engines different CHAN_LSB. With one channel
+    # the engine reads CHAN_LSB only inside its generate branch for more than
+    # one channel, so one netlist stands for both. Stop if the RTL reads it
+    # anywhere else.
+    chan=$(awk '{for (i = 1; i < NF; i += 2) if ($i == "NUM_CHAN") print $(i + 1)}' <<<"$ORB_TOP_PARAMS")
+    chan=${chan:-$(sed -n 's/^ *parameter integer NUM_CHAN *= *\([0-9]*\).*/\1/p' "$ROOT/rtl/$module.v")}
+    if [ "$chan" = 1 ]; then
+      uses=$(grep -c "CHAN_LSB" "$ROOT/rtl/$module.v")
+      [ "$uses" = 2 ] || fail "CHAN_LSB appears $uses times in $module.v, not in its declaration and channel branch only"
+      model_free="CHAN_LSB"
+    fi
     ;;
   regs)
     args=(BUILD_NAME="$build" SEED="$([ "$build" = small ] && echo regs_small || echo regs_default)" BUILD="$out/tb"
@@ -158,7 +170,7 @@ TMPDIR=/tmp yosys -q -l "$out/model.log" -s "$out/model.ys" >/dev/null ||
 # Give the model the parameters the block was built with, and stop the
 # testbench when it asks for other values
 python3 "$ROOT/syn/netlist_model.py" "$([ "$cells" = 1 ] && echo "$netlist" || echo "$out/flat.v")" "$model" "$module" \
-  --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --aliases "$aliases" "${macro_args[@]}" \
+  --params "$ORB_TOP_PARAMS${model_params:+ $model_params}" --free "$model_free" --aliases "$aliases" "${macro_args[@]}" \
   --rtl "$(grep -l "^module $module\b" "$ORB_INCLUDE_DIR"/*.v | head -1)" ||
   fail "cannot finish the model"
 
