@@ -550,7 +550,7 @@ fails when a bit of it was optimized away.
 | Test | Block | How the netlist is used |
 |---|---|---|
 | `etx_classifier` | `orb_etx_classifier` | In place of the RTL |
-| `install` | `orb_install_engine` | Both engines of the key store RTL are the netlist. The interlock assertions read a register inside the engine and are left out, so the key store checker and the testbench's own model judge it. |
+| `install` | `orb_install_engine` | Both engines of the key store RTL are the netlist. The key store gives its two engines different `CHAN_LSB`, which a one-channel engine reads only in its branch for more than one channel, so with one channel the model declares `CHAN_LSB` without checking its value, and the script fails if the engine's RTL names `CHAN_LSB` in more places than its declaration and that branch. The interlock assertions read a register inside the engine and are left out, so the key store checker and the testbench's own model judge it. |
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
@@ -1220,6 +1220,7 @@ holds 46,508 after placement and repair.
 | `orb_irx_parser_small` | 39,707 | 6,030.8 | 50.6 % | 0 | 0 | +895.7 / +1,469.8 | +92.8 / +44.3 | pass | pass | 38 min, 12.2 GB | pass |
 | `orb_etx_classifier_small` | 28,668 | 4,610.6 | 49.8 % | 0 | 0 | +726.0 / +1,388.4 | +81.9 / +40.0 | pass | pass | 30 min, 9.6 GB | pass |
 | `orb_irx_input_large_chan1` | 38,250 | 5,324.1 | 54.7 % | 0 | 0 | +150.9 / +1,187.8 | +100.1 / +44.2 | pass | none | 60 min, 11.7 GB | pass |
+| `orb_install_engine_small` | 29,423 | 3,602.4 | 48.5 % | 0 | 0 | +1,094.1 / +1,319.9 | +85.2 / +38.6 | pass | pass | 39 min, 8.8 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1233,7 +1234,6 @@ Misses on this RTL:
 
 | Block | Status |
 |---|---|
-| `orb_install_engine_small` | First attempt ended by the out-of-memory killer in its first detailed-routing pass (8.5 GB, 6,449 violations at 30 %) beside four layouts and a synthesis run. A second attempt was ended in synthesis to leave memory to two layouts in detailed routing. |
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
 
 Not laid out on this RTL for lack of machine time: the one-channel large
