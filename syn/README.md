@@ -675,8 +675,8 @@ a cut-out sibling drives from its own flip-flops. `syn/constraint.sdc` then
 times those inputs from the clock's arrival at a clock pin of the block (a
 RAM macro's where there is one, with `-reference_pin`), because the sibling
 sits on the same clock tree, and leaves every other port against the ideal
-clock. Only `orb_key_store_ctrl_small` sets it, and its layout has not yet
-reached clock tree synthesis with it.
+clock. Only `orb_key_store_ctrl_small` sets it. Its layouts pass clock tree
+synthesis with it and have not yet been routed (Layouts of the release RTL).
 
 On the first layout of the small `orb_etx_input`, with neither change, repair
 after clock tree synthesis inserted 5,394 `BUFx2` cells and stopped with
@@ -1236,6 +1236,7 @@ Misses on this RTL:
 | Block | Status |
 |---|---|
 | `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
+| `orb_key_store_ctrl_small` | A miss after three attempts, two of them on the channelized RTL (Layouts of the channelized RTL). On this RTL the row sets `ORB_M6_ADJUSTMENT=0` (`syn/fastroute.tcl`), which leaves all of M6 to global routing, and global routing now ends with no overflow (12.25 % of M6 in use, 10.84 % of all layers), where both earlier attempts ended with 31,468 overflow on M6. Detailed routing then grew to 24.3 GB in its first pass (5,158 violations at 60 % of the pass, 16 minutes in) and was ended by the out-of-memory killer with no other layout running, so the block needs more memory than this machine has. It synthesized to 21,554 cells with +1,167.0 ps and passed placement and clock tree synthesis. Its 24 RAM macros take 52,189 um^2 (96,215 um^2 with their 8 um halos) beside 2,505 um^2 of cells, so the die is mostly macros; fewer router threads, or the macros split over two blocks, is the next thing to try. |
 
 Not laid out on this RTL for lack of machine time: the one-channel large
 ingress input stage and install engine (`orb_irx_input_large_chan1`,
