@@ -1222,6 +1222,7 @@ holds 46,508 after placement and repair.
 | `orb_irx_input_large_chan1` | 38,250 | 5,324.1 | 54.7 % | 0 | 0 | +150.9 / +1,187.8 | +100.1 / +44.2 | pass | none | 60 min, 11.7 GB | pass |
 | `orb_install_engine_small` | 29,423 | 3,602.4 | 48.5 % | 0 | 0 | +1,094.1 / +1,319.9 | +85.2 / +38.6 | pass | pass | 39 min, 8.8 GB | pass |
 | `orb_irx_strip_small` | 1,934 | 161.8 | 70.0 % | 0 | 0 | +920.8 / +1,217.1 | +100.0 / +100.0 | none | none | 5 min, 0.9 GB | pass |
+| `orb_irx_strip_large` | 7,670 | 625.6 | 17.5 % | 0 | 0 | +784.4 / +1,123.3 | +100.0 / +100.0 | none | none | 8 min, 1.8 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
