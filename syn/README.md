@@ -1223,6 +1223,7 @@ holds 46,508 after placement and repair.
 | `orb_install_engine_small` | 29,423 | 3,602.4 | 48.5 % | 0 | 0 | +1,094.1 / +1,319.9 | +85.2 / +38.6 | pass | pass | 39 min, 8.8 GB | pass |
 | `orb_irx_strip_small` | 1,934 | 161.8 | 70.0 % | 0 | 0 | +920.8 / +1,217.1 | +100.0 / +100.0 | none | none | 5 min, 0.9 GB | pass |
 | `orb_irx_strip_large` | 7,670 | 625.6 | 17.5 % | 0 | 0 | +784.4 / +1,123.3 | +100.0 / +100.0 | none | none | 8 min, 1.8 GB | pass |
+| `orb_irx_precheck_small` | 43,591 | 5,924.0 | 50.5 % | 0 | 0 | +542.8 / +1,127.3 | +101.2 / +48.5 | pass | none | 57 min, 13.2 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
@@ -1236,7 +1237,6 @@ Misses on this RTL:
 
 | Block | Status |
 |---|---|
-| `orb_irx_precheck_small` | Ended by the out-of-memory killer in its first detailed-routing pass (9.4 GB, 2,636 violations at 30 %). Its attempt on the channelized RTL reached its time limit. |
 | `orb_key_store_ctrl_small` | A miss after three attempts, two of them on the channelized RTL (Layouts of the channelized RTL). On this RTL the row sets `ORB_M6_ADJUSTMENT=0` (`syn/fastroute.tcl`), which leaves all of M6 to global routing, and global routing now ends with no overflow (12.25 % of M6 in use, 10.84 % of all layers), where both earlier attempts ended with 31,468 overflow on M6. Detailed routing then grew to 24.3 GB in its first pass (5,158 violations at 60 % of the pass, 16 minutes in) and was ended by the out-of-memory killer with no other layout running, so the block needs more memory than this machine has. It synthesized to 21,554 cells with +1,167.0 ps and passed placement and clock tree synthesis. Its 24 RAM macros take 52,189 um^2 (96,215 um^2 with their 8 um halos) beside 2,505 um^2 of cells, so the die is mostly macros; fewer router threads, or the macros split over two blocks, is the next thing to try. |
 
 Not laid out on this RTL for lack of machine time: the one-channel large
