@@ -11,7 +11,7 @@ Two make targets run the scripts of this folder.
 | Target | Script | Scripts and files it uses |
 |---|---|---|
 | `make synth` | `scripts/synth_top.sh` | `syn/split.tcl` and `syn/split.py` to cut the design into modules, `syn/timing.tcl` |
-| `make pnr` | `scripts/run_pnr.sh` | `syn/blocks.tsv`, `scripts/run_synth.sh` (with `syn/cut_block.sh` and `syn/timing.tcl`), `syn/repair_hold.tcl` inside the flow, then `syn/signoff.tcl`, `syn/check_block.py`, `syn/gate_reset_tb.py`, and `syn/netlist_test.sh` with `syn/netlist_model.py` |
+| `make pnr` | `scripts/run_pnr.sh` | `syn/blocks.tsv`, `scripts/run_synth.sh` (with `syn/cut_block.sh` and `syn/timing.tcl`), `syn/repair_hold.tcl` and, for a row that sets `ORB_M6_ADJUSTMENT`, `syn/fastroute.tcl` inside the flow, then `syn/signoff.tcl`, `syn/check_block.py`, `syn/gate_reset_tb.py`, and `syn/netlist_test.sh` with `syn/netlist_model.py` |
 
 Both read `syn/config.mk` and `syn/constraint.sdc`. The layout-only S-box
 block of the list is `syn/orb_aes_sbox_layout.v` (`syn/sbox_layout.f`).
@@ -554,9 +554,13 @@ fails when a bit of it was optimized away.
 | `irx_parser` (`UNIT=buf`) | `orb_irx_front_buf` | In place of the RTL, `count_reg` rebuilt from its flip-flops |
 | `regs` | `orb_regs` | In place of the RTL, with both bound checkers, which read ports only |
 
-Of these, the front buffer, the classifier, both install engines and the
-large register block have passed on their routed netlists, and the
-`irx_parser` test has passed on the routed netlist of the whole parser. The `regs`
+On the RTL of this version the `irx_parser` test passes on the routed
+netlist of the whole small parser, and the front buffer, the classifier, the
+small install engine and the large register block pass their tests on their
+routed netlists (Layouts of the release RTL). The large install engine has
+no passing netlist test: its four-channel row is past the size of a block,
+and the one-channel row runs none, because the key store of the large build
+has four channels. The `regs`
 run at the small build was tried on the synthesized netlist of its block
 (`1_2_yosys.v`) in place of `6_final.v` and passed there. The `regfile` test of `dv/unit/regfile` has passed on the routed
 netlists of seven register file blocks.
@@ -609,7 +613,11 @@ every layout, except the AES farm, whose control is laid out with its lanes
 cut out. The large build's units above 40,000 cells are laid out at the small
 build's parameters only, a reduced size, and the large install engine,
 strip, expander, scan, ingress input stage, output buffer and register block
-at their own.
+at their own. The large ingress input stage and install engine have a second
+row with one channel, because with four they synthesize to more than 40,000
+cells. The strip has no register, so its rows have no reset check and its
+slack is that of the paths from its inputs to its outputs, each with a fifth
+of the period outside the block at either end.
 
 | Module | Laid-out block | Unit test on the netlist |
 |---|---|---|
@@ -636,17 +644,17 @@ at their own.
 | `orb_gf128_mul_pipe` | `orb_gf128_mul_pipe_small` (`REDUCE=1`) | none |
 | `orb_gf128_mul`, `orb_gf128_clmul64`, `orb_gf128_reduce` | Through `orb_gf128_mul_pipe` | none |
 | `orb_irx` | Through its units | none |
-| `orb_irx_input` | `orb_irx_input_small`, `orb_irx_input_large` | not set up |
+| `orb_irx_input` | `orb_irx_input_small`, `orb_irx_input_large`, `orb_irx_input_large_chan1` (`NUM_CHAN=1`) | not set up |
 | `orb_irx_parser`, `orb_irx_sc_cam` | `orb_irx_parser_small` | `irx_parser` (the input stage stays RTL) |
 | `orb_irx_front_buf` | `orb_irx_front_buf_small` | `irx_parser` with `UNIT=buf` |
 | `orb_irx_validator` | `orb_irx_validator_ctrl_small` (its units cut out) | none |
 | `orb_irx_walk`, `orb_irx_verdict` | `orb_irx_walk_small`, `orb_irx_verdict_small` | none |
 | `orb_irx_replay` | `orb_irx_replay_ctrl_small` (register files cut out) and `orb_regfile_low_small`, `orb_regfile_next_small` (32 entries, reduced) | `regfile` on the tables |
 | `orb_irx_precheck` | `orb_irx_precheck_small` | none |
-| `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` | none |
+| `orb_irx_strip` | `orb_irx_strip_small`, `orb_irx_strip_large` (no register and no reset, so timed from port to port) | none |
 | `orb_irx_outbuf` | `orb_irx_outbuf_small`, `orb_irx_outbuf_large` | none |
 | `orb_key_store`, `orb_ram_sp`, `orb_ram_sp_macro` | `orb_key_store_ctrl_small` (install engines cut out, with its RAM macros) and the install engine | none |
-| `orb_install_engine`, `orb_aes_iter`, `orb_gf128_mul_serial` | `orb_install_engine_small`, `orb_install_engine_large` | `install` |
+| `orb_install_engine`, `orb_aes_iter`, `orb_gf128_mul_serial` | `orb_install_engine_small`, `orb_install_engine_large`, `orb_install_engine_large_chan1` (`NUM_CHAN=1`) | `install` (small and four-channel large rows) |
 | `orb_stats` | Through `orb_sync_fifo` and `orb_stats_dir` | none |
 | `orb_stats_dir` | `orb_stats_dir_ctrl_small` (banks cut out) and the bank | none |
 | `orb_stats_bank`, `orb_ram_1r1w`, `orb_ram_1r1w_macro` | `orb_stats_bank_small` (with its RAM macros) | none |
@@ -677,6 +685,14 @@ RAM macro's where there is one, with `-reference_pin`), because the sibling
 sits on the same clock tree, and leaves every other port against the ideal
 clock. Only `orb_key_store_ctrl_small` sets it. Its layouts pass clock tree
 synthesis with it and have not yet been routed (Layouts of the release RTL).
+
+A block row may also set `ORB_M6_ADJUSTMENT`, the share of M6 that global
+routing keeps free. `syn/config.mk` then has the flow read
+`syn/fastroute.tcl` in place of the platform's global-routing script, which
+keeps the platform's 0.25 on every other layer. The platform's script fixes
+0.25 on every layer from M2 to M7, so `ROUTING_LAYER_ADJUSTMENT` alone does
+not reach the router. Only `orb_key_store_ctrl_small` sets it (0): above its
+RAM macros, which block M1 to M4, M6 is the only horizontal layer.
 
 On the first layout of the small `orb_etx_input`, with neither change, repair
 after clock tree synthesis inserted 5,394 `BUFx2` cells and stopped with
