@@ -1241,6 +1241,7 @@ holds 46,508 after placement and repair.
 | `orb_irx_strip_large` | 7,670 | 625.6 | 17.5 % | 0 | 0 | +784.4 / +1,123.3 | +100.0 / +100.0 | none | none | 8 min, 1.8 GB | pass |
 | `orb_irx_precheck_small` | 43,591 | 5,924.0 | 50.5 % | 0 | 0 | +542.8 / +1,127.3 | +101.2 / +48.5 | pass | none | 57 min, 13.2 GB | pass |
 | `orb_install_engine_large_chan1` | 29,256 | 3,588.2 | 48.3 % | 0 | 0 | +960.9 / +1,260.6 | +95.5 / +45.2 | pass | none | 35 min, 8.8 GB | pass |
+| `orb_tx_sa_ctrl_small` | 9,933 | 1,478.8 | 53.1 % | 0 | 0 | +638.4 / +1,214.6 | +21.8 / +19.3 | pass | none | 15 min, 3.4 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
