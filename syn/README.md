@@ -1242,6 +1242,7 @@ holds 46,508 after placement and repair.
 | `orb_irx_precheck_small` | 43,591 | 5,924.0 | 50.5 % | 0 | 0 | +542.8 / +1,127.3 | +101.2 / +48.5 | pass | none | 57 min, 13.2 GB | pass |
 | `orb_install_engine_large_chan1` | 29,256 | 3,588.2 | 48.3 % | 0 | 0 | +960.9 / +1,260.6 | +95.5 / +45.2 | pass | none | 35 min, 8.8 GB | pass |
 | `orb_tx_sa_ctrl_small` | 9,933 | 1,478.8 | 53.1 % | 0 | 0 | +638.4 / +1,214.6 | +21.8 / +19.3 | pass | none | 15 min, 3.4 GB | pass |
+| `orb_etx_expand_large` | 38,515 | 4,454.8 | 16.7 % | 0 | 0 | +367.0 / +988.4 | +100.7 / +49.7 | pass | none | 34 min, 17.4 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
