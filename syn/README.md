@@ -1213,10 +1213,11 @@ this version (commit `9116ff8`), `NUM_CORES` 1 or 2, four or five layouts at
 a time beside a synthesis run, long simulations and a CI run (a load of 8 to
 24 on 8 cores). The output buffer, verdict and walk rows ran from commit
 `5334b9b`, whose RTL of those blocks is the same. The rows from the small
-tail on ran from commit `3ed62ed` or later (same RTL) with `NUM_CORES` 4, at
-most two layouts at a time and nothing else heavy beside them, with their
-peak memory summed to about 20 GB. Peak memory is the largest
-process of the flow. The large scan synthesizes to 37,130 cells and
+tail on ran from commit `3ed62ed` or later (the same RTL, and only
+`syn/` changed) with `NUM_CORES` 4, or 1 and 2 for the strips, transmit SA
+control, pack, small scan and small expander, two to four layouts at a time
+and nothing else beside them. Peak memory is the largest process of the
+flow. The large scan synthesizes to 37,130 cells and
 holds 46,508 after placement and repair.
 
 | Block | Cells | Area (um^2) | Utilization | Router violations | Unrouted nets | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Reset from X | Netlist test | Wall time, peak memory | Result |
@@ -1258,18 +1259,30 @@ Misses on this RTL:
 |---|---|
 | `orb_key_store_ctrl_small` | A miss after three attempts, two of them on the channelized RTL (Layouts of the channelized RTL). On this RTL the row sets `ORB_M6_ADJUSTMENT=0` (`syn/fastroute.tcl`), which leaves all of M6 to global routing, and global routing now ends with no overflow (12.25 % of M6 in use, 10.84 % of all layers), where both earlier attempts ended with 31,468 overflow on M6. Detailed routing then grew to 24.3 GB in its first pass (5,158 violations at 60 % of the pass, 16 minutes in) and was ended by the out-of-memory killer with no other layout running, so the block needs more memory than this machine has. It synthesized to 21,554 cells with +1,167.0 ps and passed placement and clock tree synthesis. Its 24 RAM macros take 52,189 um^2 (96,215 um^2 with their 8 um halos) beside 2,505 um^2 of cells, so the die is mostly macros; fewer router threads, or the macros split over two blocks, is the next thing to try. |
 
-Not laid out on this RTL for lack of machine time: the one-channel large
-ingress input stage and install engine (`orb_irx_input_large_chan1`,
-`orb_install_engine_large_chan1`), whose runs were ended in synthesis and
-placement to leave memory to the layouts already in detailed routing, the
-small parser, and the large expander, whose run was ended in synthesis at
-the end of the session. The small key store control,
-a miss of two attempts on the channelized RTL, needs a global-routing
-script of the project with a lower M6 adjustment, which has not been
-written. The large output buffer (105,325 cells in a flat run) has no
-reduced size, because its only parameter is `NUM_SEG`. The rows of the
-channelized RTL above stand for the blocks not laid out again, and they
-are of older RTL.
+The first attempts of the pre-check and the large expander in that run were
+ended by the out-of-memory killer in detailed routing, at 13.5 GB and
+15.3 GB, beside the key store control (which grew to 24.3 GB) and the
+one-channel large install engine, and their second attempts pass. The small
+install engine's first run failed only its netlist test, whose model stopped
+on the `CHAN_LSB` of the key store's second engine; it passed when checked
+again with `ORB_PNR_CHECK_ONLY=1` after the model's change (Unit tests on the
+routed netlist). The large strip stopped twice in pin placement (2,358 pins)
+at `CORE_UTILIZATION` 45 and 15, and passes at 12.
+
+The transmit SA control, pack, small scan and small expander were laid out
+again because they carry the descriptor, which is six bits wider on this
+RTL (the default SecY), although their own files have not changed since the
+channelized RTL.
+
+Not laid out on this RTL: the large output buffer (105,325 cells in a flat
+run) has no reduced size, because its only parameter is `NUM_SEG`, and the
+four-channel large ingress input stage (67,712 cells) and install engine
+(68,285 cells) are past the 40,000 cells of a block, so their one-channel
+rows above stand for them. The small key store control is the miss above.
+The register files, statistics, FIFO, small register block, AES round parts,
+S-box, GF(2^128) multiplier, delay line and egress input stage have not
+changed since their last passing layouts (of the channelized RTL or of
+release 1.0), and those rows stand.
 
 ### Reset from X with advancing inputs
 
