@@ -168,7 +168,7 @@ stage, not this RTL.
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +174.9 ps in `u_irx` (the input stage's ICV gather), every other unit +511.8 ps or more, 6,914,212 cells, timed unit by unit because the whole top needs about 20 GB | +766.3 ps, 2,058,992 cells, timed whole | `make synth` on commit `7853d9e` (`syn/README.md`, Results of the release RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
-| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version, 11 blocks pass (the small output buffer, verdict, walk, replay control, validator control, ingress input stage, farm control, front buffer and GHASH alignment, and the large register block and scan). The blocks not passed or not laid out on this RTL are in Known issues, and for them the rows of the channelized RTL or of release 1.0 stand, which are of older RTL | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
+| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version, 25 blocks pass, every block whose RTL changed since its last passing layout but the small key store control (out of memory in detailed routing) and the large output buffer (no reduced size), the four-channel large ingress input stage and install engine through their one-channel rows, with the netlist tests of the small parser, classifier, install engine and front buffer and of the large register block. The blocks whose RTL has not changed keep their rows of the channelized RTL or of release 1.0 | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 30 killed, 2 equivalent by proof (M01, M33), 2 waived (M22, M24) of 34 rows, eight of them (M36 to M45 but M41 and M42) drawn on the lines of the channelized mode | | `make mutants` in the `.ci/run` of commit `7853d9e` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 proofs and 20 planted faults passed, 0 failed, in the `.ci/run` of commit `7853d9e`, among them the ingress release wait to 24 steps with a token offered in any cycle. Of the `long` rows, `irx_input_token_wait` (40 steps) passed on the formal harness of this version, `etx_input_order` and `etx_input_once` by induction on commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` and `irx_replay_chan_lanes2` on earlier replay RTL, not on this version | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
@@ -236,15 +236,13 @@ sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 
 41 of the 45 blocks passed every check on the RTL of release 1.0, and 19
 on the channelized RTL before its last changes. On the RTL of this version,
-eleven blocks have been laid out and pass every check: the small output
-buffer, verdict, walk, replay control, validator control, ingress input
-stage, farm control, front buffer and GHASH alignment, and the large
-register block and scan, which were not laid out on the channelized RTL (`syn/README.md`, Layouts of the
-release RTL). The small tail was ended twice by the out-of-memory killer in
-detailed routing, and the small install engine, pre-check and classifier
-once each, while four or five layouts ran beside synthesis runs. The other
-blocks whose RTL changed since their last passing layout have not been laid
-out on this RTL (Known issues), and their older rows stand.
+25 blocks have been laid out and pass every check: every block whose RTL
+changed since its last passing layout, among them the ingress strip without
+registers (small and large), the blocks that carry the descriptor, six bits
+wider now, and the one-channel large ingress input stage and install engine,
+except the small key store control and the large output buffer (Known
+issues); the four-channel large input stage and install engine are past the
+size of a block and are laid out through their one-channel rows. The rows of the blocks whose RTL has not changed stand.
 `syn/README.md` gives each block's cells, area, utilization, slack, checks
 and wall time.
 
@@ -455,7 +453,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | The large validator and replay have no block run of their own | `make synth` times the large build through its units, and in release 1.0 the large `orb_irx_validator` with `orb_irx_replay` met 2,500 ps from its module netlists of that `make synth` run (+543.4 ps, 1,012,166 cells, of which 867,586 in the two replay register files, and +275.5 ps for the replay unit alone). Block runs of the large validator and replay with `scripts/run_synth.sh` stop in ABC on the lowestPN register file (512 entries, five read ports): twice at the time limit (flow speed script, then area script) and once on the out-of-memory killer. Splitting those tables into banks, or moving them to RAM macros, would shrink them. |
 | The large `orb_tx_sa` is timed hierarchically only | The flat run of the large `orb_tx_sa` stopped at the 4,500 s limit in ABC again after its tables moved into `orb_regfile` (146,000 gates into ABC). The hierarchical run, with each register file mapped on its own, gives 268,002 cells and +1,031.4 ps. The small `orb_tx_sa` grew from 43,559 to 56,450 cells with the register files, so it is now past the 40,000 cells of a block that is laid out whole. |
 | The small build is not laid out whole | The specification asks `make pnr` to run the small build whole. `make synth` maps the small top to 1,876,953 cells (`syn/README.md`, Build tops), and a layout of 41,027 cells peaked at 13.8 GB here (the pre-check), so a whole layout would need far more than the 24 GB of this machine. `make pnr` lays out the small build unit by unit instead, like the large build, with the blocks of `syn/blocks.tsv`. |
-| `make pnr` is not closed on the RTL of this version | Eleven blocks pass every check on this RTL (`syn/README.md`, Layouts of the release RTL). Not passed: the small tail (two attempts, both ended by the out-of-memory killer in detailed routing at about 7 GB beside other layouts), the small install engine, pre-check and classifier (each ended by the out-of-memory killer once on this RTL; the classifier and pre-check also failed their one attempt on the channelized RTL, for memory and for time). Not laid out on this RTL: the small parser, the large expander, and the one-channel large ingress input stage and install engine. The small key store control missed twice on the channelized RTL in global routing (31,468 overflow on M6), and the project has no global-routing script with a lower M6 adjustment yet. The large output buffer (105,325 cells in a flat run) is past the 40,000 cells of a block and has no reduced size. The next step is one or two layouts at a time with their memory planned, because each of these blocks needs 7 to 11 GB in detailed routing. No layout script of an ECO or metal change exists in the tree, so none is left over. |
+| `make pnr` is not closed on the RTL of this version | 25 blocks pass every check on this RTL (`syn/README.md`, Layouts of the release RTL). Two blocks whose RTL changed have no passing layout. The small key store control, after three attempts: with `ORB_M6_ADJUSTMENT=0` (`syn/fastroute.tcl`) its global routing now ends with no overflow, where the two attempts on the channelized RTL ended with 31,468 overflow on M6, but its detailed routing grew to 24.3 GB in its first pass (5,158 violations at 60 %) and was ended by the out-of-memory killer with no other layout beside it; its die is mostly its 24 RAM macros. The large output buffer (105,325 cells in a flat run) is past the 40,000 cells of a block and has no reduced size. The four-channel large ingress input stage (67,712 cells) and install engine (68,285 cells) are also past that size and are laid out with one channel only, and the one-channel engine has no netlist test, because the large key store has four channels. No layout script of an ECO or metal change exists in the tree, so none is left over. |
 | `tb_smoke_100g` not run on the stitched small netlist | The top-level smoke test has not run on the stitched small netlist of `make synth` (1,873,730 cells, before the frame-mark fixes) after two real attempts. Two starts at 4 GB stopped for memory in Yosys and in Verilator, a start at 9 GB was ended to free memory for another run, and a start with the machine to itself and no memory limit (`ORB_MODEL_CELLS=1`) was still compiling the model in Verilator when its 70-minute limit ended it (`syn/README.md`, Unit tests on the routed netlist). A netlist of this size needs a gate-level simulator built for it, or a test of each unit's netlist instead. |
 | Netlist test limits | `syn/netlist_test.sh` refuses a block whose RTL gives a parameter default as an expression (such as `SLOT_W` of the walk and verdict), which is why those blocks have no netlist test. Its `ORB_MODEL_CELLS=1` mode, meant for netlists too large to flatten, has passed a Verilator lint on one block but no test run. No planted fault has shown that the `tb_smoke` netlist case fails on a broken netlist. The reset check of a block with RAM macros treats their read data as unknown. Its synthesized-netlist runs include the statistics bank and the key store control, but the key store control has no routed netlist. |
 | Reset from X checked on part of the design | `make pnr` checks that every block it lays out leaves reset from X with its control outputs known, and drives the inputs that let a block advance high after reset (`syn/README.md`, Checks). The routed netlists of the layouts made before that check were checked with every input at 0 only, and the new check has run on the synthesized netlists of the 34 blocks with a reset, all of which pass it. The layouts of this version ran it on their routed netlists. No make target checks the module netlists of a `make synth` run. An output whose name has no control suffix, such as `out_live` of the classifier, is not watched. |
@@ -482,7 +480,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | Ingress latency with `s_irx` idle inside a frame | A beat that ends inside a frame waits for the next beat of its stream (of its channel in the channelized mode), because that beat completes its last segment, so a MAC that leaves `s_irx` idle inside a frame adds that time to the latency of the frames whose first segment is in the waiting beat. `doc/interface.rst` (Performance) counts their latency from the next beat's arrival. In the small build a frame with a nonzero SL, open at the end of its first beat, whose output ends there and whose end padded to 60 bytes lies beyond the next beat, waits for the beat after that, at most one beat more, and is counted from that beat (such a frame is under 64 bytes on `m_irx`). `tb_release_gap_100g` gives 58 cycles from the next beat's arrival and 100 from the first segment with 40 idle cycles before the next beat, and 59 from the first segment with the next beat at once. |
 | Frames finished with the beat: gaps | The GHASH and farm unit testbenches tie `in_next_end` to 0, so the finishing of a tag from the next segment is tested in the GCM core testbench (`gcm_core_*_next_end*`) and at the top, not in those units alone. `i_next_err` of a frame found too long whose last segment lies beyond the input stage's window is 0 or that segment's `err`, as arrival timing gives, and the input-stage testbench accepts both. Only a frame finished early uses it, and its end always lies inside the window. The input stage's window logic is timed in `make synth` within the large `u_irx` (+174.9 ps) and the small top (+766.3 ps). |
 | Egress input `cut_evt` checked within one cycle | `doc/internals.rst` (Egress front) states that `cut_evt` pulses in the first cycle in which the closing sub-beat is on the output of `orb_etx_input`. Its unit testbench accepts exactly one pulse either in that cycle or in the cycle after the sub-beat leaves, so a pulse one cycle late would pass it. |
-| Figures of older RTL | The `make test`, `long.list`, mutant, proof, coverage and `make synth` figures were measured on the RTL of this version (Measured results). `make model` was last run on commit `b66c8fa`, and its models are unchanged. The `make pnr` rows of the blocks not laid out on this RTL are those of the channelized RTL (commits `8d33dc8` to `01f8c12`) or of release 1.0 (commit `e955009`), and do not show this RTL. The netlist and reset checks of `make pnr` ran only on the blocks laid out on this RTL. |
+| Figures of older RTL | The `make test`, `long.list`, mutant, proof, coverage, `make synth` and `make pnr` figures were measured on the RTL of this version (Measured results), except the layouts of the blocks whose RTL has not changed since the channelized RTL (commits `8d33dc8` to `01f8c12`) or release 1.0 (commit `e955009`), and the two layout misses of the `make pnr` row. `make model` was last run on commit `b66c8fa`, and its models are unchanged. The netlist and reset checks of `make pnr` on routed netlists ran only on the blocks laid out on this RTL. |
 | Window of the base-mode egress segment use | `doc/interface.rst` (Performance) counts egress segment use up to the cycle in which `s_etx` takes its last beat. The base-mode `tb_perf_*` and `etx_top_*_sat*` runs count it up to the last output beat instead, which adds the cycles in which the pipeline drains at the end of a run. The channelized `tb_chan_perf_*` runs count while every channel is still saturated. No run measures the window exactly as the specification gives it. |
 | Reserved codes | Offset code 3 is treated as offset 0 and action code 3 as drop. |
 | EAPOL behind a VLAN tag | The engine recognises EAPOL by the EtherType in bytes 12 to 13 (0x888E), where an untagged frame carries it (`doc/interface.rst`, Egress step 1 and Ingress step 1). An EAPOL frame behind a VLAN tag is classified by the rules on egress and handled as an untagged frame on ingress, so it bypasses only where a rule or the validateFrames mode lets it. |

@@ -631,7 +631,6 @@ of the period outside the block at either end.
 | `orb_etx_expand` | `orb_etx_expand_small`, `orb_etx_expand_large` | none |
 | `orb_etx_tail` | `orb_etx_tail_small` | none |
 | `orb_etx_pack` | `orb_etx_pack_small` | none |
-| `orb_etx_expand_small` | 6,994 | 946.2 | 44.2 % | 0 | 0 | +885.9 / +1,222.3 | +21.9 / +22.5 | pass | none | 11 min, 2.6 GB | pass |
 | `orb_gcm_core` | Through `orb_aes_farm`, `orb_ghash` and `orb_delay` | none |
 | `orb_aes_farm` | `orb_aes_farm_ctrl_small` (key and data pipes cut out) | none |
 | `orb_aes_lane`, `orb_aes_key_pipe`, `orb_aes_data_pipe` | Through `orb_aes_key_round`, `orb_aes_round_sub` and `orb_aes_round_mix` | none |
@@ -1246,6 +1245,8 @@ holds 46,508 after placement and repair.
 | `orb_tx_sa_ctrl_small` | 9,933 | 1,478.8 | 53.1 % | 0 | 0 | +638.4 / +1,214.6 | +21.8 / +19.3 | pass | none | 15 min, 3.4 GB | pass |
 | `orb_etx_expand_large` | 38,515 | 4,454.8 | 16.7 % | 0 | 0 | +367.0 / +988.4 | +100.7 / +49.7 | pass | none | 34 min, 17.4 GB | pass |
 | `orb_etx_pack_small` | 7,649 | 1,121.7 | 54.3 % | 0 | 0 | +707.4 / +1,146.4 | +16.6 / +20.2 | pass | none | 15 min, 2.9 GB | pass |
+| `orb_etx_expand_small` | 6,994 | 946.2 | 44.2 % | 0 | 0 | +885.9 / +1,222.3 | +21.9 / +22.5 | pass | none | 11 min, 2.6 GB | pass |
+| `orb_etx_scan_small` | 15,956 | 2,373.4 | 49.9 % | 0 | 0 | +947.3 / +1,248.8 | +55.3 / +33.2 | pass | none | 36 min, 5.2 GB | pass |
 
 The validator control block, which holds the validator with its units cut
 out, gained pins with the snapshot port. Its first three attempts on this RTL
