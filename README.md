@@ -168,7 +168,7 @@ stage, not this RTL.
 | Egress frames of all four suites dissected by tshark | every frame as expected | 32 of 32 | 32 of 32 | `tb_tshark_400g`, `tb_tshark_100g` (the latter in `long.list`) |
 | Worst setup slack of the build top, stitched bottom-up netlist, slow corner | 0 ps or more | +174.9 ps in `u_irx` (the input stage's ICV gather), every other unit +511.8 ps or more, 6,914,212 cells, timed unit by unit because the whole top needs about 20 GB | +766.3 ps, 2,058,992 cells, timed whole | `make synth` on commit `7853d9e` (`syn/README.md`, Results of the release RTL) |
 | Area that the channelized mode added to the large build, slow-corner cells and RAM macros | given | 112,175.3 um^2 (11.8 %) more than release 1.0: 1,065,159.2 against 952,983.9 um^2, 905,308 more cells, 104,875 more flip-flops | | `scripts/synth_top.sh large` cell count of both versions (`syn/README.md`, Results of the channelized RTL) |
-| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version, 25 blocks pass, every block whose RTL changed since its last passing layout but the small key store control (out of memory in detailed routing) and the large output buffer (no reduced size), the four-channel large ingress input stage and install engine through their one-channel rows, with the netlist tests of the small parser, classifier, install engine and front buffer and of the large register block. The blocks whose RTL has not changed keep their rows of the channelized RTL or of release 1.0 | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
+| Blocks laid out at 2,500 ps with every check passed | every block | On the RTL of this version 25 blocks pass, with the netlist tests of the small parser, classifier, install engine and front buffer and of the large register block. They are every block whose RTL changed since its last passing layout (the four-channel large ingress input stage and install engine through their one-channel rows) except the small key store control (out of memory in detailed routing) and the large output buffer (no reduced size). The blocks whose RTL has not changed keep their rows of the channelized RTL or of release 1.0 | | `make pnr` (`syn/README.md`, Layouts of the release RTL) |
 | Mutants (one-line faults planted in copies of the RTL) | each killed, equivalent or waived with a reason, at most two waived | 30 killed, 2 equivalent by proof (M01, M33), 2 waived (M22, M24) of 34 rows, eight of them (M36 to M45 but M41 and M42) drawn on the lines of the channelized mode | | `make mutants` in the `.ci/run` of commit `7853d9e` (`dv/mutants/README.md`) |
 | Proofs and planted faults | all pass | 15 proofs and 20 planted faults passed, 0 failed, in the `.ci/run` of commit `7853d9e`, among them the ingress release wait to 24 steps with a token offered in any cycle. Of the `long` rows, `irx_input_token_wait` (40 steps) passed on the formal harness of this version, `etx_input_order` and `etx_input_once` by induction on commit `ce59d74`, whose egress input-stage RTL is that of this version, and `irx_replay_lanes2` and `irx_replay_chan_lanes2` on earlier replay RTL, not on this version | | `make formal`, `dv/formal/run_formal.py long` |
 | Protocol models | no error, within five minutes each | `orb_replay` with one channel 2,102,114 states (136 s) and with two channels 3,177,373 states (176 s), `orb_interlock` 407,994 states (10 s), `orb_chan_input` 105,308 states (132 s), no error, on two threads beside other builds | | `make model` on commit `b66c8fa` (`doc/models.rst`) |
@@ -237,12 +237,13 @@ sizes (the small build's parameters, and 32 entries instead of 64 or 128).
 41 of the 45 blocks passed every check on the RTL of release 1.0, and 19
 on the channelized RTL before its last changes. On the RTL of this version,
 25 blocks have been laid out and pass every check: every block whose RTL
-changed since its last passing layout, among them the ingress strip without
-registers (small and large), the blocks that carry the descriptor, six bits
-wider now, and the one-channel large ingress input stage and install engine,
-except the small key store control and the large output buffer (Known
-issues); the four-channel large input stage and install engine are past the
-size of a block and are laid out through their one-channel rows. The rows of the blocks whose RTL has not changed stand.
+changed since its last passing layout except the small key store control and
+the large output buffer (Known issues). Among them are the ingress strip,
+which has no register now, in both builds, the egress blocks that carry the
+descriptor, six bits wider on this RTL, and the one-channel large ingress
+input stage and install engine, which stand for their four-channel sizes,
+past the 40,000 cells of a block. The rows of the blocks whose RTL has not
+changed stand.
 `syn/README.md` gives each block's cells, area, utilization, slack, checks
 and wall time.
 
