@@ -229,12 +229,13 @@ of four channels one after another at most 268 cycles. These runs are short
 nets, setup and hold slack at WC and BC after extraction, reset from X with
 the advancing inputs driven high, and the unit test on the routed netlist
 where the block has one. Neither build top fits a layout on this machine, so
-the 45 blocks are the units of 40,000 cells or less as they are and the
+the 47 blocks are the units of 40,000 cells or less as they are and the
 larger units through their parts. The large build's units above 40,000 cells,
 the transmit SA state table and the replay tables are laid out at reduced
-sizes (the small build's parameters, and 32 entries instead of 64 or 128).
+sizes (the small build's parameters, one channel instead of four, and 32
+entries instead of 64 or 128).
 
-41 of the 45 blocks passed every check on the RTL of release 1.0, and 19
+41 of the 45 blocks of release 1.0 passed every check on its RTL, and 19
 on the channelized RTL before its last changes. On the RTL of this version,
 25 blocks have been laid out and pass every check: every block whose RTL
 changed since its last passing layout except the small key store control and
