@@ -116,16 +116,14 @@ pairs, most performance runs and the GCM length sweeps to 9,248 bytes) are
 in `dv/lists/long.list`, and the two-lane replay proof runs with
 `dv/formal/run_formal.py long`.
 
-A full `.ci/run` of commit `7853d9e`, the RTL of this version, from a fresh
-clone with an empty HOME on a machine with 8 cores and 24 GB, took 3,886 s
-(64 min 46 s) of wall time and 223 minutes of processor time, as measured by
-`/usr/bin/time -v .ci/run`, with a peak of 6.3 GB in one process. The tests
-in their coverage build and the static checks took 3,352 s. The machine was
-shared with three long simulations, three block layouts and a synthesis run
-(a load of 12 to 24), so the wall time is not that of CI alone. It ended with
-475 passed and 1 failed: the coverage report, which failed on a waiver of
-the replay unit whose arm the validator's new snapshot scenario now reaches.
-The waiver was then dropped, and the report over the same data passes. The
+A full `.ci/run` of commit `bb3cf82`, with the RTL and tests of this
+version, from a fresh clone with an empty HOME on a machine with 8 cores and
+24 GB, took 2,754 s (45 min 54 s) of wall time and 210 minutes of processor
+time (12,033 s user and 582 s system), as measured by
+`/usr/bin/time -v .ci/run`, with a peak of 6.5 GB in one process. It ended
+with 476 passed and 0 failed. The tests in their coverage build and the
+static checks took 2,313 s. For its first 21 minutes one block layout ran
+beside it on two threads, and nothing else ran on the machine. The
 coverage trees drop each list's objects when the list ends, and the disk in
 use rose by at most 5 GB during the run. CI prints the machine's cores, free
 memory and free disk at its start and stops when under 10 GB are free.
@@ -142,11 +140,15 @@ Each figure names the test (an entry of `dv/lists/`, run by `make test`, or
 of `dv/lists/long.list`) or the make target that measured it, and the commit
 it was measured on. The RTL of this version is that of commit `9116ff8`, and
 `rtl/` has not changed since. The figures of `make test` entries, the mutants,
-the proofs and the coverage come from a full `.ci/run` of commit `7853d9e`
-(Running), and those of `long.list` from `scripts/run_tests.sh` on commit
-`add341c`, both with the RTL of this version and the testbench that checks
-every install. All 27 entries of `long.list` passed on that commit. `make synth` and `make pnr` give the commit of each figure in
-their rows. `make model` was last run on commit `b66c8fa`; the Rumur models
+the proofs and the coverage come from a full `.ci/run` of commit `7853d9e`,
+and those of `long.list` from `scripts/run_tests.sh` on commit `add341c`,
+both with the RTL of this version and the testbench that checks every
+install. All 27 entries of `long.list` passed on that commit. The later
+`.ci/run` of commit `bb3cf82` (Running) passed every entry again with the
+same counts of killed, equivalent and waived mutants, proofs, planted
+faults, covered units and cover bins; the test figures of the table were
+not read again from its logs. `make synth` and `make pnr` give the commit of
+each figure in their rows. `make model` was last run on commit `b66c8fa`; the Rumur models
 have not changed since, but they model the replay pipeline and the input
 stage, not this RTL.
 
@@ -475,7 +477,7 @@ waived. The cover bins of the same run are given in `dv/tb/README.rst`
 | Fanout before placement | `make synth` does not place, so a net with hundreds of loads has no buffer tree. The GCM cores' enables now fan out through a first level of kept copies (above), but other wide nets are still unbuffered before placement, and only a layout's repair decides their real margin. Neither build top is laid out. |
 | Two front ends | `make synth` reads the RTL with the Yosys native reader and `make elab` and the block layouts with slang. No make target compares the two, and the large `orb_irx_strip` maps to 21,918 cells in `make synth` against 16,704 in a slang block run of older RTL (`syn/README.md`). |
 | CI time on 2 cores | A full `.ci/run` on two cores (`taskset -c 0,1`) has not been measured. Two runs were started beside other work on this machine and stopped before their end, because at that pace they would have run past the time left, so they give no figure. From the processor time of the 8-core runs it would take at least 85 minutes, inside CI's 120 minutes. The ingress token-wait proof moved to the `long` class, because it ran past its 300 s beside other work. |
-| CI time past its aims | The `.ci/run` of commit `7853d9e` took 3,886 s and 223 processor-minutes on a machine shared with long simulations, layouts and a synthesis run (Running), past the aims of 40 minutes and about 180 processor-minutes. A run of this RTL on an otherwise idle machine has not been made, so how far CI alone is past the aims is not known. If it stays past them, the channelized directed cases (`tb_chan.list`, about 17 minutes in its coverage build) are the first candidates for `long.list`. |
+| CI time past its aims | The `.ci/run` of commit `bb3cf82` took 2,754 s (45 min 54 s) and 210 processor-minutes on 8 cores, with one two-thread layout beside it for its first 21 minutes (Running), past the aims of 40 minutes and about 180 processor-minutes by about 6 minutes and 30 processor-minutes. The channelized directed cases (`tb_chan.list`, about 17 minutes in its coverage build) are the first candidates for `long.list`. |
 | Channelized mode closed with misses | Release 1.1 was marked with these misses of the mode's closure. The ingress latency in channelized runs of several beats is now met, because a frame whose output ends in a beat is finished with that beat (`doc/internals.rst`, Frames finished with the beat), and the ingress input stage's release wait is a bounded proof (Input-stage proofs incomplete). Still open: the layouts not passed or not made (`make pnr` row above) and the egress release bound with bounded runs only, each in its own row. |
 | `make synth` timed unit by unit in the large build | `make synth` on the RTL of this version meets 2,500 ps in both builds (`syn/README.md`, Results of the release RTL). The large top is timed unit by unit, because OpenSTA on the whole top would need about 20 GB, so the paths between its units through `orb_macsec` are not timed. The enable net of the ingress GCM core, the miss of the channelized RTL, now leaves a register and drives a first level of 11 copies. |
 | Writes of a stopped channel | A channel stopped in mid-frame holds only its own commits. Each direction keeps four token places per channel (a receive SC commit takes two ingress places, an install one), so at most four commits per direction, two receive SC commits and one install per direction of the stopped channel are answered. The next such write, and every AXI write behind it, waits until the channel moves, because AXI4-Lite answers writes in order (`doc/interface.rst`, Writes of a stopped channel). |
