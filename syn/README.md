@@ -1216,7 +1216,8 @@ a time beside a synthesis run, long simulations and a CI run (a load of 8 to
 tail on ran from commit `3ed62ed` or later (the same RTL, and only
 `syn/` changed) with `NUM_CORES` 4, or 1 and 2 for the strips, transmit SA
 control, pack, small scan and small expander, two to four layouts at a time
-and nothing else beside them. Peak memory is the largest process of the
+and nothing else beside them, except a CI run beside the last 21 minutes of
+the small scan. Peak memory is the largest process of the
 flow. The large scan synthesizes to 37,130 cells and
 holds 46,508 after placement and repair.
 
