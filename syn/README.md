@@ -688,8 +688,9 @@ synthesis with it and have not yet been routed (Layouts of the release RTL).
 
 A block row may also set `ORB_M6_ADJUSTMENT`, the share of M6 that global
 routing keeps free. `syn/config.mk` then has the flow read
-`syn/fastroute.tcl` in place of the platform's global-routing script, which
-keeps the platform's 0.25 on every other layer. The platform's script fixes
+`syn/fastroute.tcl` in place of the platform's global-routing script; it
+runs the platform's script and then sets M6 alone, so every other layer
+keeps the platform's 0.25. The platform's script fixes
 0.25 on every layer from M2 to M7, so `ROUTING_LAYER_ADJUSTMENT` alone does
 not reach the router. Only `orb_key_store_ctrl_small` sets it (0): above its
 RAM macros, which block M1 to M4, M6 is the only horizontal layer.
